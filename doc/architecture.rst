@@ -1,0 +1,386 @@
+Microarchitecture
+=================
+
+Wight-ACL is one clock domain (``clk_i``, 400 MHz) with one active-low
+asynchronous reset. All lookups share a single pipeline that a calendar
+time-slices into slots of 16 cycles. Every table is seen through an epoch
+view, so the policy switch is a one-cycle change of the epoch register at a
+slot boundary. This note fixes the units, the signals between them and the
+cycle at which each lookup touches each RAM. What the block shows at its
+ports and registers is in ``interface.rst``.
+
+All shared types, widths, build parameters and pipeline offsets are in
+``rtl/wg_pkg.sv``. Every unit takes ``parameter wg_pkg::build_e Build`` and
+derives its sizes from ``wg_pkg::build_cfg(Build)``. Field widths in structs
+are those of the large build in every build, so a struct never changes with
+the build.
+
+Builds
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - large
+     - small
+     - formal
+   * - 1G ports
+     - 8 (0-7)
+     - 4 (0-3)
+     - 2 (0-1)
+   * - 2.5G ports
+     - 2 (8-9)
+     - 0
+     - 0
+   * - CAN ports
+     - 16 (10-25)
+     - 8 (4-11)
+     - 2 (2-3)
+   * - calendar slots
+     - 16
+     - 8
+     - 4
+   * - ACL lanes x rows
+     - 16 x 16
+     - 4 x 16
+     - 1 x 8
+   * - buckets per way, label and FDB tables
+     - 512
+     - 128
+     - 4
+   * - buckets per way, CAN route table
+     - 1024
+     - 128
+     - 4
+   * - trie nodes, entries, results
+     - 8192, 32768, 2048
+     - 2048, 8192, 512
+     - 64, 256, 32
+   * - policers and rule counters
+     - 256
+     - 64
+     - 4
+   * - fixed delay D, 1G / 2.5G / CAN (cycles)
+     - 320 / 160 / 4160
+     - 192 / - / 1088
+     - 128 / - / 192
+
+The hashed tables and the trie pools are sized for two disjoint full rated
+sets, one in each view. An update can replace the whole policy in one
+activation, so a policy never has to be split across two flips.
+
+Lookup timeline
+---------------
+
+Cycle t0 is the dispatch cycle of a lookup: the first cycle of its slot, in
+which the calendar presents ``disp_valid_o``. Every unit meets its latency
+exactly, whatever the data. The constants are in ``wg_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - t0
+     - dispatch with epoch tag; trie start (``OfsTrieStart``); label tables take
+       the source keys, FDB and CAN route take their keys one cycle later
+   * - t0+1
+     - label tables take the destination keys (``OfsHashDst``)
+   * - t0+5, t0+6
+     - hashed results registered (``HashLat`` = 5)
+   * - t0+6
+     - ACL key assembled from request fields and four labels (``OfsAclKey``)
+   * - t0+7
+     - ACL scan start (``OfsAclStart``)
+   * - t0+35
+     - ACL result registered (``AclLat`` = 28)
+   * - t0+44
+     - trie result registered (``TrieLat`` = 44)
+   * - t0+52
+     - release entry written by resolve (``LookupLat`` = 52)
+
+A unit that reads a RAM for one lookup does so at offsets that are distinct
+modulo 16, so lookups 16 cycles apart never meet on a RAM, and the cycles left
+free for maintenance are the same in every slot.
+
+Units and their signals
+-----------------------
+
+Common to every unit: ``clk_i``, ``rst_ni`` (already synchronized) and the
+``Build`` parameter. Arrays of ports are packed, index 0 first. A pulse is
+high for one cycle.
+
+Memory wrappers
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - parameters
+     - ports
+   * - ``wg_ram_1p``
+     - ``Width``, ``Depth``
+     - ``req_i``, ``we_i``, ``addr_i``, ``wdata_i``, ``rdata_o``; read data in
+       the cycle after the request; arrays over 4,096 bits map to ASAP7
+       fakeram macros when ``WG_FAKERAM`` is defined, otherwise the array
+       ``mem`` is the storage
+   * - ``wg_secded_enc``
+     - ``DataW``
+     - ``data_i``, ``code_o`` (Hsiao SECDED, data in the low bits)
+   * - ``wg_secded_dec``
+     - ``DataW``
+     - ``code_i``, ``data_o`` (corrected), ``single_o``, ``double_o``
+   * - ``wg_ecc_ram``
+     - ``DataW``, ``Depth``
+     - as ``wg_ram_1p`` plus ``single_o`` and ``double_o``; corrected read
+       data and flags registered ``EccLat`` = 2 cycles after the request;
+       flags are pulses valid only with a read
+   * - ``wg_fifo``
+     - ``Width``, ``Depth``
+     - ``push_valid_i``, ``push_ready_o``, ``push_data_i``, ``pop_valid_o``,
+       ``pop_ready_i``, ``pop_data_o``, ``level_o``
+   * - ``wg_rst_sync``
+     -
+     - ``rst_ni`` (asynchronous), ``rst_no`` (asserted at once, released
+       after two clock edges)
+   * - ``wg_crc32``
+     - ``Bytes``
+     - ``crc_i``, ``data_i``, ``crc_o``; combinational; ``data_i[7:0]`` is
+       the first byte; the state is the reflected zlib register, so a
+       checksum is ``~crc`` after starting from ``32'hFFFFFFFF``
+
+No memory content survives reset in the design's reasoning. Every table
+initializes its own RAMs after reset and raises ``init_done_o``; the top ANDs
+them and opens the ports.
+
+Front end
+~~~~~~~~~
+
+``wg_eth_parser`` (parameter ``Port``, one per Ethernet port)
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``open_i``
+     - in
+     - block out of reset and initialized; ``s_tready_o`` equals it
+   * - ``s_tdata_i[63:0]``, ``s_tkeep_i[7:0]``, ``s_tlast_i``, ``s_tvalid_i``, ``s_tready_o``
+     - in/out
+     - header snoop, byte 0 of the frame in ``tdata[7:0]``
+   * - ``hdr_done_o``
+     - out
+     - pulse in the completion cycle (beat with ``tlast`` accepted)
+   * - ``alloc_ok_i``, ``alloc_handle_i``
+     - in
+     - release entry for this header, sampled in the completion cycle
+   * - ``req_valid_o``, ``req_o`` (``lookup_req_t``)
+     - out
+     - exactly ``ParserLat`` cycles after completion, only if ``alloc_ok_i``
+       was high
+
+The snoop carries the frame from the destination MAC without FCS, cut after
+128 bytes. A snoop shorter than 128 bytes is the whole frame, and the parser
+sets ``length_exact`` with ``length_hint`` = snoop bytes + 4.
+
+``wg_can_keygen`` (all CAN ports in one unit)
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``open_i``
+     - in
+     - every ``rec_ready_o`` bit equals it
+   * - ``rec_valid_i[NumCan]``, ``rec_ready_o[NumCan]``, ``rec_i[NumCan]`` (``can_fields_t``)
+     - in/out
+     - one record per frame
+   * - ``hdr_done_o[NumCan]``
+     - out
+     - pulse in the accept cycle
+   * - ``alloc_ok_i[NumCan]``, ``alloc_handle_i[NumCan]``
+     - in
+     - sampled in the accept cycle
+   * - ``req_valid_o[NumCan]``, ``req_o[NumCan]``
+     - out
+     - exactly ``CanKeyLat`` cycles after accept
+
+Calendar
+~~~~~~~~
+
+``wg_calendar``
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``req_valid_i[NumPorts]``, ``req_i[NumPorts]``
+     - in
+     - key-queue writes from the front end
+   * - ``epoch_i``
+     - in
+     - epoch register
+   * - ``test_valid_i``, ``test_req_i``, ``test_view_i``, ``test_take_o``
+     - in/out
+     - host test lookup; taken (pulse) at the boundary of a spare slot
+   * - ``phase_o[3:0]``, ``slot_o[3:0]``
+     - out
+     - cycle within the slot (0 = boundary) and slot number of the current
+       cycle
+   * - ``disp_valid_o``, ``disp_req_o``, ``disp_epoch_o``, ``disp_test_o``
+     - out
+     - valid only in a boundary cycle; ``disp_epoch_o`` is ``epoch_i`` of that
+       cycle, or ``test_view_i`` for a test lookup
+   * - ``overflow_o[NumPorts]``
+     - out
+     - pulse when a key arrives at a full queue; the key is dropped
+
+A key written in the boundary cycle itself waits for the next occurrence of
+its slot. The CAN slot serves CAN port ``k mod NumCan`` (counted from the first
+CAN port) on its k-th occurrence since reset, whether or not that port has a
+key.
+
+Release line
+~~~~~~~~~~~~
+
+``wg_release``
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``open_i``
+     - in
+     - no allocation while low
+   * - ``hdr_done_i[NumPorts]``
+     - in
+     - allocates the tail entry of the port's queue with due = now + D
+   * - ``alloc_ok_o[NumPorts]``, ``alloc_handle_o[NumPorts]``
+     - out
+     - queue not full, and the tail index; valid in every cycle
+   * - ``wr_valid_i``, ``wr_i`` (``release_wr_t``)
+     - in
+     - result of a lookup, written into its entry
+   * - ``epoch_i``, ``globals_i[2]`` (``globals_t``)
+     - in
+     - active epoch and per-epoch globals for overrun decisions
+   * - ``desc_valid_o[NumPorts]``, ``desc_o[NumPorts]``
+     - out
+     - decision, exactly at due
+   * - ``overrun_o[NumPorts]``, ``lost_o[NumPorts]``
+     - out
+     - pulses: result missing at due, and header that found the queue full
+
+Tables
+~~~~~~
+
+Every table has the same command port, driven by the host register file:
+``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i`` (``tbl_cmd_t``), ``rsp_valid_o``,
+``rsp_o`` (``tbl_rsp_t``). ``cmd_ready_o`` is high when the table's
+maintenance sequencer can take a command; exactly one response pulse follows
+every accepted command. Every table also has ``epoch_i`` (the active epoch,
+for write protection), ``init_done_o``, and the pulses ``ecc_corr_o`` and
+``ecc_uncorr_o``.
+
+``wg_hash_table`` (parameters ``KeyW``, ``ResW``, ``Buckets``)
+
+* Lookup: ``lkp_valid_i``, ``lkp_key_i``, ``lkp_epoch_i`` in cycle t;
+  ``res_valid_o`` and ``res_o`` (``hash_res_t``) in t + ``HashLat``.
+* Command data: ``data[127:0]`` key, ``data[191:128]`` result, zero-extended.
+  ``TBL_READ`` takes a slot index (way 0 buckets, way 1 buckets, then the
+  stash, four entries a bucket) and returns key, result and
+  ``data[192]``/``data[193]`` as the view 0 and view 1 bits.
+
+``wg_acl_scan``
+
+* Lookup: ``start_i``, ``key_i`` (``acl_key_t``), ``epoch_i`` of the lookup
+  in cycle t; ``res_valid_o``, ``res_o`` (``acl_res_t``) in t + ``AclLat``.
+* Command targets: 0 rule row (``data[127:0]`` value, ``data[255:128]`` mask,
+  ``data[256]`` rule valid), 1 action word (``data[31:0]``). ``index`` is the
+  rule number. Writes go into the shadow bank.
+* Lane maintenance uses the slots in which no scan runs.
+
+``wg_trie``
+
+* Lookup: ``start_i``, ``family_i`` (0 IPv4, 1 IPv6), ``addr_i[127:0]``
+  (IPv4 in the low 32 bits, IPv6 walks bits 127 to 64), ``epoch_i`` in cycle
+  t; ``res_valid_o``, ``res_o`` (``trie_res_t``) in t + ``TrieLat``.
+* Node record: 256-bit run bitmap, entry base, one membership bit per view.
+  Bit 0 of the bitmap is always set. The entry of key byte k is at
+  base + popcount(bitmap[k:0]) - 1.
+* Entry record: child valid, child node, result valid, result index, one
+  membership bit per view. The result index is that of the longest prefix
+  covering this slot at this level, so the last result seen on the walk
+  wins.
+* Result record: ``route_res_t`` and one membership bit per view.
+* Roots: one node per family and view; only the shadow roots are written.
+* Command targets: 0 node, 1 entry, 2 result, 3 root.
+
+Resolve and state
+~~~~~~~~~~~~~~~~~
+
+``wg_resolve`` receives the dispatch (request, epoch tag, test flag) at t0,
+the hashed results, the ACL result and the trie result at their offsets, and
+the per-epoch ``globals_i[2]``. It writes ``release_wr_t`` in t0 + 52, or the
+host test result register for a test lookup.
+
+``wg_timebase`` holds 64-bit nanoseconds with 32 fractional bits, the
+increment, adjust and step, and gives ``time_o`` and the registered
+look-ahead ``time_next_o`` (the value ``time_o`` will have in the next cycle).
+
+``wg_epoch_ctrl`` owns the epoch register. In the cycle before a boundary
+(``phase_o`` = 15) it compares ``time_next_o`` with the activation time and,
+when armed, toggles the register so the lookup dispatched at the boundary
+carries the new epoch.
+
+Top level
+---------
+
+``wg_top`` ports (``NumEth``, ``NumCan`` and ``NumPorts`` from the build):
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - core clock, asynchronous active-low reset
+   * - ``eth_tdata_i[NumEth][63:0]``, ``eth_tkeep_i[NumEth][7:0]``, ``eth_tlast_i[NumEth]``, ``eth_tvalid_i[NumEth]``, ``eth_tready_o[NumEth]``
+     - in/out
+     - header snoops
+   * - ``eth_fe_valid_i[NumEth]``, ``eth_fe_bytes_i[NumEth][15:0]``, ``eth_fe_fcs_ok_i[NumEth]``
+     - in
+     - frame-end sideband
+   * - ``can_valid_i[NumCan]``, ``can_ready_o[NumCan]``, ``can_rec_i[NumCan]`` (``can_fields_t``)
+     - in/out
+     - CAN records
+   * - ``desc_valid_o[NumPorts]``, ``desc_o[NumPorts]`` (``desc_t``)
+     - out
+     - decisions
+   * - ``s_axil_*``
+     - in/out
+     - AXI4-Lite slave, 16-bit address, 32-bit data (``awaddr``, ``awvalid``,
+       ``awready``, ``wdata``, ``wstrb``, ``wvalid``, ``wready``, ``bresp``,
+       ``bvalid``, ``bready``, ``araddr``, ``arvalid``, ``arready``,
+       ``rdata``, ``rresp``, ``rvalid``, ``rready``)
+   * - ``m_axi_*``
+     - in/out
+     - AXI4 write master, 64-bit address, 128-bit data (``awid[3:0]``,
+       ``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``awvalid``,
+       ``awready``, ``wdata``, ``wstrb``, ``wlast``, ``wvalid``, ``wready``,
+       ``bid``, ``bresp``, ``bvalid``, ``bready``)
+   * - ``irq_o[NumIrq]``
+     - out
+     - one level line per cause, index as ``irq_cause_e``

@@ -1,0 +1,509 @@
+// Shared build parameters, structs and enums of Wight-ACL.
+package wg_pkg;
+
+  // BUILDS
+
+  typedef enum logic [1:0] {
+    BUILD_LARGE  = 2'd0,
+    BUILD_SMALL  = 2'd1,
+    BUILD_FORMAL = 2'd2
+  } build_e;
+
+  typedef struct packed {
+    int unsigned num_eth_1g;        // ports 0 .. num_eth_1g-1
+    int unsigned num_eth_25g;       // next ports
+    int unsigned num_can;           // last ports
+    int unsigned num_slots;         // calendar slots per round
+    int unsigned acl_lanes;         // rules compared per cycle
+    int unsigned acl_rows;          // rows scanned per lookup
+    int unsigned label_buckets;     // buckets per way, label tables and FDB
+    int unsigned canrt_buckets;     // buckets per way, CAN route table
+    int unsigned trie_nodes;
+    int unsigned trie_entries;
+    int unsigned trie_results;
+    int unsigned num_policers;
+    int unsigned delay_1g;          // fixed delay D in cycles
+    int unsigned delay_25g;
+    int unsigned delay_can;
+  } build_cfg_t;
+
+  // Pools and buckets hold two disjoint full rated sets, one per view.
+  localparam build_cfg_t CfgLarge = '{
+    num_eth_1g: 8,
+    num_eth_25g: 2,
+    num_can: 16,
+    num_slots: 16,
+    acl_lanes: 16,
+    acl_rows: 16,
+    label_buckets: 512,
+    canrt_buckets: 1024,
+    trie_nodes: 8192,
+    trie_entries: 32768,
+    trie_results: 2048,
+    num_policers: 256,
+    delay_1g: 320,
+    delay_25g: 160,
+    delay_can: 4160
+  };
+
+  localparam build_cfg_t CfgSmall = '{
+    num_eth_1g: 4,
+    num_eth_25g: 0,
+    num_can: 8,
+    num_slots: 8,
+    acl_lanes: 4,
+    acl_rows: 16,
+    label_buckets: 128,
+    canrt_buckets: 128,
+    trie_nodes: 2048,
+    trie_entries: 8192,
+    trie_results: 512,
+    num_policers: 64,
+    delay_1g: 192,
+    delay_25g: 160,
+    delay_can: 1088
+  };
+
+  localparam build_cfg_t CfgFormal = '{
+    num_eth_1g: 2,
+    num_eth_25g: 0,
+    num_can: 2,
+    num_slots: 4,
+    acl_lanes: 1,
+    acl_rows: 8,
+    label_buckets: 4,
+    canrt_buckets: 4,
+    trie_nodes: 64,
+    trie_entries: 256,
+    trie_results: 32,
+    num_policers: 4,
+    delay_1g: 128,
+    delay_25g: 160,
+    delay_can: 192
+  };
+
+  function automatic build_cfg_t build_cfg(build_e build);
+    case (build)
+      BUILD_SMALL: return CfgSmall;
+      BUILD_FORMAL: return CfgFormal;
+      default: return CfgLarge;
+    endcase
+  endfunction
+
+  function automatic int unsigned num_eth(build_e build);
+    return build_cfg(build).num_eth_1g + build_cfg(build).num_eth_25g;
+  endfunction
+
+  function automatic int unsigned num_ports(build_e build);
+    return num_eth(build) + build_cfg(build).num_can;
+  endfunction
+
+  function automatic int unsigned num_rules(build_e build);
+    return build_cfg(build).acl_lanes * build_cfg(build).acl_rows;
+  endfunction
+
+  // FIXED WIDTHS
+  // Fields are sized for the large build in every build.
+
+  localparam int unsigned MaxPorts = 32;
+  localparam int unsigned PortW = 5;
+  localparam int unsigned MaskW = 32;
+  localparam int unsigned RuleW = 8;
+  localparam int unsigned PolicerW = 8;
+  localparam int unsigned LabelW = 8;
+  localparam int unsigned TunnelW = 8;
+  localparam int unsigned QueueW = 3;
+  localparam int unsigned HandleW = 2;
+  localparam int unsigned ReleaseDepth = 4;
+  localparam int unsigned KeyW = 128;
+  localparam int unsigned ActionW = 32;
+  localparam int unsigned SlotCycles = 16;
+  localparam int unsigned PhaseW = 4;
+  localparam int unsigned SlotW = 4;
+  localparam int unsigned CycleW = 16;   // free-running cycle counter of the release line
+  localparam int unsigned TimeW = 64;
+  localparam int unsigned CrcW = 32;
+  localparam int unsigned CmdDataW = 320;
+  localparam int unsigned CmdIndexW = 16;
+
+  // Hashed table keys
+  localparam int unsigned MacVlanKeyW = 60;  // {vid, mac}
+  localparam int unsigned Ipv4KeyW = 32;
+  localparam int unsigned Ipv6KeyW = 128;
+  localparam int unsigned CanRouteKeyW = 35; // {port, ide, id}
+
+  // PORT CLASSES AND DELAYS
+
+  typedef enum logic [1:0] {
+    CLASS_1G  = 2'd0,
+    CLASS_25G = 2'd1,
+    CLASS_CAN = 2'd2
+  } port_class_e;
+
+  function automatic port_class_e port_class(build_e build, int unsigned port);
+    if (port < build_cfg(build).num_eth_1g) begin
+      return CLASS_1G;
+    end
+    if (port < num_eth(build)) begin
+      return CLASS_25G;
+    end
+    return CLASS_CAN;
+  endfunction
+
+  function automatic int unsigned port_delay(build_e build, int unsigned port);
+    case (port_class(build, port))
+      CLASS_1G: return build_cfg(build).delay_1g;
+      CLASS_25G: return build_cfg(build).delay_25g;
+      default: return build_cfg(build).delay_can;
+    endcase
+  endfunction
+
+  // CALENDAR MAP
+
+  typedef enum logic [1:0] {
+    SLOT_PORT  = 2'd0,
+    SLOT_CAN   = 2'd1,
+    SLOT_SPARE = 2'd2
+  } slot_kind_e;
+
+  typedef struct packed {
+    slot_kind_e kind;
+    logic [PortW-1:0] port;  // owner of a SLOT_PORT slot
+  } slot_map_t;
+
+  function automatic slot_map_t slot_map(build_e build, int unsigned slot);
+    slot_map_t map;
+    map.kind = SLOT_SPARE;
+    map.port = '0;
+    case (build)
+      BUILD_LARGE: begin
+        case (slot)
+          0, 5, 10: begin
+            map.kind = SLOT_PORT;
+            map.port = PortW'(8);
+          end
+          2, 7, 12: begin
+            map.kind = SLOT_PORT;
+            map.port = PortW'(9);
+          end
+          1: begin
+            map.kind = SLOT_PORT;
+            map.port = PortW'(0);
+          end
+          3: begin
+            map.kind = SLOT_PORT;
+            map.port = PortW'(1);
+          end
+          4: begin
+            map.kind = SLOT_PORT;
+            map.port = PortW'(2);
+          end
+          6: begin
+            map.kind = SLOT_PORT;
+            map.port = PortW'(3);
+          end
+          8: begin
+            map.kind = SLOT_PORT;
+            map.port = PortW'(4);
+          end
+          11: begin
+            map.kind = SLOT_PORT;
+            map.port = PortW'(5);
+          end
+          13: begin
+            map.kind = SLOT_PORT;
+            map.port = PortW'(6);
+          end
+          14: begin
+            map.kind = SLOT_PORT;
+            map.port = PortW'(7);
+          end
+          9: map.kind = SLOT_CAN;
+          default: map.kind = SLOT_SPARE;
+        endcase
+      end
+      BUILD_SMALL: begin
+        case (slot)
+          0, 2, 4, 6: begin
+            map.kind = SLOT_PORT;
+            map.port = PortW'(slot / 2);
+          end
+          3: map.kind = SLOT_CAN;
+          default: map.kind = SLOT_SPARE;
+        endcase
+      end
+      default: begin
+        case (slot)
+          0, 1: begin
+            map.kind = SLOT_PORT;
+            map.port = PortW'(slot);
+          end
+          2: map.kind = SLOT_CAN;
+          default: map.kind = SLOT_SPARE;
+        endcase
+      end
+    endcase
+    return map;
+  endfunction
+
+  // LOOKUP PIPELINE OFFSETS
+  // Cycles counted from the dispatch cycle t0 of a lookup. Every unit meets its latency exactly.
+
+  localparam int unsigned HashLat = 5;          // lookup presented in t, result registered in t+HashLat
+  localparam int unsigned OfsHashSrc = 0;       // label tables: source key
+  localparam int unsigned OfsHashDst = 1;       // label tables: destination key; FDB and CAN route
+  localparam int unsigned OfsAclKey = 6;        // key assembled, registered into t0+7
+  localparam int unsigned OfsAclStart = 7;      // scan start presented
+  localparam int unsigned AclLat = 28;          // start in t, result registered in t+AclLat
+  localparam int unsigned OfsTrieStart = 0;
+  localparam int unsigned TrieLat = 44;         // start in t, result registered in t+TrieLat
+  localparam int unsigned LookupLat = 52;       // release entry written in t0+LookupLat
+  localparam int unsigned ParserLat = 6;        // header completion to key-queue write, Ethernet
+  localparam int unsigned CanKeyLat = 2;        // record accept to key-queue write, CAN
+  localparam int unsigned EccLat = 2;           // wg_ecc_ram read in t, data registered in t+EccLat
+
+  // FRAME FIELDS
+
+  typedef enum logic [2:0] {
+    KIND_L2     = 3'd0,
+    KIND_IPV4   = 3'd1,
+    KIND_IPV6   = 3'd2,
+    KIND_CAN_CC = 3'd4,
+    KIND_CAN_FD = 3'd5,
+    KIND_CAN_XL = 3'd6
+  } frame_kind_e;
+
+  typedef struct packed {
+    logic malformed;
+    logic truncated;
+    logic beyond_window;
+  } parse_flags_t;
+
+  typedef struct packed {
+    logic [47:0] dst_mac;
+    logic [47:0] src_mac;
+    logic [1:0] vlan_count;
+    logic [11:0] vid;                 // outer tag, zero when untagged
+    logic [2:0] pcp;
+    logic [15:0] ethertype;           // after the tags
+    logic [127:0] src_ip;             // IPv4 in [31:0]
+    logic [127:0] dst_ip;
+    logic [7:0] ip_proto;             // IPv6: final next header
+    logic [5:0] dscp;
+    logic fragment;
+    logic non_first_fragment;
+    logic l4_valid;
+    logic [15:0] l4_src;
+    logic [15:0] l4_dst;
+    logic [5:0] tcp_flags;            // URG ACK PSH RST SYN FIN
+    logic [15:0] length_hint;         // bytes reserved by a policer
+    logic length_exact;               // frame ended inside the window
+  } eth_fields_t;
+
+  typedef struct packed {
+    logic [28:0] id;
+    logic ide;
+    logic fdf;
+    logic xlf;
+    logic rtr;
+    logic [10:0] dlc;                 // XL: 11-bit length code
+    logic [7:0] sdt;
+    logic [7:0] vcid;
+    logic [31:0] af;
+    logic [63:0] data;                // byte 0 in [63:56]
+  } can_fields_t;
+
+  typedef struct packed {
+    logic [PortW-1:0] port;
+    logic [HandleW-1:0] handle;       // release entry
+    frame_kind_e kind;
+    parse_flags_t flags;
+    eth_fields_t eth;
+    can_fields_t can;
+  } lookup_req_t;
+
+  // ACL KEY
+
+  typedef struct packed {
+    logic [LabelW-1:0] l2_dst_label;
+    logic [LabelW-1:0] l2_src_label;
+    logic [LabelW-1:0] ip_dst_label;
+    logic [LabelW-1:0] ip_src_label;
+    logic [PortW-1:0] port;
+    frame_kind_e kind;
+    parse_flags_t flags;
+    logic non_first_fragment;
+    logic [11:0] vid;
+    logic [2:0] pcp;
+    logic [15:0] ethertype;
+    logic [7:0] ip_proto;
+    logic [5:0] dscp;
+    logic [15:0] l4_src;
+    logic [15:0] l4_dst;
+    logic [5:0] tcp_flags;
+    logic l4_valid;
+  } acl_key_eth_t;
+
+  typedef struct packed {
+    logic [28:0] id;
+    logic ide;
+    logic rtr;
+    logic reserved_hi;
+    logic [PortW-1:0] port;
+    frame_kind_e kind;
+    parse_flags_t flags;
+    logic reserved_mid;
+    logic [10:0] dlc;
+    logic [7:0] sdt;
+    logic [7:0] vcid;
+    logic [31:0] af;
+    logic [23:0] data;                // bytes 0 to 2
+    logic reserved_lo;
+  } acl_key_can_t;
+
+  typedef union packed {
+    acl_key_eth_t eth;
+    acl_key_can_t can;
+    logic [KeyW-1:0] bits;
+  } acl_key_t;
+
+  // ACTIONS, ROUTES AND DESCRIPTORS
+
+  typedef struct packed {
+    logic permit;
+    logic log;
+    logic mirror;
+    logic police;
+    logic [PolicerW-1:0] policer;
+    logic [QueueW-1:0] queue;
+    logic remark_en;
+    logic [5:0] remark_dscp;
+    logic [TunnelW-1:0] tunnel;       // zero: no tunnel
+    logic [1:0] reserved;
+  } action_t;
+
+  typedef struct packed {
+    logic [MaskW-1:0] egress;
+    logic [TunnelW-1:0] tunnel;
+    logic [QueueW-1:0] queue;
+  } route_res_t;
+
+  localparam int unsigned RouteResW = $bits(route_res_t);
+
+  // Banked per epoch: no-match action, route-miss route, safe action and its route
+  typedef struct packed {
+    action_t default_action;
+    route_res_t default_route;
+    action_t safe_action;
+    route_res_t safe_route;
+  } globals_t;
+
+  typedef struct packed {
+    logic no_match;
+    logic default_route;
+    logic safe;                       // uncorrectable word, safe action
+    logic overrun;
+    logic policer_exceed;
+    logic lookup_fault;               // membership bit clear on a trie walk
+    parse_flags_t parse;
+  } reason_t;
+
+  typedef struct packed {
+    logic permit;
+    logic [MaskW-1:0] egress;
+    logic [TunnelW-1:0] tunnel;
+    logic [QueueW-1:0] queue;
+    logic remark_en;
+    logic [5:0] remark_dscp;
+    logic mirror;
+    logic log;
+    logic epoch;
+    logic rule_hit;
+    logic [RuleW-1:0] rule;
+    reason_t reason;
+  } desc_t;
+
+  // UNIT RESULTS
+
+  typedef struct packed {
+    logic hit;
+    logic ue;                         // uncorrectable word read by this lookup
+    logic [RouteResW-1:0] result;     // label tables use the low LabelW bits
+  } hash_res_t;
+
+  typedef struct packed {
+    logic hit;                        // matching rule or forced safe hit
+    logic safe;                       // uncorrectable row or action word
+    logic [RuleW-1:0] rule;
+    action_t action;
+  } acl_res_t;
+
+  typedef struct packed {
+    logic hit;                        // some prefix matched
+    logic fault;                      // membership bit clear
+    logic ue;
+    route_res_t route;
+  } trie_res_t;
+
+  typedef struct packed {
+    logic [PortW-1:0] port;
+    logic [HandleW-1:0] handle;
+    desc_t desc;
+  } release_wr_t;
+
+  // TABLE COMMANDS
+
+  typedef enum logic [3:0] {
+    TBL_NOP    = 4'd0,
+    TBL_READ   = 4'd1,    // index read of the raw word, both views
+    TBL_WRITE  = 4'd2,    // index write into the shadow view
+    TBL_FILL   = 4'd3,    // index write repeated over a range
+    TBL_INSERT = 4'd4,    // hashed insert into the shadow view
+    TBL_DELETE = 4'd5,    // hashed delete from the shadow view
+    TBL_FIND   = 4'd6,    // hashed search in a named view
+    TBL_REPAIR = 4'd7,    // rewrite an uncorrectable word
+    TBL_SYNC   = 4'd8     // copy the active view into the shadow view
+  } tbl_op_e;
+
+  typedef enum logic [2:0] {
+    ST_OK        = 3'd0,
+    ST_PROTECT   = 3'd1,  // would touch the active view
+    ST_FULL      = 3'd2,
+    ST_NOT_FOUND = 3'd3,
+    ST_UE        = 3'd4,
+    ST_BAD_INDEX = 3'd5,
+    ST_LOCKED    = 3'd6
+  } tbl_status_e;
+
+  typedef struct packed {
+    tbl_op_e op;
+    logic [3:0] target;               // RAM of a unit with several
+    logic view;                       // TBL_FIND and TBL_READ: view searched
+    logic [CmdIndexW-1:0] index;
+    logic [CmdIndexW-1:0] count;      // TBL_FILL
+    logic [CmdDataW-1:0] data;
+  } tbl_cmd_t;
+
+  typedef struct packed {
+    tbl_status_e status;
+    logic [CmdDataW-1:0] data;
+  } tbl_rsp_t;
+
+  // INTERRUPT CAUSES
+
+  typedef enum int unsigned {
+    IRQ_ACTIVATED  = 0,
+    IRQ_ARM_REJECT = 1,
+    IRQ_ECC_CORR   = 2,
+    IRQ_ECC_UNCORR = 3,
+    IRQ_LOG_PEND   = 4,
+    IRQ_LOG_OVF    = 5,
+    IRQ_LOG_BUSERR = 6,
+    IRQ_DEC_FAULT  = 7,
+    IRQ_CMD_DONE   = 8,
+    IRQ_TIMER      = 9
+  } irq_cause_e;
+
+  localparam int unsigned NumIrq = 10;
+
+endpackage
