@@ -267,7 +267,10 @@ Release line
      - allocates the tail entry of the port's queue with due = now + D
    * - ``alloc_ok_o[NumPorts]``, ``alloc_handle_o[NumPorts]``
      - out
-     - queue not full, and the tail index; valid in every cycle
+     - queue not full, and the tail handle; valid in every cycle. A handle is
+       the entry index (low ``EntryW`` bits) and the entry's allocation
+       count modulo 4, so a late result for an entry that has since been
+       reused is recognized and discarded
    * - ``wr_valid_i``, ``wr_i`` (``release_wr_t``)
      - in
      - result of a lookup, written into its entry

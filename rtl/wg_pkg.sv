@@ -113,7 +113,8 @@ package wg_pkg;
   localparam int unsigned LabelW = 8;
   localparam int unsigned TunnelW = 8;
   localparam int unsigned QueueW = 3;
-  localparam int unsigned HandleW = 2;
+  localparam int unsigned HandleW = 4;    // {generation, entry} of a release entry
+  localparam int unsigned EntryW = 2;
   localparam int unsigned ReleaseDepth = 4;
   localparam int unsigned KeyW = 128;
   localparam int unsigned ActionW = 32;
@@ -315,7 +316,7 @@ package wg_pkg;
 
   typedef struct packed {
     logic [PortW-1:0] port;
-    logic [HandleW-1:0] handle;       // release entry
+    logic [HandleW-1:0] handle;       // release entry and its generation
     frame_kind_e kind;
     parse_flags_t flags;
     eth_fields_t eth;
