@@ -391,8 +391,9 @@ package wg_pkg;
 
   localparam int unsigned RouteResW = $bits(route_res_t);
 
-  // Banked per epoch: no-match action, route-miss route, safe action and its route
+  // Banked per epoch: router MAC, no-match action, route-miss route, safe action and its route
   typedef struct packed {
+    logic [47:0] router_mac;
     action_t default_action;
     route_res_t default_route;
     action_t safe_action;
@@ -451,6 +452,51 @@ package wg_pkg;
     logic [HandleW-1:0] handle;
     desc_t desc;
   } release_wr_t;
+
+  // LOOKUP CONTEXT
+
+  typedef enum logic [1:0] {
+    ROUTE_FDB  = 2'd0,
+    ROUTE_CAN  = 2'd1,
+    ROUTE_TRIE = 2'd2
+  } route_sel_e;
+
+  // One lookup between dispatch and resolve
+  typedef struct packed {
+    logic valid;
+    logic test;
+    logic epoch;
+    lookup_req_t req;
+    logic [LabelW-1:0] l2_src_label;
+    logic [LabelW-1:0] l2_dst_label;
+    logic [LabelW-1:0] ip_src_label;
+    logic [LabelW-1:0] ip_dst_label;
+    route_sel_e route_sel;
+    logic route_hit;
+    route_res_t route;
+    logic ue;
+    acl_res_t acl;
+  } lookup_ctx_t;
+
+  // EPOCH CONTROL
+
+  typedef enum logic [2:0] {
+    EPOCH_IDLE  = 3'd0,
+    EPOCH_HELD  = 3'd1,   // arm waits for idle command engines
+    EPOCH_WALK  = 3'd2,
+    EPOCH_ARMED = 3'd3,
+    EPOCH_DRAIN = 3'd4,
+    EPOCH_SYNC  = 3'd5    // shadow copied from the active view
+  } epoch_state_e;
+
+  typedef enum logic [1:0] {
+    REJECT_NONE     = 2'd0,
+    REJECT_LATE     = 2'd1,   // activation time reached before armed
+    REJECT_CHECKSUM = 2'd2,
+    REJECT_UE       = 2'd3    // uncorrectable word met by the walk
+  } reject_e;
+
+  localparam int unsigned DrainCycles = LookupLat + 1;
 
   // TABLE COMMANDS
 

@@ -1,0 +1,175 @@
+Design review
+=============
+
+The architecture was reviewed before any design work by reviewers who had
+only the requirements and the plan. Each finding below comes with a case
+that fails on the unfixed plan. All were fixed in the architecture before the
+RTL started. The last six rows were found later, while the interface was
+being specified, and got the same treatment.
+
+A covering test that does not exist yet is marked "not written yet". Its
+planned name is the one used in ``verification.rst``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - R1
+     - The activation time was compared with the timebase of the previous
+       cycle. With an increment of 2.5 ns, ``time(b-1)`` = 39,997.5 and
+       ``time(b)`` = 40,000, an activation at 40,000 (on the boundary) or
+       39,998 flipped one slot late, 16.8 cycles after the time.
+     - high
+     - In cycle ``b-1`` the controller compares the registered look-ahead
+       ``time_next`` with the activation time, so the flip lands at the
+       first boundary ``b`` with ``time(b) >= T``.
+     - ``top_flip_sweep`` (every cycle position of a slot, on the boundary
+       included) and the lateness assertion; not written yet
+   * - R2
+     - A late arm was checked only at boundaries. With the time reached at
+       cycle 16,004, a walk ending at 16,008 and the boundary at 16,016, the
+       arm flipped although the walk was running at the activation time.
+     - high
+     - The same compare runs in every cycle and rejects the arm at once if
+       the time is reached while the arm is held or walking.
+     - ``top_late_arm`` (time before, at and after the end of the walk);
+       not written yet
+   * - R3
+     - Banked RAMs were not initialized after reset. After power-up, ACL
+       rows, actions and policer configuration held random words, the first
+       frames got random permits and egress masks, and scrub flooded the
+       log.
+     - high
+     - After reset a boot image is written into both banks of every banked
+       RAM, roots and globals are reset to drop, and the ports open only
+       afterwards.
+     - ``top_random_init`` (random initial state, every decision before the
+       first activation checked) and the netlist reset check from X; not
+       written yet
+   * - R4
+     - An orphan frame end shifted every later charge. The header of a
+       1,518-byte frame arrived during initialization (ready low), and its
+       frame end after the open cycle was paired with the next frame, so
+       every later charge on that port was off by one.
+     - high
+     - Each port keeps an open-header flag. A frame end pairs only with its
+       port's open header, an orphan is discarded and counted, and a
+       missing one closes the frame and releases its reservation.
+     - ``top_frame_end`` (frame end dropped, duplicated, and offered for a
+       header during reset); not written yet
+   * - R5
+     - Read-modify-writes re-encoded uncorrectable words. A double-bit error
+       in a policer token count was refilled and written back with fresh
+       check bits as about -2^63, the policer denied forever and scrub saw a
+       clean word.
+     - high
+     - No read-modify-write re-encodes an uncorrectable word. A policer
+       word is repaired to an empty bucket, a counter is zeroed and flagged,
+       moves and SYNC skip the word, and table words stay poisoned until a
+       host repair.
+     - ``top_ecc_rmw`` (injection into policer state, counters and hashed
+       buckets during moves and SYNC); not written yet
+   * - R6
+     - The checksum of a hashed table was the XOR of per-entry CRCs, which
+       is linear. With {A->3, B->7} expected and {A->7, B->3} in the shadow,
+       the XORs are equal, the arm passed, and A's frames got B's label.
+     - high
+     - Sum modulo 2^32 of the per-entry CRC-32.
+     - ``top_walk_swap`` (results swapped between two keys must reject); not
+       written yet
+   * - R7
+     - 128 expanded trie nodes could not hold the rated prefixes.
+       10.k.1.0/24 for k = 1 to 127 needs 129 nodes, and the worst case is
+       3,074 nodes per view, about 25 Mbit as full arrays.
+     - high
+     - Compressed stride-8 nodes (run bitmap and packed entries), larger
+       pools, and a lookup budget of 52 cycles.
+     - ``top_trie_capacity`` (worst-case spread of 512 IPv4 and 256 IPv6
+       prefixes, and a realistic vehicle routing set); not written yet
+   * - R8
+     - Trie protection by membership bits while lookups follow pointers. A
+       shadow node 5 pointed to node 9 with bits 00. After the flip node 9
+       was live but outside the active view, so a later host write to it
+       rerouted active traffic.
+     - high
+     - Lookups check their tag's bit on every node, entry and result, and a
+       clear bit is a miss with ``lookup_fault``. No host write can set an
+       active bit.
+     - ``top_trie_protect`` and the formal property that host writes never
+       alter the active epoch; not written yet
+   * - R9
+     - A policer shared by several ports admitted one uncharged frame per
+       port. Ten ports started 1,518-byte frames together into one 1 Mb/s
+       policer with a 1,600-byte burst. All ten checks saw a full bucket, and
+       15,180 bytes were admitted against a limit of 3,243.
+     - medium
+     - Each admitted frame reserves its expected length until its frame
+       end. A frame is admitted while tokens minus reservations are
+       positive.
+     - ``top_policer_shared`` (one policer shared by every Ethernet port);
+       not written yet
+   * - R10
+     - Policer and counter updates raced frame-end charges. A charge read
+       policer 7 at ``c`` and wrote at ``c+k``, a check read it at ``c+1``
+       and wrote the pre-charge count at ``c+1+k``, so 1,518 bytes were
+       never charged.
+     - medium
+     - One fixed-depth read-modify-write pipeline per stateful RAM, with
+       forwarding from a write to a read of the same index.
+     - ``top_policer_rmw`` (back-to-back check and charge of one index,
+       counter sums against the model); not written yet
+   * - L1
+     - A cuckoo path that revisits a slot destroyed an active entry. The
+       new key's path ran from slot 3 (entry A) to slot 9 (entry B), whose
+       other place was slot 3 again. The search counted slot 3 as freed by
+       A's move, so the backward execution wrote B over A before A had
+       moved.
+     - high
+     - The read-only search never uses a slot already on its own path. It
+       tries another victim or reports ``ST_FULL``.
+     - unit test ``hash_table`` with forced collision chains; the
+       8-kick insertion is not built yet
+   * - L2
+     - The trie pools were too small for a full replacement policy beside
+       the active one, so a complete policy change had to be split across
+       two activations and some frames saw a mix.
+     - high
+     - Pools and buckets hold two disjoint full rated sets, one per view.
+     - ``top_trie_capacity`` with both views full; not written yet
+   * - L3
+     - A repair let the host change the active policy. Repairing an
+       uncorrectable trie entry with new content changed the active view's
+       routing without an activation.
+     - high
+     - A repair writes the shadow content and leaves the word poisoned for
+       the active view, so active lookups keep the safe action until a
+       checked activation replaces it.
+     - ``top_repair``; repair is not built yet
+   * - L4
+     - The checksums left out the trie's packed entries. A wrong child
+       pointer or result index in the shadow passed the walk and
+       misrouted traffic after the flip.
+     - high
+     - The trie checksum covers nodes, packed entries, results and roots,
+       each with its membership.
+     - ``top_walk_trie``; the checksum walk is not built yet
+   * - L5
+     - A missing frame end on a port that then went quiet kept its
+       reservation forever. A policer shared with other ports lost that
+       many bytes of headroom for good.
+     - medium
+     - An open header closes after the open-header timeout
+       (``HDR_TIMEOUT``), releases its reservation and is counted.
+     - ``top_frame_end`` with a port that goes quiet; not written yet
+   * - L6
+     - Repairing a policer word left a negative or wrapped reservation
+       count. A frame end released a reservation taken before the repair,
+       and the count wrapped to about 2^32, so the policer denied everything.
+     - medium
+     - The reservation count saturates at zero on every release.
+     - ``top_ecc_rmw`` with a frame end after the repair; not written yet

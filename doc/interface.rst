@@ -1,0 +1,1840 @@
+Interface specification
+=======================
+
+Wight-ACL takes the header of every frame from its Ethernet and CAN ports and
+gives each one a decision descriptor a fixed number of cycles later. A
+decision is the merge of a ternary ACL scan, a route lookup and the per-epoch
+default policy. Two epoch views of every table exist. The host writes only
+the shadow view and switches the views at one timebase instant. This note
+specifies what is seen at the ports and registers. It is written so that a
+transaction-level reference model and top-level tests can be built from it
+alone. Struct and enum names are those of ``wg_pkg``. The microarchitecture
+is described in ``architecture.rst``.
+
+All numbers are decimal unless written in hexadecimal (``0x``). Bit ranges
+are ``[msb:lsb]``. A packed struct is listed from its most significant field
+down, as in ``wg_pkg``. A byte sequence of a multi-byte value is little-endian
+(byte 0 holds bits 7:0) unless a field is said to be in network order.
+
+Builds
+------
+
+One RTL serves three builds, chosen by the ``Build`` parameter of
+``wg_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - large
+     - small
+     - formal
+   * - 1G Ethernet ports
+     - 0-7
+     - 0-3
+     - 0-1
+   * - 2.5G Ethernet ports
+     - 8-9
+     - none
+     - none
+   * - CAN ports
+     - 10-25
+     - 4-11
+     - 2-3
+   * - ``NumEth``, ``NumCan``, ``NumPorts``
+     - 10, 16, 26
+     - 4, 8, 12
+     - 2, 2, 4
+   * - calendar slots of 16 cycles
+     - 16
+     - 8
+     - 4
+   * - ACL rules (lanes x rows)
+     - 256 (16 x 16)
+     - 64 (4 x 16)
+     - 8 (1 x 8)
+   * - buckets per way, label tables and FDB
+     - 512
+     - 128
+     - 4
+   * - buckets per way, CAN route table
+     - 1024
+     - 128
+     - 4
+   * - trie nodes, entries, results
+     - 8192, 32768, 2048
+     - 2048, 8192, 512
+     - 64, 256, 32
+   * - policers, rule counters
+     - 256
+     - 64
+     - 4
+
+The formal build exists only for the proofs (4 ports, 8 rules). It follows
+every rule of this note at its own sizes. The hashed tables and trie pools of
+the large and small builds hold two disjoint full rated sets, one per view,
+so the whole policy can be replaced in one activation.
+
+Clock and reset
+---------------
+
+The block has one clock (``clk_i``, 400 MHz) and one active-low
+asynchronous reset (``rst_ni``), synchronized inside for release. After the
+internal reset is released, the block initializes its memories (see
+`Reset and initialization`_). While ``rst_ni`` is low and until the
+initialization ends, no port accepts a transfer: every ``ready`` output is
+low, a frame-end pulse is ignored, ``desc_valid_o`` and ``irq_o`` are low and
+the AXI4 master drives no ``valid``. The first cycle in which the ports are
+open is called the open cycle. A transfer offered in the open cycle is
+accepted and served like any other.
+
+Top-level ports
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - dir
+     - meaning
+   * - ``clk_i``
+     - 1
+     - in
+     - core clock
+   * - ``rst_ni``
+     - 1
+     - in
+     - asynchronous reset, active low
+   * - ``eth_tdata_i[NumEth]``
+     - 64
+     - in
+     - header snoop data, frame byte 0 in ``tdata[7:0]`` of the first beat
+   * - ``eth_tkeep_i[NumEth]``
+     - 8
+     - in
+     - valid bytes of the beat with ``tlast``, contiguous from bit 0
+   * - ``eth_tlast_i[NumEth]``
+     - 1
+     - in
+     - last beat of the snoop
+   * - ``eth_tvalid_i[NumEth]``, ``eth_tready_o[NumEth]``
+     - 1
+     - in, out
+     - AXI4-Stream handshake; ``tready`` is high in every open cycle
+   * - ``eth_fe_valid_i[NumEth]``
+     - 1
+     - in
+     - frame-end pulse, no handshake
+   * - ``eth_fe_bytes_i[NumEth]``
+     - 16
+     - in
+     - frame length in bytes including the FCS
+   * - ``eth_fe_fcs_ok_i[NumEth]``
+     - 1
+     - in
+     - FCS check passed
+   * - ``can_valid_i[NumCan]``, ``can_ready_o[NumCan]``
+     - 1
+     - in, out
+     - CAN record handshake; ``ready`` is high in every open cycle
+   * - ``can_rec_i[NumCan]``
+     - 156
+     - in
+     - CAN record (``can_fields_t``)
+   * - ``desc_valid_o[NumPorts]``
+     - 1
+     - out
+     - decision pulse, no handshake
+   * - ``desc_o[NumPorts]``
+     - 72
+     - out
+     - decision descriptor (``desc_t``)
+   * - ``s_axil_*``
+     - 16-bit address, 32-bit data
+     - in, out
+     - AXI4-Lite slave (``awaddr``, ``awvalid``, ``awready``, ``wdata``,
+       ``wstrb``, ``wvalid``, ``wready``, ``bresp``, ``bvalid``, ``bready``,
+       ``araddr``, ``arvalid``, ``arready``, ``rdata``, ``rresp``,
+       ``rvalid``, ``rready``)
+   * - ``m_axi_*``
+     - 64-bit address, 128-bit data
+     - in, out
+     - AXI4 write master for the log ring (``awid[3:0]``, ``awaddr``,
+       ``awlen``, ``awsize``, ``awburst``, ``awvalid``, ``awready``,
+       ``wdata``, ``wstrb``, ``wlast``, ``wvalid``, ``wready``, ``bid``,
+       ``bresp``, ``bvalid``, ``bready``)
+   * - ``irq_o[NumIrq]``
+     - 1 each
+     - out
+     - one level line per cause, index as ``irq_cause_e``
+
+Port arrays are packed with index 0 first. CAN record ``k`` belongs to port
+``NumEth + k``.
+
+Frames, headers and decisions
+-----------------------------
+
+The header of an Ethernet frame completes in the cycle in which its snoop
+beat with ``tlast`` is accepted. The header of a CAN frame completes in the
+cycle in which its record is accepted. Call that cycle ``c``. Unless the
+header is lost (below), the port drives ``desc_valid_o`` for exactly one
+cycle, ``c + D``, with the frame's descriptor, where ``D`` is the fixed delay
+of the port's class. Decisions of one port leave in header order.
+
+.. list-table:: Fixed delay ``D`` in cycles
+   :header-rows: 1
+
+   * - class
+     - large
+     - small
+     - formal
+   * - 1G Ethernet
+     - 320
+     - 192
+     - 128
+   * - 2.5G Ethernet
+     - 160
+     -
+     -
+   * - CAN
+     - 4160
+     - 1088
+     - 192
+
+Every port has a release queue of 4 entries, one per header whose decision
+has not left. A header that completes while 4 entries are taken is lost: it
+gets no descriptor, it is counted in ``LOST[p]`` and it raises
+``IRQ_DEC_FAULT``. An entry is freed in the cycle after its descriptor
+leaves. Under the rated traffic (minimum gap on every port) no header is
+lost.
+
+The snoop
+~~~~~~~~~
+
+The snoop carries the frame from the destination MAC address on, without
+FCS, cut after 128 bytes (16 beats). Every beat but the last carries 8 bytes.
+The snoop length is ``8 * (beats - 1) + popcount(tkeep)`` of the last beat.
+Beats after the 16th and before ``tlast`` are accepted and ignored. A snoop
+shorter than 128 bytes is the whole frame. Beats offered before the open
+cycle are not accepted and belong to no header.
+
+Frame ends
+~~~~~~~~~~
+
+Every Ethernet frame is followed by one frame-end pulse, after its header
+completes and before the next header of the port completes. A frame end in
+the same cycle as a header completion on its port belongs to that header.
+Each Ethernet port keeps one open-header flag. It is set by every header
+completion (lost headers included) and cleared by the frame end that follows
+or by the open-header timeout. The events are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - outcome
+   * - frame end, flag set
+     - pairs with the open header; charges (see `Policers`_ and
+       `Rule counters`_); flag cleared
+   * - frame end, flag clear
+     - orphan: discarded, ``FE_ORPHAN[p]`` incremented
+   * - header completes, flag set
+     - the previous frame closes without charge, its reservation is
+       released, ``FE_MISSING[p]`` incremented
+   * - flag set for ``HDR_TIMEOUT`` cycles since the header completed
+     - same as the previous row; the timeout is off when ``HDR_TIMEOUT`` is
+       0
+
+A frame end that arrives before its header's result exists is held by the
+port and charged once the result is known. The FCS status does not change
+any charge or count.
+
+Key queues and the calendar
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A completed header becomes a lookup request (``lookup_req_t``) that is
+written into its port's key queue ``ParserLat`` = 6 cycles after completion
+for Ethernet and ``CanKeyLat`` = 2 cycles for CAN. A key queue holds two
+requests. A request that arrives at a full queue is dropped and counted in
+``KEYQ_OVF[p]``, even if a request leaves the queue in the same cycle. Its
+release entry then overruns.
+
+The calendar time-slices the lookup pipeline into slots of 16 cycles. The
+first cycle of a slot is its boundary (phase 0). After the internal reset is
+released, the calendar starts with slot 0 at phase 0 and runs without stop.
+Round ``r`` (counted from 0) is one pass over all slots. At the boundary of
+a port slot, the head request of that port's queue is dispatched if it was
+written in an earlier cycle. A request written in the boundary cycle waits
+for the next occurrence. The CAN slot of round ``r`` serves CAN port
+``r mod NumCan`` (counted from the first CAN port), whether or not that port
+has a request. A spare slot serves one host test lookup or nothing. The
+calendar position can be read in ``CAL_POS``.
+
+.. list-table:: Calendar map (slot: owner)
+   :header-rows: 1
+
+   * - build
+     - slots
+   * - large
+     - 0: port 8, 1: port 0, 2: port 9, 3: port 1, 4: port 2, 5: port 8,
+       6: port 3, 7: port 9, 8: port 4, 9: CAN, 10: port 8, 11: port 5,
+       12: port 9, 13: port 6, 14: port 7, 15: spare
+   * - small
+     - 0: port 0, 1: spare, 2: port 1, 3: CAN, 4: port 2, 5: spare,
+       6: port 3, 7: spare
+   * - formal
+     - 0: port 0, 1: port 1, 2: CAN, 3: spare
+
+A dispatched lookup carries the epoch register's value in its boundary cycle
+(its epoch tag) and reads every table in the view of that tag. A release
+entry whose result is not present at its due cycle (the request was dropped,
+or the lookup was late) overruns: the port emits an overrun descriptor (see
+`Overrun descriptor`_), ``OVERRUN[p]`` is incremented and
+``IRQ_DEC_FAULT`` is raised. A result that arrives later is discarded.
+
+Decision descriptor
+-------------------
+
+``desc_t``, 72 bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - [71]
+     - ``permit``
+     - forward the frame
+   * - [70:39]
+     - ``egress``
+     - egress port mask, bit ``p`` for port ``p``; zero when ``permit`` is 0
+   * - [38:31]
+     - ``tunnel``
+     - tunnel index, 0 for none
+   * - [30:28]
+     - ``queue``
+     - egress queue
+   * - [27]
+     - ``remark_en``
+     - rewrite the DSCP
+   * - [26:21]
+     - ``remark_dscp``
+     - new DSCP
+   * - [20]
+     - ``mirror``
+     - copy to the mirror port
+   * - [19]
+     - ``log``
+     - the action asks for a log
+   * - [18]
+     - ``epoch``
+     - epoch tag of the lookup (active epoch for an overrun)
+   * - [17]
+     - ``rule_hit``
+     - an ACL rule decided
+   * - [16:9]
+     - ``rule``
+     - rule index, 0 when ``rule_hit`` is 0
+   * - [8]
+     - ``reason.no_match``
+     - no rule matched, default action used
+   * - [7]
+     - ``reason.default_route``
+     - route lookup missed, default route used
+   * - [6]
+     - ``reason.safe``
+     - an uncorrectable word was read, safe action used
+   * - [5]
+     - ``reason.overrun``
+     - no result at the due cycle
+   * - [4]
+     - ``reason.policer_exceed``
+     - dropped by a policer
+   * - [3]
+     - ``reason.lookup_fault``
+     - the trie walk met an item outside its view
+   * - [2]
+     - ``reason.parse.malformed``
+     - parser flag
+   * - [1]
+     - ``reason.parse.truncated``
+     - parser flag
+   * - [0]
+     - ``reason.parse.beyond_window``
+     - parser flag
+
+Lookup request
+--------------
+
+``lookup_req_t`` is 628 bits. The same image is written into the
+``TEST_REQ`` registers for a host test lookup (word ``k`` holds bits
+``[32k+31:32k]``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - [627:623]
+     - ``port``
+     - source port
+   * - [622:619]
+     - ``handle``
+     - release entry (ignored by a test lookup)
+   * - [618:616]
+     - ``kind``
+     - ``frame_kind_e``: 0 L2, 1 IPv4, 2 IPv6, 4 CAN CC, 5 CAN FD, 6 CAN XL
+   * - [615]
+     - ``flags.malformed``
+     -
+   * - [614]
+     - ``flags.truncated``
+     -
+   * - [613]
+     - ``flags.beyond_window``
+     -
+   * - [612:565]
+     - ``eth.dst_mac``
+     - network order, frame byte 0 in bits [47:40]
+   * - [564:517]
+     - ``eth.src_mac``
+     - network order
+   * - [516:515]
+     - ``eth.vlan_count``
+     - 0, 1 or 2 tags
+   * - [514:503]
+     - ``eth.vid``
+     - outer tag, 0 when untagged
+   * - [502:500]
+     - ``eth.pcp``
+     - outer tag, 0 when untagged
+   * - [499:484]
+     - ``eth.ethertype``
+     - after the tags
+   * - [483:356]
+     - ``eth.src_ip``
+     - network order; IPv4 in bits [31:0]
+   * - [355:228]
+     - ``eth.dst_ip``
+     - network order; IPv4 in bits [31:0]
+   * - [227:220]
+     - ``eth.ip_proto``
+     - IPv4 protocol, IPv6 final next header
+   * - [219:214]
+     - ``eth.dscp``
+     -
+   * - [213]
+     - ``eth.fragment``
+     -
+   * - [212]
+     - ``eth.non_first_fragment``
+     -
+   * - [211]
+     - ``eth.l4_valid``
+     -
+   * - [210:195]
+     - ``eth.l4_src``
+     - TCP or UDP source port
+   * - [194:179]
+     - ``eth.l4_dst``
+     - TCP or UDP destination port
+   * - [178:173]
+     - ``eth.tcp_flags``
+     - URG ACK PSH RST SYN FIN
+   * - [172:157]
+     - ``eth.length_hint``
+     - bytes a policer reserves, 0 when unknown
+   * - [156]
+     - ``eth.length_exact``
+     - the snoop was the whole frame
+   * - [155:127]
+     - ``can.id``
+     - 11-bit identifiers in bits [10:0]
+   * - [126]
+     - ``can.ide``
+     -
+   * - [125]
+     - ``can.fdf``
+     -
+   * - [124]
+     - ``can.xlf``
+     -
+   * - [123]
+     - ``can.rtr``
+     -
+   * - [122:112]
+     - ``can.dlc``
+     - XL: 11-bit length code (bytes - 1)
+   * - [111:104]
+     - ``can.sdt``
+     -
+   * - [103:96]
+     - ``can.vcid``
+     -
+   * - [95:64]
+     - ``can.af``
+     -
+   * - [63:0]
+     - ``can.data``
+     - data byte 0 in bits [63:56]
+
+An Ethernet request has every ``can`` field zero, and a CAN request has every
+``eth`` field and flag zero. The CAN record is copied as given. Its kind is
+CAN XL when ``xlf`` is set, else CAN FD when ``fdf`` is set, else CAN CC.
+
+Ethernet parsing
+~~~~~~~~~~~~~~~~
+
+The parser reads the snoop as follows. Fields not reached, or that do not
+apply to the kind, are zero.
+
+* Bytes 0-5 are the destination MAC, 6-11 the source MAC, 12-13 a type. A
+  type of 0x8100 or 0x88A8 is a tag: its TCI gives ``pcp`` (bits 15:13) and
+  ``vid`` (bits 11:0) of the first tag, and the next two bytes are the next
+  type. At most two tags are parsed. The type after them is ``ethertype``.
+  The L2 header is ``14 + 4 * vlan_count`` bytes.
+* ``ethertype`` 0x0800 gives kind IPv4, 0x86DD kind IPv6, anything else kind
+  L2. A snoop shorter than 14 bytes is kind L2 with ``truncated``.
+* IPv4: ``dscp`` is TOS[7:2], ``ip_proto`` the protocol byte, and the
+  addresses bytes 12-19. Version not 4, IHL below 5 or total length below
+  ``IHL * 4`` sets ``malformed``, and no L4 header is parsed. MF set or
+  fragment offset non-zero sets ``fragment``. Offset non-zero sets
+  ``non_first_fragment``, and no L4 header is parsed. The L4 header starts
+  at ``IHL * 4``.
+* IPv6: version not 6 sets ``malformed``, and nothing after the fixed header
+  is parsed. ``dscp`` is traffic class[7:2]. Up to two extension headers of
+  types 0, 43, 44, 60 and 51 are walked, with lengths ``(len + 1) * 8``, 8
+  for the fragment header and ``(len + 2) * 4`` for AH. ``ip_proto`` is the
+  last next-header value read. A fragment header with its M flag set or a
+  non-zero offset sets ``fragment``, and a non-zero offset sets
+  ``non_first_fragment`` (no L4 header). A third extension header stops the
+  walk with ``beyond_window`` set and ``l4_valid`` 0, and ``ip_proto`` is
+  its type.
+* TCP (6) gives the ports and ``tcp_flags`` (byte 13, bits 5:0). UDP (17)
+  gives the ports and zero flags. ``l4_valid`` is set only when the whole
+  fixed L4 header (TCP 20 bytes, UDP 8 bytes) lies in the snoop. The L4
+  fields are zero when ``l4_valid`` is 0.
+
+Every header the parser walks (Ethernet with its tags, IPv4 with options,
+the IPv6 fixed header, each extension header, the fixed TCP or UDP header)
+must lie wholly in the snoop. The first that does not sets ``truncated`` if
+the snoop is shorter than 128 bytes, or ``beyond_window`` if it is 128
+bytes, and the parse stops there. Fields of L2 and L3 headers up to the cut
+are still given, with missing bytes read as zero. The ``malformed`` checks
+use only fields that lie wholly in the snoop.
+
+``length_hint`` and ``length_exact``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - ``length_exact``
+     - ``length_hint``
+   * - snoop shorter than 128 bytes
+     - 1
+     - snoop bytes + 4
+   * - 128 bytes, IPv4, total length in the snoop, not malformed
+     - 0
+     - total length + L2 header + 4
+   * - 128 bytes, IPv6, payload length in the snoop, not malformed
+     - 0
+     - payload length + 40 + L2 header + 4
+   * - otherwise
+     - 0
+     - 0 (a policer reserves ``MAX_FRAME``)
+
+The hint saturates at 65535.
+
+ACL key
+-------
+
+The 128-bit key (``acl_key_t``) has one of two layouts. Labels come from the
+label tables of the lookup's view. A miss gives label 0, and label 0 is
+never stored. MAC+VLAN labels are looked up with ``{vid, src_mac}`` and
+``{vid, dst_mac}``. IPv4 frames look up both addresses in the IPv4 label
+table, IPv6 frames in the IPv6 label table. Frames of kind L2 get IP labels
+0.
+
+.. list-table:: ``acl_key_eth_t`` (kinds L2, IPv4, IPv6)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [127:120]
+     - ``l2_dst_label``
+   * - [119:112]
+     - ``l2_src_label``
+   * - [111:104]
+     - ``ip_dst_label``
+   * - [103:96]
+     - ``ip_src_label``
+   * - [95:91]
+     - ``port``
+   * - [90:88]
+     - ``kind``
+   * - [87:85]
+     - ``flags`` (malformed, truncated, beyond_window)
+   * - [84]
+     - ``non_first_fragment``
+   * - [83:72]
+     - ``vid``
+   * - [71:69]
+     - ``pcp``
+   * - [68:53]
+     - ``ethertype``
+   * - [52:45]
+     - ``ip_proto``
+   * - [44:39]
+     - ``dscp``
+   * - [38:23]
+     - ``l4_src``
+   * - [22:7]
+     - ``l4_dst``
+   * - [6:1]
+     - ``tcp_flags``
+   * - [0]
+     - ``l4_valid``
+
+.. list-table:: ``acl_key_can_t`` (CAN kinds)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [127:99]
+     - ``id``
+   * - [98]
+     - ``ide``
+   * - [97]
+     - ``rtr``
+   * - [96]
+     - reserved, 0
+   * - [95:91]
+     - ``port``
+   * - [90:88]
+     - ``kind``
+   * - [87:85]
+     - ``flags``, 0
+   * - [84]
+     - reserved, 0
+   * - [83:73]
+     - ``dlc``
+   * - [72:65]
+     - ``sdt``
+   * - [64:57]
+     - ``vcid``
+   * - [56:25]
+     - ``af``
+   * - [24:1]
+     - data bytes 0 to 2 (byte 0 in [24:17])
+   * - [0]
+     - reserved, 0
+
+``port``, ``kind`` and ``flags`` sit in the same bits in both layouts, so one
+rule can select on them for every frame.
+
+Lookup and resolution
+---------------------
+
+ACL scan
+~~~~~~~~
+
+Rule ``i`` of bank ``e`` holds a 128-bit value, a 128-bit mask and a valid
+bit. It matches key ``k`` when it is valid and
+``((k ^ value) & mask) == 0`` (a mask bit of 1 compares that key bit). The
+rule index is ``row * lanes + lane``, and the lowest matching index wins. The
+scan reads the bank of the lookup's epoch tag. If the first rule whose word
+is uncorrectable comes before every matching rule, or the winner's action
+word is uncorrectable, the scan reports the safe case.
+
+Routes
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - frame
+     - table
+     - key
+   * - CAN kinds
+     - CAN route (5)
+     - ``{port, ide, id}`` (35 bits)
+   * - IPv4 or IPv6 and ``dst_mac`` equal to the view's ``ROUTER_MAC``
+     - trie (6)
+     - IPv4 ``dst_ip[31:0]``, IPv6 ``dst_ip[127:64]``
+   * - every other Ethernet frame
+     - L2 FDB (4)
+     - ``{vid, dst_mac}`` (60 bits)
+
+A miss gives the epoch's default route and ``reason.default_route``. A trie
+walk that meets a clear membership bit is a miss and also sets
+``reason.lookup_fault``.
+
+The trie walk uses the root of the lookup's view and family. A root with its
+valid bit clear is a miss without fault. Otherwise, at each level (4 for
+IPv4, 8 for IPv6) the walk takes the next address byte ``k``, from the most
+significant, and:
+
+#. reads node ``n``; a clear membership bit for the view is a fault;
+#. reads entry ``base + popcount(bitmap[k:0]) - 1``, where bit 0 of the
+   bitmap counts as set whatever is stored; a clear membership bit is a
+   fault;
+#. if the entry's result is valid, remembers its result index;
+#. if the entry's child is valid and this is not the last level, continues
+   at the child node, else stops.
+
+If a result index was remembered, the walk reads that result. A clear
+membership bit is a fault, otherwise the result is a hit. No remembered
+result is a miss. Pointer fields are used modulo their pool size.
+
+Resolution
+~~~~~~~~~~
+
+Let ``G`` be the globals of the lookup's epoch tag.
+
+#. If any word the lookup read was uncorrectable (the scan's safe case, a
+   label, FDB or CAN route word, a trie word, or the policer configuration),
+   the action is ``G.safe_action``, the route ``G.safe_route``,
+   ``reason.safe`` is set, ``rule_hit`` is 0 and ``no_match`` and
+   ``default_route`` are 0. ``rule_hit`` and ``rule`` still give the
+   scan's result. When the uncorrectable word was a label, the key itself
+   was unreliable, so a model must not check ``rule_hit`` and ``rule``.
+#. Otherwise the action is the winner's (``rule_hit`` 1, ``rule`` its
+   index), or ``G.default_action`` with ``reason.no_match``. The route is
+   the route hit, or ``G.default_route`` with ``reason.default_route``.
+#. ``permit`` is the action's. ``egress`` is the route's if ``permit``,
+   else 0. ``tunnel`` is the action's if non-zero, else the route's.
+   ``queue`` is the action's if non-zero, else the route's. ``remark_en``,
+   ``remark_dscp``, ``mirror`` and ``log`` are the action's. ``epoch`` is the
+   epoch tag. ``reason.parse`` is the request's flags. ``lookup_fault`` is
+   set whenever the walk faulted.
+#. If ``permit`` is 1, the action's ``police`` bit is set and the lookup is
+   not a test lookup, policer ``policer`` checks the frame. An exceed sets
+   ``permit`` and ``egress`` to 0 and sets ``reason.policer_exceed``.
+
+``action_t`` (32 bits) is the format of every action word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [31]
+     - ``permit``
+   * - [30]
+     - ``log``
+   * - [29]
+     - ``mirror``
+   * - [28]
+     - ``police``
+   * - [27:20]
+     - ``policer``
+   * - [19:17]
+     - ``queue``
+   * - [16]
+     - ``remark_en``
+   * - [15:10]
+     - ``remark_dscp``
+   * - [9:2]
+     - ``tunnel``
+   * - [1:0]
+     - reserved, 0
+
+``route_res_t`` (43 bits) is ``egress`` [42:11], ``tunnel`` [10:3] and
+``queue`` [2:0].
+
+Overrun descriptor
+~~~~~~~~~~~~~~~~~~
+
+An overrun descriptor is built from the safe action and safe route of the
+epoch active in the due cycle, merged as in step 3 above, with ``epoch`` the
+active epoch, ``rule_hit`` 0, ``rule`` 0, ``reason.overrun`` and
+``reason.safe`` set and every other reason bit 0.
+
+Registers
+---------
+
+The AXI4-Lite slave decodes a 16-bit byte address space of 32-bit registers.
+The address must be a multiple of 4 and a write must have ``wstrb`` = 0xF.
+The slave serves one read and one write at a time, independently. Register
+writes take effect in the cycle after the write is accepted (``AW`` and
+``W`` both taken).
+
+Responses:
+
+* An access to an address not listed below gets SLVERR. Reads with SLVERR
+  return 0.
+* A write to a read-only register gets SLVERR. A read of a write-only
+  register returns 0 with OKAY.
+* A write that would touch the active view, or that arrives while the shadow
+  is locked, gets SLVERR and changes nothing.
+* Every other access gets OKAY.
+
+Access types: RO read-only, RW read-write, WO write-only, W1C write 1 to
+clear, WC a write of any value clears. Per-port and per-table rows are mapped
+only for existing ports and tables (for example, ``OVERRUN[p]`` for
+``p < NumPorts``).
+
+64-bit values are accessed as two words, tear-free in the CLINT/ACLINT timer
+pattern of the reference documents. Reading the low word of a hardware-driven
+value (``TIME``, ``FLIP_TIME``) returns bits [31:0] of the accept cycle and
+latches bits [63:32] of the same cycle. Reading the high word returns that
+latched word. Writing the low word of a 64-bit register holds the value.
+Writing the high word commits both halves in one cycle. A read returns the
+committed value. ``ROUTER_MAC`` and ``LOG_BASE`` follow the same write rule.
+
+Identification and build
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x57474143
+     - "WGAC"
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - [31:16] major, [15:0] minor
+   * - 0x0008
+     - ``BUILD``
+     - RO
+     - build
+     - [1:0] ``build_e``, [15:8] slots, [23:16] ACL lanes, [31:24] ACL rows
+   * - 0x000C
+     - ``PORTS``
+     - RO
+     - build
+     - [7:0] 1G ports, [15:8] 2.5G ports, [23:16] CAN ports, [31:24] all
+       ports
+   * - 0x0010
+     - ``HASH_SIZE``
+     - RO
+     - build
+     - [15:0] buckets per way of the label tables and FDB, [31:16] of the CAN
+       route table
+   * - 0x0014
+     - ``TRIE_SIZE``
+     - RO
+     - build
+     - [15:0] trie nodes, [31:16] trie entries
+   * - 0x0018
+     - ``POOLS``
+     - RO
+     - build
+     - [15:0] trie results, [31:16] policers and rule counters
+   * - 0x001C
+     - ``DELAY_ETH``
+     - RO
+     - build
+     - [15:0] ``D`` of 1G ports, [31:16] ``D`` of 2.5G ports (0 without
+       such ports)
+   * - 0x0020
+     - ``DELAY_CAN``
+     - RO
+     - build
+     - [15:0] ``D`` of CAN ports
+   * - 0x0024
+     - ``CAL_POS``
+     - RO
+     - 0
+     - [3:0] phase, [7:4] slot, [12:8] CAN port index served by this round,
+       all of the cycle in which the read is accepted
+
+Control and status
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0040
+     - ``CTRL``
+     - RW
+     - 0x1
+     - [0] ``SCRUB_EN`` scrub the active view
+   * - 0x0044
+     - ``STATUS``
+     - RO
+     - 0x1
+     - [0] ``INIT_DONE``, [1] ``EPOCH`` active epoch, [2] ``CMD_BUSY``,
+       [3] ``TEST_BUSY``, [4] ``LOG_RUN``, [5] ``LOCKED`` shadow locked
+   * - 0x0050
+     - ``MAX_FRAME``
+     - RW
+     - 1522
+     - [15:0] bytes reserved for a frame of unknown length
+   * - 0x0054
+     - ``HDR_TIMEOUT``
+     - RW
+     - 65536
+     - open-header timeout in cycles, 0 off
+
+``INIT_DONE`` reads 1 in every access that is served, because the slave
+takes no access before the initialization ends. ``MAX_FRAME``,
+``HDR_TIMEOUT`` and ``CTRL`` are not per epoch. They can be
+written in any state and apply from the cycle after the write.
+
+Epoch control
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0100
+     - ``ACT_TIME_LO``
+     - RW
+     - 0
+     - activation time [31:0], nanoseconds
+   * - 0x0104
+     - ``ACT_TIME_HI``
+     - RW
+     - 0
+     - activation time [63:32]; commits
+   * - 0x0108
+     - ``EPOCH_CMD``
+     - WO
+     -
+     - [1:0] 1 ARM, 2 DISARM, 3 SYNC, 0 no effect
+   * - 0x010C
+     - ``EPOCH_STATE``
+     - RO
+     - 0
+     - [2:0] state (0 IDLE, 1 HELD, 2 WALK, 3 ARMED, 4 DRAIN, 5 SYNC),
+       [4] active epoch
+   * - 0x0110
+     - ``EPOCH_RESULT``
+     - RO
+     - 0
+     - [2:0] last outcome (0 none, 1 activated, 2 rejected, 3 disarmed,
+       4 synced), [6:4] reject reason (0 none, 1 late, 2 checksum, 3
+       uncorrectable word), [24:16] checksum mismatch mask
+   * - 0x0114
+     - ``FLIP_TIME_LO``
+     - RO
+     - 0
+     - timebase at the last flip boundary [31:0]; latches the high word
+   * - 0x0118
+     - ``FLIP_TIME_HI``
+     - RO
+     - 0
+     - latched [63:32]
+   * - 0x0140 + 4k
+     - ``EXP_CRC[k]``, k = 0-8
+     - RW
+     - 0
+     - expected checksum ``k``
+   * - 0x0180 + 4k
+     - ``WALK_CRC[k]``, k = 0-8
+     - RO
+     - 0
+     - checksum ``k`` computed by the last walk
+
+Checksum ``k`` is that of table id ``k`` for ``k`` = 0-7, and checksum 8
+covers the globals. Rule counters have none. ``ACT_TIME`` and ``EXP_CRC``
+follow the lock rule of the shadow (see `Locking`_).
+
+Timebase
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0200
+     - ``TIME_LO``
+     - RO
+     - 0
+     - integer nanoseconds [31:0]; latches the high word
+   * - 0x0204
+     - ``TIME_HI``
+     - RO
+     - 0
+     - latched [63:32]
+   * - 0x0208
+     - ``INCR_LO``
+     - RW
+     - 0x80000000
+     - increment per cycle, fraction (2^-32 ns)
+   * - 0x020C
+     - ``INCR_HI``
+     - RW
+     - 0x00000002
+     - increment per cycle, integer ns; commits
+   * - 0x0210
+     - ``ADJUST``
+     - WO
+     -
+     - signed nanoseconds added once
+   * - 0x0218
+     - ``STEP_LO``
+     - RW
+     - 0
+     - new time [31:0]
+   * - 0x021C
+     - ``STEP_HI``
+     - RW
+     - 0
+     - new time [63:32]; commits and sets the timebase
+   * - 0x0220
+     - ``TIMER_CMP_LO``
+     - RW
+     - 0xFFFFFFFF
+     - software timer compare [31:0]
+   * - 0x0224
+     - ``TIMER_CMP_HI``
+     - RW
+     - 0xFFFFFFFF
+     - [63:32]; commits
+
+The timebase is a 64.32 fixed-point count of nanoseconds. ``time(c)`` is its
+integer part in cycle ``c``, and ``time(c + 1) = time(c) + INCR`` with the
+fraction carried. It resets to 0 and counts from the end of reset, also
+during initialization. The look-ahead ``time_next(c)`` equals
+``time(c + 1)``. For a timebase write whose committing word is accepted in
+cycle ``w``:
+
+* ``INCR``: the new increment is added from ``time(w + 2) = time(w + 1) +
+  INCR`` on.
+* ``ADJUST``: ``time(w + 2)`` gets the value added once.
+* ``STEP``: ``time(w + 2)`` is the written value with a zero fraction.
+
+``IRQ_TIMER`` is raised in every cycle in which ``time >= TIMER_CMP``.
+
+Per-epoch globals
+~~~~~~~~~~~~~~~~~
+
+These registers read and write the shadow bank of ``globals_t``. The
+router MAC is per epoch, so a new router MAC takes effect with the flip. They follow
+the lock rule of the shadow.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0300
+     - ``DEFAULT_ACTION``
+     - RW
+     - 0
+     - ``action_t`` used when no rule matches
+   * - 0x0304
+     - ``DEFAULT_ROUTE_EGRESS``
+     - RW
+     - 0
+     - egress mask of the default route
+   * - 0x0308
+     - ``DEFAULT_ROUTE_INFO``
+     - RW
+     - 0
+     - [7:0] tunnel, [10:8] queue
+   * - 0x030C
+     - ``SAFE_ACTION``
+     - RW
+     - 0
+     - ``action_t`` used on an uncorrectable read
+   * - 0x0310
+     - ``SAFE_ROUTE_EGRESS``
+     - RW
+     - 0
+     - egress mask of the safe route
+   * - 0x0314
+     - ``SAFE_ROUTE_INFO``
+     - RW
+     - 0
+     - [7:0] tunnel, [10:8] queue
+   * - 0x0318
+     - ``ROUTER_MAC_LO``
+     - RW
+     - 0
+     - router MAC bits [31:0]
+   * - 0x031C
+     - ``ROUTER_MAC_HI``
+     - RW
+     - 0
+     - [15:0] router MAC bits [47:32]; commits
+
+Table commands
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0400
+     - ``CMD_TABLE``
+     - RW
+     - 0
+     - [3:0] table id
+   * - 0x0404
+     - ``CMD_OP``
+     - RW
+     - 0
+     - [3:0] ``tbl_op_e``
+   * - 0x0408
+     - ``CMD_TARGET``
+     - RW
+     - 0
+     - [3:0] RAM within the table
+   * - 0x040C
+     - ``CMD_VIEW``
+     - RW
+     - 0
+     - [0] view read by ``TBL_READ`` and ``TBL_FIND``
+   * - 0x0410
+     - ``CMD_INDEX``
+     - RW
+     - 0
+     - [15:0] index or slot
+   * - 0x0414
+     - ``CMD_COUNT``
+     - RW
+     - 0
+     - [15:0] number of items of ``TBL_FILL``
+   * - 0x0418
+     - ``CMD_GO``
+     - WO
+     -
+     - any value starts the command
+   * - 0x041C
+     - ``CMD_STATUS``
+     - RO
+     - 0
+     - [0] ``BUSY``, [1] ``DONE``, [6:4] ``tbl_status_e`` of the last
+       command
+   * - 0x0440 + 4k
+     - ``CMD_DATA[k]``, k = 0-9
+     - RW
+     - 0
+     - command data bits [32k+31:32k]
+   * - 0x0480 + 4k
+     - ``CMD_RSP[k]``, k = 0-9
+     - RO
+     - 0
+     - response data bits [32k+31:32k]
+
+The write to ``CMD_GO`` sends the command to its table and is answered when
+the table's response arrives. ``BUSY`` is set from the accept of that write
+to the response. ``DONE`` is cleared by ``CMD_GO`` and set with the status
+and response data. ``IRQ_CMD_DONE`` is raised at every completion. The
+``CMD_GO`` write gets SLVERR when the status is ``ST_PROTECT`` or
+``ST_LOCKED``, and when the table id or op is not listed below (the status
+then reads ``ST_BAD_INDEX`` and nothing changes). Every other status is
+answered with OKAY. ``TBL_SYNC`` is issued only by the epoch controller, so
+a host ``TBL_SYNC`` is an op not listed.
+
+Host test lookup
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0500 + 4k
+     - ``TEST_REQ[k]``, k = 0-19
+     - RW
+     - 0
+     - ``lookup_req_t`` bits [32k+31:32k] (bits above 627 are 0)
+   * - 0x0580
+     - ``TEST_VIEW``
+     - RW
+     - 0
+     - [0] view searched
+   * - 0x0584
+     - ``TEST_GO``
+     - WO
+     -
+     - any value starts a test lookup
+   * - 0x0588
+     - ``TEST_STATUS``
+     - RO
+     - 0
+     - [0] ``BUSY``, [1] ``DONE``
+   * - 0x0590 + 4k
+     - ``TEST_RESULT[k]``, k = 0-2
+     - RO
+     - 0
+     - ``desc_t`` bits [32k+31:32k] (bits above 71 are 0)
+
+``TEST_GO`` copies the request and view, sets ``BUSY`` and clears ``DONE``.
+The lookup is dispatched at the next boundary of a spare slot and runs the
+whole pipeline in the named view, whatever the epoch register holds. Its
+``epoch`` field is that view. It skips the policer check and changes no
+policer, counter, log or event counter. ``BUSY`` clears and ``DONE`` sets
+when ``TEST_RESULT`` is written, and ``IRQ_CMD_DONE`` is raised. A
+``TEST_GO`` written while ``BUSY`` is held until the running lookup ends.
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0600
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [9:0] one bit per cause
+   * - 0x0604
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [9:0]
+   * - 0x0608
+     - ``IRQ_PENDING``
+     - RO
+     - 0
+     - [9:0] status and enable
+
+``irq_o[i]`` equals ``IRQ_STATUS[i] & IRQ_ENABLE[i]``. A status bit is set
+in every cycle in which its condition holds. When the condition and a write
+of 1 meet in one cycle, the bit stays set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bit
+     - cause
+     - condition
+   * - 0
+     - ``IRQ_ACTIVATED``
+     - drain after a flip ended
+   * - 1
+     - ``IRQ_ARM_REJECT``
+     - an arm was rejected
+   * - 2
+     - ``IRQ_ECC_CORR``
+     - a single-bit error was corrected
+   * - 3
+     - ``IRQ_ECC_UNCORR``
+     - an uncorrectable word was read by a lookup, scrub, walk or command
+   * - 4
+     - ``IRQ_LOG_PEND``
+     - ``LOG_HEAD != LOG_TAIL`` (level)
+   * - 5
+     - ``IRQ_LOG_OVF``
+     - a log record was dropped
+   * - 6
+     - ``IRQ_LOG_BUSERR``
+     - a log write got an error response
+   * - 7
+     - ``IRQ_DEC_FAULT``
+     - an overrun or a lost header
+   * - 8
+     - ``IRQ_CMD_DONE``
+     - a table command, SYNC or test lookup completed
+   * - 9
+     - ``IRQ_TIMER``
+     - ``time >= TIMER_CMP`` (level)
+
+Log ring
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0700
+     - ``LOG_BASE_LO``
+     - RW
+     - 0
+     - ring base [31:5]; [4:0] read 0
+   * - 0x0704
+     - ``LOG_BASE_HI``
+     - RW
+     - 0
+     - ring base [63:32]; commits
+   * - 0x0708
+     - ``LOG_SIZE``
+     - RW
+     - 0
+     - [16:0] ring size in records, 2 to 65536
+   * - 0x070C
+     - ``LOG_HEAD``
+     - RO
+     - 0
+     - [15:0] next record the hardware writes
+   * - 0x0710
+     - ``LOG_TAIL``
+     - RW
+     - 0
+     - [15:0] next record software reads
+   * - 0x0714
+     - ``LOG_CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``
+   * - 0x0718
+     - ``LOG_STATUS``
+     - RO
+     - 0
+     - [0] ``RUN``, [1] ``BUSERR``, [7:4] writes outstanding, [12:8] FIFO
+       level
+   * - 0x071C
+     - ``LOG_OVF``
+     - WC
+     - 0
+     - records dropped, saturating
+
+A write to ``LOG_BASE`` or ``LOG_SIZE`` while ``ENABLE`` is 1, a size outside
+2 to 65536 or a ``LOG_TAIL`` at or above the size gets SLVERR. Writing
+``LOG_SIZE`` sets head and tail to 0.
+
+Event counters
+~~~~~~~~~~~~~~
+
+Every event counter is 32 bits, saturates at 0xFFFFFFFF, resets to 0 and is
+cleared by a write of any value (WC).
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - counts
+   * - 0x1000 + 4p
+     - ``KEYQ_OVF[p]``, p < ``NumPorts``
+     - requests dropped at a full key queue
+   * - 0x1080 + 4p
+     - ``OVERRUN[p]``, p < ``NumPorts``
+     - overrun descriptors
+   * - 0x1100 + 4p
+     - ``LOST[p]``, p < ``NumPorts``
+     - headers lost at a full release queue
+   * - 0x1180 + 4p
+     - ``FE_ORPHAN[p]``, p < ``NumEth``
+     - frame ends without an open header
+   * - 0x1200 + 4p
+     - ``FE_MISSING[p]``, p < ``NumEth``
+     - open headers closed without a frame end
+   * - 0x1280 + 4t
+     - ``ECC_CORR[t]``, t = 0-8
+     - corrected single-bit errors of table ``t``
+   * - 0x12C0 + 4t
+     - ``ECC_UNCORR[t]``, t = 0-8
+     - uncorrectable words of table ``t``
+
+Tables
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - table
+     - kind
+     - targets
+   * - 0
+     - ACL
+     - banked
+     - 0 rule rows, 1 actions
+   * - 1
+     - MAC+VLAN labels
+     - hashed, 60-bit key, 8-bit label
+     - 0
+   * - 2
+     - IPv4 labels
+     - hashed, 32-bit key, 8-bit label
+     - 0
+   * - 3
+     - IPv6 labels
+     - hashed, 128-bit key, 8-bit label
+     - 0
+   * - 4
+     - L2 FDB
+     - hashed, 60-bit key, ``route_res_t``
+     - 0
+   * - 5
+     - CAN route
+     - hashed, 35-bit key, ``route_res_t``
+     - 0
+   * - 6
+     - trie
+     - versioned, roots banked
+     - 0 nodes, 1 entries, 2 results, 3 roots
+   * - 7
+     - policers
+     - configuration banked, state shared
+     - 0 configuration, 1 state
+   * - 8
+     - rule counters
+     - shared
+     - 0
+
+Banked state has one copy per view (ACL rows and actions, policer
+configuration, trie roots, globals). Versioned state has one copy with one
+membership bit per view (hashed entries, trie nodes, entries and results).
+An item is in view ``e`` when its bit ``e`` is set.
+
+Command data images
+~~~~~~~~~~~~~~~~~~~
+
+Bits of the 320-bit command data (``CMD_DATA``) and response
+(``CMD_RSP``). Unlisted bits are 0 in a response and ignored in a command.
+``v0`` and ``v1`` are the membership bits of views 0 and 1. In a write, only
+the shadow view's bit is taken and the active bit is kept by hardware.
+
+.. list-table::
+   :header-rows: 1
+
+   * - table, target
+     - image
+     - content bytes
+   * - ACL, 0
+     - [127:0] value, [255:128] mask, [256] valid
+     - 33
+   * - ACL, 1
+     - [31:0] ``action_t``
+     - 4
+   * - hashed (1-5)
+     - [127:0] key, [191:128] result, [192] ``v0``, [193] ``v1``
+     - key, result
+   * - trie, 0 node
+     - [255:0] bitmap, [271:256] entry base, [272] ``v0``, [273] ``v1``
+     - 34
+   * - trie, 1 entry
+     - [0] child valid, [16:1] child node, [17] result valid,
+       [33:18] result index, [34] ``v0``, [35] ``v1``
+     - 5
+   * - trie, 2 result
+     - [42:0] ``route_res_t``, [63] ``v0``, [64] ``v1``
+     - 6
+   * - trie, 3 root
+     - [15:0] node, [16] valid; index 0 IPv4, 1 IPv6
+     - 3
+   * - policers, 0 configuration
+     - [31:0] rate in bytes per ns (2^-32 units), [63:32] burst in bytes
+     - 8
+   * - policers, 1 state
+     - [63:0] tokens (signed, 2^-32 bytes), [95:64] reserved bytes,
+       [159:96] last update (ns)
+     -
+   * - rule counters, 0
+     - [63:0] packets, [127:64] bytes, [128] invalid
+     -
+
+Hashed keys are ``{vid, mac}`` (vid in [59:48]) for tables 1 and 4, the
+address for tables 2 and 3, and ``{port, ide, id}`` (port in [34:30]) for
+table 5. Their key is 8, 4, 16, 8 and 5 bytes long and their result 1, 1, 1,
+6 and 6 bytes (a label table's result is [135:128]).
+
+Commands
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - op
+     - tables
+     - action
+   * - ``TBL_NOP``
+     - all
+     - nothing, ``ST_OK``
+   * - ``TBL_READ``
+     - all
+     - returns the item at ``INDEX``; for banked state the copy of
+       ``CMD_VIEW``; for versioned state the stored item with both bits
+   * - ``TBL_WRITE``
+     - 0, 6, 7 (target 0), 8
+     - writes the item at ``INDEX`` (shadow bank or shadow membership)
+   * - ``TBL_FILL``
+     - 0, 6, 7 (target 0), 8
+     - writes the same image to ``COUNT`` items from ``INDEX``
+   * - ``TBL_INSERT``
+     - 1-5
+     - inserts the key and result into the shadow view
+   * - ``TBL_DELETE``
+     - 1-5
+     - removes the key from the shadow view
+   * - ``TBL_FIND``
+     - 1-5
+     - searches the key in ``CMD_VIEW``; returns the item or
+       ``ST_NOT_FOUND``
+   * - ``TBL_REPAIR``
+     - 0-8
+     - rewrites an uncorrectable word (below)
+
+Status:
+
+* ``ST_BAD_INDEX``: an index, or a fill range, outside the target, or a
+  label of 0 given to an insert. Nothing changes.
+* ``ST_PROTECT``: the command would change the content of an item in the
+  active view, write an active root, or write policer state. Only the
+  item's shadow bit may change. A fill checks its whole range first and
+  writes nothing if any item is protected.
+* ``ST_LOCKED``: a command that changes shadow state while the shadow is
+  locked.
+* ``ST_FULL``: an insert found no free slot within 8 kicks. Nothing moves.
+* ``ST_NOT_FOUND``: a delete or find without the key in the view.
+* ``ST_UE``: the command read an uncorrectable word it needed. Nothing
+  changes.
+
+Hashed tables hold two ways of 4-entry buckets and a 4-entry stash. Slot
+``s`` is way 0 for ``s < 4B``, way 1 for ``4B <= s < 8B`` and the stash for
+``8B <= s < 8B + 4``, with ``B`` buckets per way and four slots a bucket.
+The bucket of a key in way ``w`` is an H3 hash: index bit ``r`` is the
+parity of the key ANDed with row ``HashRows[w][r]`` of ``wg_hash_pkg``
+(a constant table made by ``dv/scripts/gen_hash_matrix.py``). A view holds at most one
+entry per key. A freed slot reads as zero. ``TBL_INSERT`` into the shadow
+view ``s`` (active view ``a``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - entries with the key
+     - outcome
+   * - in ``s`` with the same result
+     - nothing changes
+   * - in ``s`` and ``a`` with another result
+     - its ``s`` bit is cleared and a new entry in ``s`` only is made
+   * - in ``s`` only, another result
+     - its result is rewritten
+   * - none in ``s``; one in ``a`` only with the same result
+     - its ``s`` bit is set
+   * - none in ``s`` otherwise
+     - a new entry in ``s`` only is made
+
+A new entry goes into a free slot of either bucket or the stash. Failing
+that, the engine searches, reading only, for a path of at most 8 kicks that
+ends in a free slot, and never uses a slot already on its own path. A found
+path is executed from its free end backward, each move writing the new place
+before the old one is overwritten. A moved entry keeps both bits, so a
+lookup never misses an entry of its view during moves. ``TBL_DELETE`` clears the shadow bit and
+frees the slot when both bits are clear.
+
+A trie write may change only an item's shadow bit when the item is in the
+active view. A root read returns the root of ``CMD_VIEW``, and a root write
+goes to the shadow view's root of that family. A node
+whose shadow bit is clear may point to anything, because lookups check
+membership.
+
+Policer state can only be read and repaired. Rule counters can be read,
+written and filled in every state, and a write clears ``invalid``.
+
+``TBL_REPAIR`` takes the same image as a write. For banked state and
+counters it is a write. For versioned state it writes the given content
+and shadow bit even when the item is in the active view, and marks the word
+poisoned for the active view. Lookups of that view still read it as
+uncorrectable, so they keep the safe action until an activation replaces the
+view. The mark is cleared by the next write of the word in a later shadow
+view and by SYNC. For policer state, a repair sets an empty bucket (tokens
+0, reserved 0, last update now) whatever the image.
+
+Epoch sequence
+--------------
+
+The epoch register names the active view. The other view is the shadow.
+
+#. IDLE. Shadow writes and commands are accepted.
+#. ``EPOCH_CMD`` = ARM (only in IDLE) enters HELD and locks the shadow.
+   HELD lasts until every table's command engine is idle.
+#. WALK. Every table computes the checksum of its shadow view in its free
+   cycles. When all are done, all nine checksums are compared with
+   ``EXP_CRC``. A match enters ARMED. A mismatch, or an uncorrectable word
+   read by the walk, rejects the arm.
+#. ARMED. In every cycle ``c`` at phase 15 (the cycle before boundary
+   ``b = c + 1``) the controller compares ``time_next(c)`` with
+   ``ACT_TIME``. If ``time_next(c) >= ACT_TIME``, the epoch register
+   toggles, so the lookup dispatched at ``b`` and every later one carry the
+   new epoch. The flip therefore lands at the first boundary ``b`` with
+   ``time(b) >= ACT_TIME``. ``FLIP_TIME`` records ``time(b)``.
+#. DRAIN lasts ``LookupLat + 1`` = 53 cycles (``b`` to ``b + 52``), which
+   covers the last table read of the final old-epoch lookup. Then the state returns to IDLE with outcome
+   activated, and ``IRQ_ACTIVATED`` is raised.
+
+Rejects and commands:
+
+* Late arm. In every cycle ``c`` in HELD or WALK with
+  ``time_next(c) >= ACT_TIME`` the arm is rejected at once (reason late).
+  An arm written when the time has already passed is rejected this way.
+* A reject returns to IDLE with the old epoch, sets the outcome, reason and
+  mismatch mask, and raises ``IRQ_ARM_REJECT``.
+* DISARM in HELD, WALK or ARMED returns to IDLE with outcome disarmed and no
+  interrupt. In other states it has no effect.
+* SYNC (only in IDLE) copies the active view into the shadow view of every
+  table: the active bank into the shadow bank of every banked RAM (globals
+  included) and the active bit into the shadow bit of every versioned item.
+  Words that are uncorrectable are skipped. The shadow is locked while it
+  runs. At the end the outcome is synced and ``IRQ_CMD_DONE`` is raised.
+* ARM or SYNC outside IDLE gets SLVERR and changes nothing.
+
+A timebase step forward past ``ACT_TIME`` flips at the next boundary. A step
+backward delays the flip until the time is reached again. Without backward
+steps the flip lands never before ``ACT_TIME`` and at most 16 cycles after the
+first cycle with ``time >= ACT_TIME``.
+
+Locking
+~~~~~~~
+
+Shadow state is every table command that changes the shadow
+(``TBL_WRITE``, ``TBL_FILL``, ``TBL_INSERT``, ``TBL_DELETE``,
+``TBL_REPAIR`` on tables 0-7), the globals, ``ACT_TIME`` and ``EXP_CRC``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - a write to shadow state
+   * - IDLE
+     - performed
+   * - HELD, WALK, ARMED, SYNC
+     - locked: SLVERR (``ST_LOCKED`` for a command), nothing changes
+   * - DRAIN
+     - held until DRAIN ends, then performed
+
+Reads, ``TBL_READ``, ``TBL_FIND``, test lookups and rule-counter commands
+are served in every state.
+
+Checksums
+---------
+
+Checksums are CRC-32 with the zlib conventions (``zlib.crc32`` of the byte
+sequence). The walk covers the shadow view only. An item's content bytes are
+the first bytes of its command data image (table above) in little-endian
+order, without the membership bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - covers
+     - byte sequence
+   * - 0
+     - ACL shadow bank
+     - for every rule in index order, its 33 row bytes; then for every rule
+       in index order, its 4 action bytes
+   * - 1-5
+     - hashed tables
+     - sum modulo 2^32, over the entries in the shadow view, of the CRC-32
+       of the entry's key bytes followed by its result bytes; 0 for an
+       empty view
+   * - 6
+     - trie
+     - for every node in index order, a membership byte and 34 content
+       bytes; then every entry (membership byte, 5 bytes); then every
+       result (membership byte, 6 bytes); then the shadow view's IPv4 and
+       IPv6 roots (3 bytes each)
+   * - 7
+     - policer configuration, shadow bank
+     - for every policer in index order, 8 bytes
+   * - 8
+     - globals, shadow bank
+     - router MAC (6 bytes), ``DEFAULT_ACTION`` (4 bytes), default route (6 bytes of the packed
+       ``route_res_t``), ``SAFE_ACTION`` (4), safe route (6)
+
+The membership byte is 1 when the item's shadow bit is set and 0 otherwise.
+Membership bits inside the content bytes (trie entries) read as zero. An
+item outside the shadow view contributes zero content bytes, so the
+checksum depends only on the view. Each hashed table is summed over its own
+entries, so the checksum does not depend on placement.
+
+Policers
+--------
+
+The policers are not built yet (see ``known_issues.rst``). Until they are,
+the ``police`` bit has no effect and ``policer_exceed`` is never set. Each
+policer has a configuration per view (rate ``R``
+in 2^-32 bytes per ns and burst ``B`` in bytes) and one shared state
+(tokens ``T`` in 2^-32 bytes, signed; reserved bytes ``V``; last update
+``U``).
+
+* Refill at time ``t`` (integer ns): ``e = t - U`` if ``t >= U``, else 0,
+  capped at 2^24. ``T = min(T + R * e, B * 2^32)`` and ``U = t``. The active
+  view's rate and burst are used, except that a check uses the view of the
+  lookup's tag. A background sweep refills every policer at least every
+  2^20 ns, so the cap never binds under rated use.
+* Check of an Ethernet frame: refill, then admit if ``T > V * 2^32``. An
+  admitted frame adds its ``length_hint``, or ``MAX_FRAME`` when the hint is
+  0, to ``V``. A frame that is not admitted changes nothing more.
+* Check of a CAN frame: refill, then admit as above, and an admitted frame
+  subtracts its payload bytes from ``T`` at once. Payload bytes are 0 for
+  ``rtr``, ``dlc + 1`` for XL, ``min(dlc, 8)`` for CC, and the FD table
+  (9: 12, 10: 16, 11: 20, 12: 24, 13: 32, 14: 48, 15: 64) otherwise.
+* Charge at the frame end of an admitted Ethernet frame: refill, subtract
+  the frame-end byte count from ``T`` (which may go negative), and subtract
+  the frame's reservation from ``V``. A frame closed without a frame end
+  only subtracts its reservation. ``V`` saturates at 0 on every release.
+* An uncorrectable state word is repaired to an empty bucket before use, so
+  that check exceeds. An uncorrectable configuration word makes the
+  decision safe.
+
+The check uses the timebase of a cycle at a fixed offset from the lookup's
+dispatch. A check and a charge of one policer less than 64 cycles apart may
+be applied in either order. Each policer admits within 0.1% of rate times
+time plus burst, or within one maximum frame, whichever is larger.
+
+Rule counters
+-------------
+
+Rule counter ``i`` holds 64-bit packet and byte counts for rule index ``i``.
+An Ethernet frame whose descriptor has ``rule_hit`` adds one packet and its
+frame-end byte count at its frame end. A CAN frame with ``rule_hit`` adds one
+packet and its payload bytes at its decision. Test lookups, overruns, lost
+headers and frames closed without a frame end count nothing. An
+uncorrectable counter word is zeroed, flagged ``invalid`` and then updated.
+Host access to a counter and an update of it are serialized in either order.
+
+Log
+---
+
+Deny-with-log decisions (``permit`` 0 and ``log`` 1), policer exceeds, safe
+decisions, overruns, lost headers and uncorrectable words found outside
+lookups each make one 32-byte record. A decision that meets several causes
+makes one record with the first of safe, overrun, policer exceed and deny.
+No record is made while ``LOG_CTRL.ENABLE`` is 0.
+
+.. list-table:: Log record
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0-7
+     - timebase in ns when the record is made (between header completion
+       and descriptor)
+   * - 8-23
+     - the ACL key; for an uncorrectable word, byte 8 table id, byte 9
+       target, bytes 10-11 index; 0 for a lost header
+   * - 24
+     - port
+   * - 25
+     - rule index
+   * - 26
+     - cause: 1 deny, 2 policer exceed, 3 safe, 4 overrun, 5 lost, 6
+       uncorrectable word
+   * - 27
+     - [0] epoch, [1] permit, [2] rule_hit, [3] safe, [4] policer_exceed,
+       [5] no_match
+   * - 28-31
+     - the action word applied
+
+Records enter a FIFO of 16. The master takes them in order and writes record
+``h`` (``h`` = ``LOG_HEAD``) to ``LOG_BASE + 32 * h`` as one 2-beat burst:
+``awlen`` 1, ``awsize`` 4 (16 bytes), ``awburst`` INCR, ``awid`` 0, all
+``wstrb`` set, record byte 0 in ``wdata[7:0]`` of the first beat. Up to 4
+writes are outstanding. The head advances by one, modulo ``LOG_SIZE``, for
+each OKAY response, in order. The ring is full when one more write would
+make the head (counting outstanding writes) equal to ``LOG_TAIL``. A record
+that meets a full FIFO, or a full ring when it is taken from the FIFO, is
+dropped, counted in ``LOG_OVF`` and raises ``IRQ_LOG_OVF``.
+
+An error response (SLVERR or DECERR) stops the engine: ``ENABLE`` is
+cleared, ``BUSERR`` is set and ``IRQ_LOG_BUSERR`` is raised. The head stays
+at the failed record. Records whose writes were issued after the failed one
+are dropped and counted. Records still in the FIFO are kept. Writing
+``ENABLE`` = 1 clears ``BUSERR`` and resumes at the head. Clearing ``ENABLE``
+lets outstanding writes finish and keeps the FIFO.
+
+Reset and initialization
+------------------------
+
+Asserting ``rst_ni`` sets every register to its reset value, abandons every
+frame, lookup, command, test lookup and log write in flight (no descriptor
+is given for a header completed before the reset) and closes every port.
+After the release, the block writes the boot image, then opens the ports.
+The boot image is:
+
+* ACL rows of both banks: value 0, mask 0, valid 0 (never match); actions
+  of both banks 0 (drop);
+* globals of both banks 0 (drop, zero egress, router MAC 0);
+* policer configuration of both banks 0; policer state empty; rule counters
+  0;
+* every hashed entry, trie node, entry and result with both bits clear and
+  zero content, and no poison marks;
+* trie roots invalid, epoch 0, timebase 0.
+
+Every frame after the open cycle, until the host loads a policy, is dropped
+with ``no_match`` and ``default_route``.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - a read and a write of one register accepted in one cycle
+     - the read returns the value before the write
+   * - two host writes
+     - served one at a time in arrival order; a held write (``CMD_GO``,
+       a write in DRAIN, ``TEST_GO`` while busy) holds the ones behind it,
+       while reads go on
+   * - a command while its table's engine is busy (scrub, walk, moves)
+     - held until the table is ready; ``CMD_STATUS.BUSY`` reads 1
+   * - a shadow write during DRAIN
+     - held until DRAIN ends, then performed
+   * - a shadow write during HELD, WALK, ARMED or SYNC
+     - SLVERR, nothing changes
+   * - a test lookup across a flip
+     - uses the view named in ``TEST_VIEW``
+   * - a test lookup and a command in flight
+     - order free unless the host waits for ``TEST_STATUS.DONE``
+   * - scrub and a host write of one word
+     - serialized by the table's sequencer in either order; the word ends
+       with the host's content
+   * - an insertion move and a lookup
+     - the lookup finds every entry of its view
+   * - a lookup and the flip
+     - the lookup uses its epoch tag throughout
+   * - a late-arm compare and the end of a walk in one cycle
+     - rejected as late
+   * - a DISARM accepted in the cycle of a flip decision
+     - the flip proceeds and DRAIN follows
+   * - an event and a clear of its counter in one cycle
+     - the counter reads 1
+   * - an interrupt condition and its W1C in one cycle
+     - the status bit stays set
+   * - a frame end and a header completion on one port in one cycle
+     - the frame end belongs to the new header
+   * - a policer check and a charge less than 64 cycles apart
+     - applied in either order
+   * - a counter update and a host write of that counter
+     - applied in either order
+   * - a key arrives at a full queue while one leaves
+     - the key is dropped
+   * - a ``LOG_TAIL`` write and a head advance in one cycle
+     - the full test uses the tail from the cycle after the write
