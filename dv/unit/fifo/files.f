@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/wg_fifo.sv
+dv/unit/fifo/fifo_depth_check.sv
+dv/unit/fifo/tb_fifo.sv
