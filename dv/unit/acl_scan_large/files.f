@@ -1,0 +1,13 @@
++incdir+rtl
+rtl/wg_pkg.sv
+rtl/wg_secded_pkg.sv
+rtl/wg_secded_enc.sv
+rtl/wg_secded_dec.sv
+rtl/wg_fakeram_tile.sv
+rtl/wg_ram_1p.sv
+rtl/wg_ecc_ram.sv
+rtl/wg_acl_best.sv
+rtl/wg_acl_maint.sv
+rtl/wg_acl_scan.sv
+dv/unit/acl_scan/tb_acl_scan_bench.sv
+dv/unit/acl_scan_large/tb_acl_scan_large.sv
