@@ -1,0 +1,647 @@
+// Testbench body of the route trie, shared by the small and large runs.
+module trie_bench #(
+    parameter wg_pkg::build_e Build = wg_pkg::BUILD_SMALL,
+    parameter int unsigned NumCases = 1,
+    parameter string Cases[NumCases] = '{"dv/tests/cases/trie_vehicle.txt"},
+    parameter bit RunFaults = 1'b0,
+    parameter int unsigned WatchdogCycles = 2_000_000
+);
+
+  import wg_pkg::*;
+
+  localparam int unsigned NumNodes = build_cfg(Build).trie_nodes;
+  localparam int unsigned NumEntries = build_cfg(Build).trie_entries;
+  localparam int unsigned NumResults = build_cfg(Build).trie_results;
+  localparam int unsigned NodeMemberPos = 272;
+  localparam int unsigned EntryMemberPos = 34;
+  localparam int unsigned ResultMemberPos = 63;
+  localparam int unsigned RootValidPos = 16;
+  localparam int unsigned PtrW = 16;
+  localparam int unsigned NodeDataW = 256 + $clog2(NumEntries) + 2;
+  localparam int unsigned EntryDataW = 2 + $clog2(NumNodes) + $clog2(NumResults) + 2;
+  localparam int unsigned ResultDataW = RouteResW + 2;
+  localparam int unsigned NodeCodeW = NodeDataW + wg_secded_pkg::secded_check_bits(NodeDataW);
+  localparam int unsigned EntryCodeW = EntryDataW + wg_secded_pkg::secded_check_bits(EntryDataW);
+  localparam int unsigned ResultCodeW = ResultDataW + wg_secded_pkg::secded_check_bits(ResultDataW);
+  localparam logic [3:0] TargetNode = 4'd0;
+  localparam logic [3:0] TargetEntry = 4'd1;
+  localparam logic [3:0] TargetResult = 4'd2;
+  localparam logic [3:0] TargetRoot = 4'd3;
+
+  typedef struct {
+    bit active;  // lookup with the active tag, else the shadow tag
+    bit family;
+    logic [127:0] addr;
+    bit hit;
+    bit fault;
+    bit ue;
+    route_res_t route;
+    longint unsigned due;
+  } probe_t;
+
+  // DUT
+
+  logic clk;
+  logic rst_n;
+  logic epoch;
+  logic start;
+  logic family;
+  logic [127:0] addr;
+  logic start_epoch;
+  logic res_valid;
+  trie_res_t res;
+  logic cmd_valid;
+  logic cmd_ready;
+  tbl_cmd_t cmd;
+  logic rsp_valid;
+  tbl_rsp_t rsp;
+  logic init_done;
+  logic ecc_corr;
+  logic ecc_uncorr;
+
+  wg_trie #(
+      .Build(Build)
+  ) u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .epoch_i      (epoch),
+      .start_i      (start),
+      .family_i     (family),
+      .addr_i       (addr),
+      .start_epoch_i(start_epoch),
+      .res_valid_o  (res_valid),
+      .res_o        (res),
+      .cmd_valid_i  (cmd_valid),
+      .cmd_ready_o  (cmd_ready),
+      .cmd_i        (cmd),
+      .rsp_valid_o  (rsp_valid),
+      .rsp_o        (rsp),
+      .init_done_o  (init_done),
+      .ecc_corr_o   (ecc_corr),
+      .ecc_uncorr_o (ecc_uncorr)
+  );
+
+  // CLOCK, WATCHDOG AND COUNTERS
+
+  longint unsigned cycle;
+  int unsigned corr_count;
+  int unsigned uncorr_count;
+  int unsigned checked;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s (cycle %0d)", reason, cycle);
+    $finish;
+  endtask
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(negedge clk);
+      cycle++;
+      if (cycle > WatchdogCycles) begin
+        fail("watchdog expired");
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && ecc_corr) corr_count++;
+    if (rst_n && ecc_uncorr) uncorr_count++;
+  end
+
+  // LOOKUP DRIVER AND SCOREBOARD
+
+  probe_t probes[$];
+  probe_t launched[$];
+  probe_t inflight[$];
+  bit probe_gap;  // leave some slots empty
+
+  initial begin
+    probe_t probe;
+    start = 1'b0;
+    family = 1'b0;
+    addr = '0;
+    start_epoch = 1'b0;
+    forever begin
+      @(posedge clk);
+      start <= 1'b0;
+      if (rst_n && init_done && (cycle % SlotCycles == 0) && probes.size() != 0 &&
+          (!probe_gap || $urandom_range(
+              0, 7
+          ) != 0)) begin
+        probe = probes.pop_front();
+        start <= 1'b1;
+        family <= probe.family;
+        addr <= probe.addr;
+        start_epoch <= probe.active ? epoch : !epoch;
+        launched.push_back(probe);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    probe_t probe;
+    if (rst_n && start) begin
+      probe = launched.pop_front();
+      probe.due = cycle + TrieLat;
+      inflight.push_back(probe);
+    end
+    if (rst_n && res_valid) begin
+      if (inflight.size() == 0) begin
+        fail("lookup result without a lookup");
+      end
+      probe = inflight.pop_front();
+      if (probe.due != cycle) begin
+        fail($sformatf("lookup result at %0d, due at %0d", cycle, probe.due));
+      end
+      if (res.hit != probe.hit || res.fault != probe.fault || res.ue != probe.ue ||
+          (probe.hit && res.route != probe.route)) begin
+        fail($sformatf(
+             "lookup family %0d addr %h view %s: got hit %0d fault %0d ue %0d route %h, expected %0d %0d %0d %h",
+             probe.family ? 6 : 4,
+             probe.addr,
+             probe.active ? "active" : "shadow",
+             res.hit,
+             res.fault,
+             res.ue,
+             res.route,
+             probe.hit,
+             probe.fault,
+             probe.ue,
+             probe.route
+             ));
+      end
+      checked++;
+    end
+    if (rst_n && inflight.size() != 0 && inflight[0].due < cycle) begin
+      fail("lookup result missing");
+    end
+  end
+
+  task automatic drain_lookups();
+    while (probes.size() != 0 || launched.size() != 0 || inflight.size() != 0) begin
+      @(negedge clk);
+    end
+  endtask
+
+  // COMMAND DRIVER
+
+  int unsigned outstanding;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      outstanding = 0;
+    end else begin
+      if (rsp_valid) begin
+        if (outstanding == 0) fail("response without a command");
+        outstanding--;
+      end
+      if (cmd_valid && cmd_ready) begin
+        if (outstanding != 0) fail("command accepted before the last response");
+        outstanding++;
+      end
+    end
+  end
+
+  function automatic bit shadow_probe_pending();
+    foreach (probes[i]) if (!probes[i].active) return 1'b1;
+    foreach (launched[i]) if (!launched[i].active) return 1'b1;
+    foreach (inflight[i]) if (!inflight[i].active) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A shadow lookup sees the shadow as it was when the lookup was listed, so
+  // commands wait for it. Active lookups run on beside the commands.
+  task automatic command(input tbl_cmd_t request, output tbl_rsp_t response);
+    int unsigned waited;
+    while (shadow_probe_pending()) @(negedge clk);
+    @(posedge clk);
+    cmd_valid <= 1'b1;
+    cmd <= request;
+    do begin
+      @(negedge clk);
+    end while (!cmd_ready);
+    @(posedge clk);
+    cmd_valid <= 1'b0;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      if (waited > 4 * (NumNodes + NumEntries + NumResults) * SlotCycles) begin
+        fail("no response");
+      end
+    end while (!rsp_valid);
+    response = rsp;
+  endtask
+
+  function automatic tbl_cmd_t make_cmd(tbl_op_e op, logic [3:0] target, int unsigned index,
+                                        logic [CmdDataW-1:0] data);
+    tbl_cmd_t request;
+    request = '0;
+    request.op = op;
+    request.target = target;
+    request.index = CmdIndexW'(index);
+    request.data = data;
+    return request;
+  endfunction
+
+  task automatic expect_status(input tbl_cmd_t request, input int unsigned status,
+                               input string what);
+    tbl_rsp_t response;
+    command(request, response);
+    if (response.status != tbl_status_e'(status)) begin
+      fail($sformatf("%s: status %0d, expected %0d", what, response.status, status));
+    end
+  endtask
+
+  task automatic flip();
+    drain_lookups();
+    @(posedge clk);
+    epoch <= !epoch;
+  endtask
+
+  task automatic reset_block();
+    probes.delete();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    cmd_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    launched.delete();
+    inflight.delete();
+    rst_n <= 1'b1;
+    do begin
+      @(negedge clk);
+      if (res_valid) fail("lookup result during init");
+    end while (!init_done);
+  endtask
+
+  // CASE FILES
+
+  route_res_t result_routes[int];  // result index -> route of the last case
+  probe_t active_probes[$];
+
+  function automatic route_res_t make_route(logic [31:0] egress, int unsigned tunnel,
+                                            int unsigned queue);
+    route_res_t route;
+    route.egress = egress;
+    route.tunnel = TunnelW'(tunnel);
+    route.queue  = QueueW'(queue);
+    return route;
+  endfunction
+
+  task automatic run_case(input string path);
+    int fd;
+    string line;
+    string word;
+    string text;
+    int unsigned lines;
+    int fields;
+    int unsigned index;
+    int unsigned count;
+    int unsigned status;
+    int unsigned a;
+    int unsigned b;
+    int unsigned c;
+    int unsigned d;
+    int unsigned shadow;
+    logic [255:0] bitmap;
+    logic [31:0] egress;
+    logic [CmdDataW-1:0] data;
+    logic [CmdDataW-1:0] expected;
+    tbl_cmd_t request;
+    tbl_rsp_t response;
+    probe_t probe;
+    bit ended;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) fail($sformatf("cannot open %s", path));
+    void'($fgets(line, fd));
+    if (line.substr(0, 10) != "# generated") fail($sformatf("%s: no generated header", path));
+    result_routes.delete();
+    active_probes.delete();
+    lines = 1;
+    ended = 0;
+    while (!ended && $fgets(
+        line, fd
+    ) != 0) begin
+      lines++;
+      fields = $sscanf(line, "%s", word);
+      if (fields != 1) fail($sformatf("%s:%0d: empty line", path, lines));
+      data = '0;
+      case (word)
+        "build": begin
+          fields = $sscanf(line, "build %s", text);
+          if (text != ((Build == BUILD_SMALL) ? "small" : "large")) begin
+            fail($sformatf("%s is for the %s build", path, text));
+          end
+        end
+        "node": begin
+          fields = $sscanf(line, "node %d %h %d %d %d", index, bitmap, a, shadow, status);
+          if (fields != 5) fail($sformatf("%s:%0d: bad node line", path, lines));
+          data[255:0] = bitmap;
+          data[256+:PtrW] = PtrW'(a);
+          data[NodeMemberPos] = shadow[0];
+          expect_status(make_cmd(TBL_WRITE, TargetNode, index, data), status, $sformatf(
+                        "%s:%0d node write", path, lines));
+        end
+        "entry": begin
+          fields = $sscanf(line, "entry %d %d %d %d %d %d %d", index, a, b, c, d, shadow, status);
+          if (fields != 7) fail($sformatf("%s:%0d: bad entry line", path, lines));
+          data[0] = a[0];
+          data[1+:PtrW] = PtrW'(b);
+          data[17] = c[0];
+          data[18+:PtrW] = PtrW'(d);
+          data[EntryMemberPos] = shadow[0];
+          expect_status(make_cmd(TBL_WRITE, TargetEntry, index, data), status, $sformatf(
+                        "%s:%0d entry write", path, lines));
+        end
+        "fill": begin
+          fields = $sscanf(line, "fill %d %d %d %d %d %d %d %d", index, count, a, b, c, d, shadow,
+                           status);
+          if (fields != 8) fail($sformatf("%s:%0d: bad fill line", path, lines));
+          data[0] = a[0];
+          data[1+:PtrW] = PtrW'(b);
+          data[17] = c[0];
+          data[18+:PtrW] = PtrW'(d);
+          data[EntryMemberPos] = shadow[0];
+          request = make_cmd(TBL_FILL, TargetEntry, index, data);
+          request.count = CmdIndexW'(count);
+          expect_status(request, status, $sformatf("%s:%0d fill", path, lines));
+        end
+        "result": begin
+          fields = $sscanf(line, "result %d %h %d %d %d %d", index, egress, a, b, shadow, status);
+          if (fields != 6) fail($sformatf("%s:%0d: bad result line", path, lines));
+          data[RouteResW-1:0]   = make_route(egress, a, b);
+          data[ResultMemberPos] = shadow[0];
+          if (status == 0) result_routes[index] = make_route(egress, a, b);
+          expect_status(make_cmd(TBL_WRITE, TargetResult, index, data), status, $sformatf(
+                        "%s:%0d result write", path, lines));
+        end
+        "root": begin
+          fields = $sscanf(line, "root %d %d %d %d", index, a, b, status);
+          if (fields != 4) fail($sformatf("%s:%0d: bad root line", path, lines));
+          data[PtrW-1:0] = PtrW'(a);
+          data[RootValidPos] = b[0];
+          expect_status(make_cmd(TBL_WRITE, TargetRoot, index, data), status, $sformatf(
+                        "%s:%0d root write", path, lines));
+        end
+        "read": begin
+          fields = $sscanf(line, "read %d %d %d %h", a, index, status, expected);
+          if (fields != 4) fail($sformatf("%s:%0d: bad read line", path, lines));
+          command(make_cmd(TBL_READ, 4'(a), index, '0), response);
+          if (response.status != tbl_status_e'(status) ||
+              (status == 0 && response.data != expected)) begin
+            fail($sformatf(
+                 "%s:%0d read: status %0d data %h, expected %0d %h",
+                 path,
+                 lines,
+                 response.status,
+                 response.data,
+                 status,
+                 expected
+                 ));
+          end
+        end
+        "readroot": begin
+          fields = $sscanf(line, "readroot %d %d %d %d", index, a, b, c);
+          if (fields != 4) fail($sformatf("%s:%0d: bad readroot line", path, lines));
+          request = make_cmd(TBL_READ, TargetRoot, index, '0);
+          request.view = a[0];
+          command(request, response);
+          if (response.status != ST_OK || response.data[PtrW-1:0] != PtrW'(b) ||
+              response.data[RootValidPos] != c[0]) begin
+            fail($sformatf("%s:%0d root read: %h", path, lines, response.data[RootValidPos:0]));
+          end
+        end
+        "sync": expect_status(make_cmd(TBL_SYNC, TargetNode, 0, '0), 0, "sync");
+        "flip": flip();
+        "lookup": begin
+          fields = $sscanf(line, "lookup %s %d %h %d %d %h %d %d", text, a, probe.addr, b, c,
+                           egress, count, d);
+          if (fields != 8) fail($sformatf("%s:%0d: bad lookup line", path, lines));
+          probe.active = (text == "a");
+          probe.family = (a == 6);
+          probe.hit = b[0];
+          probe.fault = c[0];
+          probe.ue = 1'b0;
+          probe.route = make_route(egress, count, d);
+          probes.push_back(probe);
+          if (probe.active) active_probes.push_back(probe);
+        end
+        "end": ended = 1;
+        "#": ;
+        default: fail($sformatf("%s:%0d: unknown line %s", path, lines, word));
+      endcase
+    end
+    $fclose(fd);
+    if (!ended) fail($sformatf("%s: no end line", path));
+    drain_lookups();
+    $display("case %s: %0d lines, %0d lookups checked so far", path, lines, checked);
+  endtask
+
+  // FAULT INJECTION
+
+  // Rerun the active lookups of the last case; poisoned ones expect ue.
+  task automatic rerun(input bit poison_all4, input bit poison_all6, input bit use_slots,
+                       input bit [255:0] poison_slots, input bit use_route,
+                       input route_res_t poison_route);
+    probe_t probe;
+    foreach (active_probes[i]) begin
+      probe = active_probes[i];
+      if ((probe.family ? poison_all6 : poison_all4) ||
+          (use_slots && !probe.family && poison_slots[probe.addr[31:24]]) ||
+          (use_route && probe.hit && probe.route == poison_route)) begin
+        probe.hit = 1'b0;
+        probe.fault = 1'b0;
+        probe.ue = 1'b1;
+      end
+      probes.push_back(probe);
+    end
+    drain_lookups();
+  endtask
+
+  task automatic read_word(input logic [3:0] target, input int unsigned index,
+                           output tbl_rsp_t response);
+    command(make_cmd(TBL_READ, target, index, '0), response);
+  endtask
+
+  task automatic active_root(input int unsigned root_index, output int unsigned node);
+    tbl_cmd_t request;
+    tbl_rsp_t response;
+    request = make_cmd(TBL_READ, TargetRoot, root_index, '0);
+    request.view = epoch;
+    command(request, response);
+    if (!response.data[RootValidPos]) fail("active root not valid");
+    node = response.data[PtrW-1:0];
+  endtask
+
+  task automatic wait_scrub_pass();
+    repeat (8 * (NumNodes + NumEntries + NumResults)) @(negedge clk);
+  endtask
+
+  task automatic fault_tests();
+    int unsigned node4;
+    int unsigned node6;
+    int unsigned entries_of_slot[256];
+    int unsigned result_index;
+    int unsigned corr_before;
+    int unsigned uncorr_before;
+    int unsigned slot_entry;
+    int unsigned ones;
+    tbl_rsp_t saved;
+    tbl_rsp_t response;
+    logic [CmdDataW-1:0] data;
+    bit [255:0] slots;
+    route_res_t route;
+    route_res_t none;
+    logic [NodeCodeW-1:0] node_code;
+    logic [EntryCodeW-1:0] entry_code;
+    logic [ResultCodeW-1:0] result_code;
+
+    none = '0;
+    active_root(0, node4);
+    active_root(1, node6);
+
+    // Single error in the IPv4 root, repaired by scrub
+    corr_before = corr_count;
+    node_code = u_dut.u_node_ram.u_ram.mem[node4];
+    u_dut.u_node_ram.u_ram.mem[node4][17] = !node_code[17];
+    rerun(0, 0, 0, '0, 0, none);
+    wait_scrub_pass();
+    if (corr_count == corr_before) fail("scrub found no single error");
+    if (u_dut.u_node_ram.u_ram.mem[node4] !== node_code) fail("scrub did not repair the node");
+
+    // Double error in a result word
+    result_index = 0;
+    foreach (result_routes[i]) begin
+      foreach (active_probes[j]) begin
+        if (active_probes[j].hit && active_probes[j].route == result_routes[i]) begin
+          result_index = i;
+        end
+      end
+    end
+    route = result_routes[result_index];
+    read_word(TargetResult, result_index, saved);
+    result_code = u_dut.u_result_ram.u_ram.mem[result_index];
+    u_dut.u_result_ram.u_ram.mem[result_index][3] = !result_code[3];
+    u_dut.u_result_ram.u_ram.mem[result_index][20] = !result_code[20];
+    uncorr_before = uncorr_count;
+    rerun(0, 0, 0, '0, 1, route);
+    if (uncorr_count == uncorr_before) fail("no uncorrectable pulse");
+    read_word(TargetResult, result_index, response);
+    if (response.status != ST_UE) fail("read of a poisoned result is not ST_UE");
+    data = saved.data;
+    data[ResultMemberPos] = 1'b0;
+    expect_status(make_cmd(TBL_WRITE, TargetResult, result_index, data), ST_UE,
+                  "write over a poisoned result");
+    wait_scrub_pass();
+    if (u_dut.u_result_ram.u_ram.mem[result_index][3] == result_code[3]) begin
+      fail("scrub rewrote an uncorrectable word");
+    end
+    expect_status(make_cmd(TBL_REPAIR, TargetResult, result_index, saved.data), ST_OK,
+                  "repair of a poisoned result");
+    expect_status(make_cmd(TBL_REPAIR, TargetResult, result_index, saved.data), ST_PROTECT,
+                  "repair of a good result");
+    rerun(0, 0, 0, '0, 0, none);
+
+    // Double error in an IPv4 root entry
+    read_word(TargetNode, node4, saved);
+    ones = 0;
+    for (int slot = 0; slot < 256; slot++) begin
+      ones += 32'(saved.data[slot] || slot == 0);
+      entries_of_slot[slot] = 32'(saved.data[256+:PtrW]) + ones - 1;
+    end
+    slot_entry = entries_of_slot[10];
+    for (int slot = 0; slot < 256; slot++) begin
+      slots[slot] = (entries_of_slot[slot] == slot_entry);
+    end
+    read_word(TargetEntry, slot_entry, saved);
+    entry_code = u_dut.u_entry_ram.u_ram.mem[slot_entry];
+    u_dut.u_entry_ram.u_ram.mem[slot_entry][0] = !entry_code[0];
+    u_dut.u_entry_ram.u_ram.mem[slot_entry][5] = !entry_code[5];
+    rerun(0, 0, 1, slots, 0, none);
+    expect_status(make_cmd(TBL_REPAIR, TargetEntry, slot_entry, saved.data), ST_OK,
+                  "repair of a poisoned entry");
+    rerun(0, 0, 0, '0, 0, none);
+
+    // Double error in the IPv6 root node
+    read_word(TargetNode, node6, saved);
+    node_code = u_dut.u_node_ram.u_ram.mem[node6];
+    u_dut.u_node_ram.u_ram.mem[node6][100] = !node_code[100];
+    u_dut.u_node_ram.u_ram.mem[node6][200] = !node_code[200];
+    rerun(0, 1, 0, '0, 0, none);
+    read_word(TargetNode, node6, response);
+    if (response.status != ST_UE) fail("read of a poisoned node is not ST_UE");
+    expect_status(make_cmd(TBL_SYNC, TargetNode, 0, '0), ST_OK, "sync beside a poisoned node");
+    if (u_dut.u_node_ram.u_ram.mem[node6][100] == node_code[100]) begin
+      fail("sync rewrote an uncorrectable word");
+    end
+    expect_status(make_cmd(TBL_REPAIR, TargetNode, node6, saved.data), ST_OK,
+                  "repair of a poisoned node");
+    rerun(0, 0, 0, '0, 0, none);
+    $display("fault injection: %0d corrected and %0d uncorrectable pulses", corr_count,
+             uncorr_count);
+  endtask
+
+  // Reset in mid-traffic, then a command in the first cycle after init.
+  task automatic reset_tests();
+    probe_t   probe;
+    tbl_rsp_t response;
+    foreach (active_probes[i]) begin
+      if (i < 8) probes.push_back(active_probes[i]);
+    end
+    repeat (60) @(negedge clk);
+    epoch <= 1'b0;
+    reset_block();
+    if (epoch !== 1'b0 && epoch !== 1'b1) fail("epoch unknown");
+    command(make_cmd(TBL_READ, TargetRoot, 0, '0), response);
+    if (response.status != ST_OK || response.data[RootValidPos]) fail("root valid after reset");
+    probe = active_probes[0];
+    probe.hit = 1'b0;
+    probe.fault = 1'b0;
+    probes.push_back(probe);
+    drain_lookups();
+  endtask
+
+  // MAIN
+
+  initial begin
+    int unsigned seed;
+    if ($value$plusargs("seed=%d", seed)) begin
+      void'($urandom(seed));
+    end
+    corr_count = 0;
+    uncorr_count = 0;
+    checked = 0;
+    probe_gap = 1'b1;
+    rst_n = 1'b0;
+    epoch = 1'b0;
+    cmd_valid = 1'b0;
+    cmd = '0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    wait (init_done);
+    for (int i = 0; i < NumCases; i++) begin
+      if (i != 0) begin
+        epoch <= 1'b0;
+        reset_block();
+      end
+      run_case(Cases[i]);
+      if (RunFaults && i == 0) begin
+        fault_tests();
+        reset_tests();
+        run_case(Cases[i]);
+      end
+    end
+    if (checked == 0) fail("no lookup checked");
+    $display("%0d lookups checked in %0d cycles", checked, cycle);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

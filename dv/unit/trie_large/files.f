@@ -1,0 +1,13 @@
++incdir+rtl
+rtl/wg_pkg.sv
+rtl/wg_secded_pkg.sv
+rtl/wg_secded_enc.sv
+rtl/wg_secded_dec.sv
+rtl/wg_fakeram_tile.sv
+rtl/wg_ram_1p.sv
+rtl/wg_ecc_ram.sv
+rtl/wg_trie_walk.sv
+rtl/wg_trie_maint.sv
+rtl/wg_trie.sv
+dv/unit/trie/trie_bench.sv
+dv/unit/trie_large/tb_trie_large.sv
