@@ -1,0 +1,118 @@
+// Release line that holds every decision until its port's fixed delay.
+module wg_release
+  import wg_pkg::*;
+#(
+    parameter build_e Build = BUILD_LARGE,
+    localparam int unsigned NumPorts = num_ports(Build)
+) (
+    input logic clk_i,
+    // Assertions sample the reset as their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Allocation at header completion
+    input logic open_i,
+    input logic [NumPorts-1:0] hdr_done_i,
+    output logic [NumPorts-1:0] alloc_ok_o,
+    output logic [NumPorts-1:0][HandleW-1:0] alloc_handle_o,
+
+    // Lookup results
+    input logic wr_valid_i,
+    input release_wr_t wr_i,
+
+    // Safe decision of the active epoch
+    input logic epoch_i,
+    input globals_t [1:0] globals_i,
+
+    output logic  [NumPorts-1:0] desc_valid_o,
+    output desc_t [NumPorts-1:0] desc_o,
+    output logic  [NumPorts-1:0] overrun_o,
+    output logic  [NumPorts-1:0] lost_o
+);
+
+  `include "wg_assert.svh"
+
+  // CYCLE COUNTER
+
+  logic [CycleW-1:0] cycle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+    end
+  end
+
+  // SAFE DECISION
+  // Taken from the epoch of the due cycle itself, after the output register, because the epoch
+  // register may flip exactly at due.
+
+  desc_t safe_desc;
+  // Policer fields have no meaning for a decision without a lookup
+  /* verilator lint_off UNUSEDSIGNAL */
+  action_t safe_action;
+  /* verilator lint_on UNUSEDSIGNAL */
+  route_res_t safe_route;
+
+  assign safe_action = globals_i[epoch_i].safe_action;
+  assign safe_route  = globals_i[epoch_i].safe_route;
+
+  always_comb begin
+    safe_desc = '0;
+    safe_desc.permit = safe_action.permit;
+    safe_desc.egress = safe_action.permit ? safe_route.egress : '0;
+    safe_desc.tunnel = (safe_action.tunnel != '0) ? safe_action.tunnel : safe_route.tunnel;
+    safe_desc.queue = (safe_action.queue != '0) ? safe_action.queue : safe_route.queue;
+    safe_desc.remark_en = safe_action.remark_en;
+    safe_desc.remark_dscp = safe_action.remark_dscp;
+    safe_desc.mirror = safe_action.mirror;
+    safe_desc.log = safe_action.log;
+    safe_desc.epoch = epoch_i;
+    safe_desc.reason.overrun = 1'b1;
+    safe_desc.reason.safe = 1'b1;
+  end
+
+  // PORT QUEUES
+
+  logic  [NumPorts-1:0] alloc;
+  logic  [NumPorts-1:0] wr_port;
+  logic  [NumPorts-1:0] port_valid_q;
+  logic  [NumPorts-1:0] missing_q;
+  desc_t [NumPorts-1:0] port_desc_q;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_port
+    assign alloc[p]   = open_i && hdr_done_i[p];
+    assign wr_port[p] = wr_valid_i && (wr_i.port == PortW'(p));
+    assign lost_o[p]  = alloc[p] && !alloc_ok_o[p];
+
+    wg_release_queue #(
+        .Delay(port_delay(Build, p))
+    ) u_queue (
+        .clk_i,
+        .rst_ni,
+        .cycle_i(cycle_q),
+        .alloc_i(alloc[p]),
+        .alloc_ok_o(alloc_ok_o[p]),
+        .alloc_handle_o(alloc_handle_o[p]),
+        .wr_valid_i(wr_port[p]),
+        .wr_handle_i(wr_i.handle),
+        .wr_desc_i(wr_i.desc),
+        .desc_valid_o(port_valid_q[p]),
+        .desc_o(port_desc_q[p]),
+        .missing_o(missing_q[p])
+    );
+
+    assign desc_valid_o[p] = port_valid_q[p];
+    assign desc_o[p] = missing_q[p] ? safe_desc : port_desc_q[p];
+    assign overrun_o[p] = missing_q[p];
+  end
+
+  // ASSERTIONS
+
+  `WG_ASSERT(WritePortInRange_A, wr_valid_i |-> 32'(wr_i.port) < NumPorts)
+  `WG_ASSERT(OverrunWithDesc_A, (overrun_o & ~desc_valid_o) == '0)
+  `WG_ASSERT(LostWhenOpen_A, lost_o != '0 |-> open_i)
+
+endmodule
