@@ -257,8 +257,9 @@ A completed header becomes a lookup request (``lookup_req_t``) that is
 written into its port's key queue ``ParserLat`` = 6 cycles after completion
 for Ethernet and ``CanKeyLat`` = 2 cycles for CAN. A key queue holds two
 requests. A request that arrives at a full queue is dropped and counted in
-``KEYQ_OVF[p]``, even if a request leaves the queue in the same cycle. Its
-release entry then overruns.
+``KEYQ_OVF[p]``, unless the head leaves the queue in the same cycle, in
+which case the request is kept. A dropped request's release entry then
+overruns.
 
 The calendar time-slices the lookup pipeline into slots of 16 cycles. The
 first cycle of a slot is its boundary (phase 0). After the internal reset is
@@ -1834,7 +1835,7 @@ Where requests meet
      - applied in either order
    * - a counter update and a host write of that counter
      - applied in either order
-   * - a key arrives at a full queue while one leaves
-     - the key is dropped
+   * - a key arrives at a full queue while the head leaves
+     - the key is kept
    * - a ``LOG_TAIL`` write and a head advance in one cycle
      - the full test uses the tail from the cycle after the write
