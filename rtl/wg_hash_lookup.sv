@@ -1,0 +1,183 @@
+// Fixed-latency lookup pipeline of a two-way hashed table with a stash.
+module wg_hash_lookup #(
+    parameter  int unsigned KeyW          = 32,
+    parameter  int unsigned ResW          = wg_pkg::LabelW,
+    parameter  int unsigned IndexW        = 7,
+    parameter  int unsigned NumWays       = 2,
+    parameter  int unsigned BucketEntries = 4,
+    parameter  int unsigned StashEntries  = 4,
+    localparam int unsigned EntryW        = KeyW + ResW + 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic            lkp_valid_i,
+    input logic [KeyW-1:0] lkp_key_i,
+    input logic            lkp_epoch_i,
+
+    input logic [StashEntries-1:0][EntryW-1:0] stash_i,
+
+    output logic                                              ram_req_o,
+    output logic [NumWays-1:0][       IndexW-1:0]             ram_addr_o,
+    input  logic [NumWays-1:0][BucketEntries-1:0]             ram_double_i,
+    input  logic [NumWays-1:0][BucketEntries-1:0][EntryW-1:0] ram_rdata_i,
+
+    output logic              res_valid_o,
+    output wg_pkg::hash_res_t res_o
+);
+
+  import wg_pkg::*;
+  `include "wg_assert.svh"
+
+  typedef struct packed {
+    logic [1:0] view;
+    logic [ResW-1:0] result;
+    logic [KeyW-1:0] key;
+  } entry_t;
+
+  localparam int unsigned RamEntries = NumWays * BucketEntries;
+
+  // STAGE 1: KEY
+
+  logic valid1_q;
+  logic [KeyW-1:0] key1_q;
+  logic epoch1_q;
+
+  // STAGE 2: RAM READ AND STASH
+
+  logic valid2_q;
+  logic [KeyW-1:0] key2_q;
+  logic epoch2_q;
+  logic [NumWays-1:0][IndexW-1:0] addr2_q;
+  logic [NumWays-1:0][IndexW-1:0] addr1;
+
+  // STAGE 3 AND 4: RAM LATENCY
+
+  logic valid3_q;
+  logic valid4_q;
+  logic [KeyW-1:0] key3_q;
+  logic [KeyW-1:0] key4_q;
+  logic epoch3_q;
+  logic epoch4_q;
+  logic stash_hit2;
+  logic stash_hit3_q;
+  logic stash_hit4_q;
+  logic [ResW-1:0] stash_result2;
+  logic [ResW-1:0] stash_result3_q;
+  logic [ResW-1:0] stash_result4_q;
+  logic [StashEntries-1:0] stash_match2;
+
+  // STAGE 5: RESULT
+
+  logic res_valid_q;
+  hash_res_t res_q;
+  hash_res_t res_d;
+  logic [RamEntries-1:0] ram_match4;
+  logic [ResW-1:0] ram_result4;
+
+  // VALID PIPELINE
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid1_q <= 1'b0;
+      valid2_q <= 1'b0;
+      valid3_q <= 1'b0;
+      valid4_q <= 1'b0;
+      res_valid_q <= 1'b0;
+    end else begin
+      valid1_q <= lkp_valid_i;
+      valid2_q <= valid1_q;
+      valid3_q <= valid2_q;
+      valid4_q <= valid3_q;
+      res_valid_q <= valid4_q;
+    end
+  end
+
+  // HASH
+
+  for (genvar way = 0; way < NumWays; way++) begin : gen_hash
+    wg_hash_func #(
+        .Way   (way),
+        .KeyW  (KeyW),
+        .IndexW(IndexW)
+    ) u_hash (
+        .key_i  (key1_q),
+        .index_o(addr1[way])
+    );
+  end
+
+  // STASH COMPARE
+  // The stash is sampled in the RAM read cycle, so a lookup sees the stash and
+  // both ways as they stood in one cycle.
+
+  always_comb begin
+    stash_result2 = '0;
+    for (int unsigned slot = 0; slot < StashEntries; slot++) begin
+      entry_t entry;
+      entry = entry_t'(stash_i[slot]);
+      stash_match2[slot] = entry.view[epoch2_q] && (entry.key == key2_q);
+      stash_result2 |= stash_match2[slot] ? entry.result : '0;
+    end
+  end
+
+  assign stash_hit2 = |stash_match2;
+
+  // BUCKET COMPARE
+
+  // Matches are one-hot, so the result is an AND-OR over the entries.
+  always_comb begin
+    ram_result4 = '0;
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      for (int unsigned slot = 0; slot < BucketEntries; slot++) begin
+        entry_t entry;
+        entry = entry_t'(ram_rdata_i[way][slot]);
+        ram_match4[way*BucketEntries+slot] = !ram_double_i[way][slot] &&
+            entry.view[epoch4_q] && (entry.key == key4_q);
+        ram_result4 |= ram_match4[way*BucketEntries+slot] ? entry.result : '0;
+      end
+    end
+  end
+
+  always_comb begin
+    res_d = '0;
+    res_d.ue = |ram_double_i;
+    res_d.hit = !res_d.ue && ((|ram_match4) || stash_hit4_q);
+    res_d.result = RouteResW'((|ram_match4) ? ram_result4 : stash_result4_q);
+    if (!res_d.hit) begin
+      res_d.result = '0;
+    end
+  end
+
+  // DATA PIPELINE
+
+  always_ff @(posedge clk_i) begin
+    key1_q <= lkp_key_i;
+    epoch1_q <= lkp_epoch_i;
+    key2_q <= key1_q;
+    epoch2_q <= epoch1_q;
+    addr2_q <= addr1;
+    key3_q <= key2_q;
+    epoch3_q <= epoch2_q;
+    stash_hit3_q <= stash_hit2;
+    stash_result3_q <= stash_result2;
+    key4_q <= key3_q;
+    epoch4_q <= epoch3_q;
+    stash_hit4_q <= stash_hit3_q;
+    stash_result4_q <= stash_result3_q;
+    res_q <= res_d;
+  end
+
+  assign ram_req_o = valid2_q;
+  assign ram_addr_o = addr2_q;
+  assign res_valid_o = res_valid_q;
+  assign res_o = res_q;
+
+  // ASSERTIONS
+  // A key sits in a view at most once, so a lookup matches one entry at most.
+
+  `WG_ASSERT(one_match_a, valid4_q |-> $onehot0({ram_match4, stash_hit4_q}))
+  `WG_ASSERT(one_stash_match_a, valid2_q |-> $onehot0(stash_match2))
+  `WG_ASSERT(exact_latency_a, lkp_valid_i |-> ##(HashLat) res_valid_o)
+  `WG_ASSERT(result_has_lookup_a, res_valid_o |-> $past(lkp_valid_i, HashLat))
+
+endmodule

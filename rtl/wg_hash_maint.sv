@@ -1,0 +1,652 @@
+// Maintenance sequencer of a hashed table: init, host commands, sync and scrub.
+module wg_hash_maint #(
+    parameter  int unsigned KeyW          = 32,
+    parameter  int unsigned ResW          = wg_pkg::LabelW,
+    parameter  int unsigned Buckets       = 128,
+    parameter  int unsigned NumWays       = 2,
+    parameter  int unsigned BucketEntries = 4,
+    parameter  int unsigned StashEntries  = 4,
+    localparam int unsigned IndexW        = $clog2(Buckets),
+    localparam int unsigned EntryW        = KeyW + ResW + 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic epoch_i,
+
+    input  logic             cmd_valid_i,
+    output logic             cmd_ready_o,
+    input  wg_pkg::tbl_cmd_t cmd_i,
+    output logic             rsp_valid_o,
+    output wg_pkg::tbl_rsp_t rsp_o,
+    output logic             init_done_o,
+
+    // RAM port, used only in cycles with grant_i
+    input  logic                                              grant_i,
+    output logic [NumWays-1:0]                                ram_req_o,
+    output logic                                              ram_we_o,
+    output logic [NumWays-1:0][BucketEntries-1:0]             ram_entry_we_o,
+    output logic [NumWays-1:0][       IndexW-1:0]             ram_addr_o,
+    output logic [NumWays-1:0][BucketEntries-1:0][EntryW-1:0] ram_wdata_o,
+    input  logic [NumWays-1:0][BucketEntries-1:0]             ram_single_i,
+    input  logic [NumWays-1:0][BucketEntries-1:0]             ram_double_i,
+    input  logic [NumWays-1:0][BucketEntries-1:0][EntryW-1:0] ram_rdata_i,
+
+    output logic [StashEntries-1:0][EntryW-1:0] stash_o
+);
+
+  import wg_pkg::*;
+  `include "wg_assert.svh"
+
+  typedef struct packed {
+    logic [1:0] view;
+    logic [ResW-1:0] result;
+    logic [KeyW-1:0] key;
+  } entry_t;
+
+  localparam int unsigned RamEntries = NumWays * BucketEntries;
+  localparam int unsigned NumCand = RamEntries + StashEntries;  // both buckets, then the stash
+  localparam int unsigned CandW = $clog2(NumCand);
+  localparam int unsigned WaySlots = Buckets * BucketEntries;
+  localparam int unsigned RamSlots = NumWays * WaySlots;
+  localparam int unsigned TotalSlots = RamSlots + StashEntries;
+  localparam int unsigned EntrySelW = $clog2(BucketEntries);
+  localparam int unsigned StashW = $clog2(StashEntries);
+  localparam int unsigned WaitW = $clog2(EccLat + 1);
+  localparam int unsigned CountW = $clog2(BucketEntries + 1);
+  localparam int unsigned CmdResultLsb = 128;
+  localparam int unsigned CmdView0Bit = 192;
+  localparam logic [IndexW-1:0] LastBucket = IndexW'(Buckets - 1);
+
+  if (2 ** IndexW != Buckets || NumWays != 2 || TotalSlots >= 2 ** CmdIndexW) begin : gen_bad_size
+    $error("wg_hash_maint: buckets must be a power of two and slots must fit the index");
+  end
+
+  typedef enum logic [3:0] {
+    MNT_INIT    = 4'd0,
+    MNT_IDLE    = 4'd1,
+    MNT_HASH    = 4'd2,
+    MNT_READ    = 4'd3,
+    MNT_WAIT    = 4'd4,
+    MNT_MATCH   = 4'd5,
+    MNT_DECIDE  = 4'd6,
+    MNT_WRITE   = 4'd7,
+    MNT_NEXT    = 4'd8,
+    MNT_RESPOND = 4'd9
+  } mnt_state_e;
+
+  typedef enum logic [1:0] {
+    JOB_HASHED = 2'd0,  // insert, delete, find
+    JOB_INDEX  = 2'd1,  // read by slot index
+    JOB_SYNC   = 2'd2,
+    JOB_SCRUB  = 2'd3
+  } job_e;
+
+  // STATE
+
+  mnt_state_e state_q;
+  mnt_state_e state_d;
+  job_e job_q;
+  job_e job_d;
+  logic init_done_q;
+  logic init_done_d;
+  logic [IndexW-1:0] bucket_q;  // init and sync walk
+  logic [IndexW-1:0] bucket_d;
+  logic [IndexW-1:0] scrub_q;
+  logic [IndexW-1:0] scrub_d;
+  logic [WaitW-1:0] wait_q;
+  logic [WaitW-1:0] wait_d;
+  logic sync_adding_q;  // second sync walk
+  logic sync_adding_d;
+  logic [StashEntries-1:0][EntryW-1:0] stash_q;
+
+  // COMMAND
+
+  tbl_op_e op_q;
+  logic shadow_q;
+  logic find_view_q;
+  logic [KeyW-1:0] key_q;
+  logic [ResW-1:0] result_q;
+  logic [CandW-1:0] sel_q;
+  logic [NumWays-1:0][IndexW-1:0] addr_q;
+  logic [NumWays-1:0][IndexW-1:0] addr_d;
+  logic [NumWays-1:0][IndexW-1:0] hash_index;
+
+  // CANDIDATES
+
+  entry_t [NumCand-1:0] cand_q;
+  logic [NumCand-1:0][1:0] orig_view_q;
+  logic [RamEntries-1:0] single_q;
+  logic [RamEntries-1:0] double_q;
+  logic [NumCand-1:0] key_eq_q;
+  logic [NumCand-1:0] result_eq_q;
+  logic [NumCand-1:0] free_q;
+  logic [NumCand-1:0] write_q;
+  logic [NumCand-1:0] word_good;  // stash flops carry no code
+
+  // PLAN
+
+  entry_t [NumCand-1:0] plan_cand;
+  logic [NumCand-1:0] plan_write;
+  tbl_status_e plan_status;
+  logic [CmdDataW-1:0] plan_data;
+  tbl_rsp_t rsp_q;
+  tbl_rsp_t rsp_d;
+
+  // HANDSHAKE
+
+  logic accept;
+  logic write_grant;
+  logic capture;
+  logic last_bucket;
+
+  assign accept = cmd_valid_i && cmd_ready_o;
+  assign cmd_ready_o = (state_q == MNT_IDLE) && init_done_q;
+  assign write_grant = (state_q == MNT_WRITE) && grant_i;
+  assign capture = (state_q == MNT_WAIT) && (wait_q == '0);
+  assign last_bucket = bucket_q == LastBucket;
+  assign word_good = {{StashEntries{1'b1}}, ~double_q};
+
+  // COMMAND HASH
+
+  for (genvar way = 0; way < NumWays; way++) begin : gen_hash
+    wg_hash_func #(
+        .Way   (way),
+        .KeyW  (KeyW),
+        .IndexW(IndexW)
+    ) u_hash (
+        .key_i  (key_q),
+        .index_o(hash_index[way])
+    );
+  end
+
+  // SLOT INDEX
+  // Slots run through way 0, way 1 and then the stash, four to a bucket.
+
+  logic [CmdIndexW-1:0] cmd_index;
+  logic index_bad;
+  logic index_stash;
+  logic [IndexW-1:0] index_bucket;
+  logic [CandW-1:0] index_cand;
+  logic [StashW-1:0] index_stash_slot;
+  entry_t index_stash_entry;
+
+  assign cmd_index = cmd_i.index;
+  assign index_bad = cmd_index >= CmdIndexW'(TotalSlots);
+  assign index_stash = cmd_index >= CmdIndexW'(RamSlots);
+  assign index_bucket = cmd_index[EntrySelW+:IndexW];
+  assign index_stash_slot = cmd_index[StashW-1:0];
+  assign index_cand = CandW'({cmd_index[EntrySelW+IndexW], cmd_index[EntrySelW-1:0]});
+  assign index_stash_entry = entry_t'(stash_q[index_stash_slot]);
+
+  function automatic logic [CmdDataW-1:0] entry_data(entry_t entry);
+    logic [CmdDataW-1:0] data;
+    data = '0;
+    data[KeyW-1:0] = entry.key;
+    data[CmdResultLsb+:ResW] = entry.result;
+    data[CmdView0Bit+:2] = entry.view;
+    return data;
+  endfunction
+
+  // DECISION
+  // Every change of one command lands in a single write cycle on both ways and
+  // the stash, so a lookup never sees a key twice or half moved.
+
+  logic [NumCand-1:0] shadow_match;
+  logic [NumCand-1:0] active_same;
+  logic [NumCand-1:0] view_match;
+  logic [CandW-1:0] shadow_index;
+  logic [CandW-1:0] active_index;
+  logic [CandW-1:0] view_index;
+  logic [CandW-1:0] free_index;
+  logic free_found;
+  logic any_ue;
+  logic [CountW-1:0] free_count0;
+  logic [CountW-1:0] free_count1;
+
+  function automatic logic [CandW-1:0] first_set(logic [NumCand-1:0] vector);
+    logic [CandW-1:0] index;
+    index = '0;
+    for (int unsigned cand = NumCand; cand > 0; cand--) begin
+      if (vector[cand-1]) begin
+        index = CandW'(cand - 1);
+      end
+    end
+    return index;
+  endfunction
+
+  always_comb begin
+    for (int unsigned cand = 0; cand < NumCand; cand++) begin
+      shadow_match[cand] = key_eq_q[cand] && cand_q[cand].view[shadow_q];
+      active_same[cand] = key_eq_q[cand] && result_eq_q[cand] && cand_q[cand].view[!shadow_q] &&
+          !cand_q[cand].view[shadow_q];
+      view_match[cand] = key_eq_q[cand] && cand_q[cand].view[find_view_q];
+    end
+    shadow_index = first_set(shadow_match);
+    active_index = first_set(active_same);
+    view_index = first_set(view_match);
+    any_ue = |double_q;
+  end
+
+  // Free slot in the emptier bucket, then in the stash
+  always_comb begin
+    logic [NumCand-1:0] free_pick;
+    free_count0 = '0;
+    free_count1 = '0;
+    for (int unsigned slot = 0; slot < BucketEntries; slot++) begin
+      free_count0 += CountW'(free_q[slot]);
+      free_count1 += CountW'(free_q[BucketEntries+slot]);
+    end
+    free_pick = free_q;
+    if (free_count1 > free_count0) begin
+      free_pick[BucketEntries-1:0] = '0;
+    end else if (free_count0 != '0) begin
+      free_pick[NumCand-1:BucketEntries] = '0;
+    end
+    free_found = |free_q;
+    free_index = first_set(free_pick);
+  end
+
+  always_comb begin
+    entry_t fresh;
+    plan_cand = cand_q;
+    plan_write = '0;
+    plan_status = ST_OK;
+    plan_data = '0;
+    fresh.key = key_q;
+    fresh.result = result_q;
+    fresh.view = '0;
+    fresh.view[shadow_q] = 1'b1;
+
+    case (job_q)
+      JOB_HASHED: begin
+        case (op_q)
+          TBL_INSERT: begin
+            if (|shadow_match) begin
+              if (result_eq_q[shadow_index]) begin
+                plan_status = ST_OK;
+              end else if (cand_q[shadow_index].view[!shadow_q]) begin
+                // Split: the active entry keeps its result, the shadow gets its own
+                if (free_found) begin
+                  plan_cand[shadow_index].view[shadow_q] = 1'b0;
+                  plan_cand[free_index] = fresh;
+                  plan_write[shadow_index] = 1'b1;
+                  plan_write[free_index] = 1'b1;
+                end else begin
+                  plan_status = ST_FULL;
+                end
+              end else if (|active_same) begin
+                // Merge into the active entry that already holds this result
+                plan_cand[shadow_index].view = '0;
+                plan_cand[active_index].view[shadow_q] = 1'b1;
+                plan_write[shadow_index] = 1'b1;
+                plan_write[active_index] = 1'b1;
+              end else begin
+                plan_cand[shadow_index].result = result_q;
+                plan_write[shadow_index] = 1'b1;
+              end
+            end else if (any_ue) begin
+              plan_status = ST_UE;
+            end else if (|active_same) begin
+              plan_cand[active_index].view[shadow_q] = 1'b1;
+              plan_write[active_index] = 1'b1;
+            end else if (free_found) begin
+              plan_cand[free_index]  = fresh;
+              plan_write[free_index] = 1'b1;
+            end else begin
+              plan_status = ST_FULL;
+            end
+          end
+
+          TBL_DELETE: begin
+            if (|shadow_match) begin
+              plan_cand[shadow_index].view[shadow_q] = 1'b0;
+              plan_write[shadow_index] = 1'b1;
+            end else if (any_ue) begin
+              plan_status = ST_UE;
+            end else begin
+              plan_status = ST_NOT_FOUND;
+            end
+          end
+
+          default: begin
+            if (|view_match) begin
+              plan_data = entry_data(cand_q[view_index]);
+              plan_data[CmdView0Bit+:2] = '0;
+            end else if (any_ue) begin
+              plan_status = ST_UE;
+            end else begin
+              plan_status = ST_NOT_FOUND;
+            end
+          end
+        endcase
+      end
+
+      JOB_INDEX: begin
+        if (double_q[sel_q[$clog2(RamEntries)-1:0]]) begin
+          plan_status = ST_UE;
+        end else begin
+          plan_data = entry_data(cand_q[sel_q]);
+        end
+      end
+
+      // Sync takes two walks, first freeing shadow-only entries and then
+      // adding active ones, so a shadow lookup never meets one key twice.
+      // Uncorrectable words are skipped, so they are never encoded afresh.
+      JOB_SYNC: begin
+        for (int unsigned cand = 0; cand < NumCand; cand++) begin
+          logic in_walk;
+          logic active;
+          logic shadow;
+          in_walk = word_good[cand] && ((cand < RamEntries) || last_bucket);
+          active  = cand_q[cand].view[!shadow_q];
+          shadow  = cand_q[cand].view[shadow_q];
+          if (in_walk && (sync_adding_q ? (active && !shadow) : (shadow && !active))) begin
+            plan_cand[cand].view[shadow_q] = sync_adding_q;
+            plan_write[cand] = 1'b1;
+          end
+        end
+      end
+
+      default: begin
+        plan_write[RamEntries-1:0] = single_q & ~double_q;
+      end
+    endcase
+  end
+
+  // SEQUENCE
+
+  always_comb begin
+    state_d = state_q;
+    job_d = job_q;
+    init_done_d = init_done_q;
+    bucket_d = bucket_q;
+    scrub_d = scrub_q;
+    wait_d = wait_q;
+    sync_adding_d = sync_adding_q;
+    addr_d = addr_q;
+    rsp_d = rsp_q;
+
+    case (state_q)
+      MNT_INIT: begin
+        if (grant_i) begin
+          bucket_d = bucket_q + 1'b1;
+          if (last_bucket) begin
+            init_done_d = 1'b1;
+            state_d = MNT_IDLE;
+          end
+        end
+      end
+
+      MNT_IDLE: begin
+        rsp_d.status = ST_OK;
+        rsp_d.data   = '0;
+        if (accept) begin
+          case (cmd_i.op)
+            TBL_INSERT, TBL_DELETE, TBL_FIND: begin
+              job_d   = JOB_HASHED;
+              state_d = MNT_HASH;
+            end
+            TBL_READ: begin
+              job_d  = JOB_INDEX;
+              addr_d = {NumWays{index_bucket}};
+              if (index_bad) begin
+                rsp_d.status = ST_BAD_INDEX;
+                state_d = MNT_RESPOND;
+              end else if (index_stash) begin
+                rsp_d.data = entry_data(index_stash_entry);
+                state_d = MNT_RESPOND;
+              end else begin
+                state_d = MNT_READ;
+              end
+            end
+            TBL_SYNC: begin
+              job_d = JOB_SYNC;
+              sync_adding_d = 1'b0;
+              bucket_d = '0;
+              addr_d = '0;
+              state_d = MNT_READ;
+            end
+            TBL_NOP: begin
+              state_d = MNT_RESPOND;
+            end
+            // Index writes and repair do not exist in a hashed table
+            default: begin
+              rsp_d.status = ST_BAD_INDEX;
+              state_d = MNT_RESPOND;
+            end
+          endcase
+        end else begin
+          job_d   = JOB_SCRUB;
+          addr_d  = {NumWays{scrub_q}};
+          state_d = MNT_READ;
+        end
+      end
+
+      MNT_HASH: begin
+        addr_d  = hash_index;
+        state_d = MNT_READ;
+      end
+
+      MNT_READ: begin
+        if (grant_i) begin
+          wait_d  = WaitW'(EccLat - 1);
+          state_d = MNT_WAIT;
+        end
+      end
+
+      MNT_WAIT: begin
+        if (wait_q != '0) begin
+          wait_d = wait_q - 1'b1;
+        end else if (job_q == JOB_HASHED) begin
+          state_d = MNT_MATCH;
+        end else begin
+          state_d = MNT_DECIDE;
+        end
+      end
+
+      MNT_MATCH: begin
+        state_d = MNT_DECIDE;
+      end
+
+      MNT_DECIDE: begin
+        rsp_d.status = plan_status;
+        rsp_d.data = plan_data;
+        state_d = (|plan_write) ? MNT_WRITE : MNT_NEXT;
+      end
+
+      MNT_WRITE: begin
+        if (grant_i) begin
+          state_d = MNT_NEXT;
+        end
+      end
+
+      MNT_NEXT: begin
+        case (job_q)
+          JOB_SCRUB: begin
+            scrub_d = scrub_q + 1'b1;
+            state_d = MNT_IDLE;
+          end
+          JOB_SYNC: begin
+            if (last_bucket && sync_adding_q) begin
+              state_d = MNT_RESPOND;
+            end else if (last_bucket) begin
+              sync_adding_d = 1'b1;
+              bucket_d = '0;
+              addr_d = '0;
+              state_d = MNT_READ;
+            end else begin
+              bucket_d = bucket_q + 1'b1;
+              addr_d   = {NumWays{bucket_q + 1'b1}};
+              state_d  = MNT_READ;
+            end
+          end
+          default: begin
+            state_d = MNT_RESPOND;
+          end
+        endcase
+      end
+
+      default: begin
+        state_d = MNT_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= MNT_INIT;
+      job_q <= JOB_SCRUB;
+      init_done_q <= 1'b0;
+      bucket_q <= '0;
+      scrub_q <= '0;
+      wait_q <= '0;
+      sync_adding_q <= 1'b0;
+      addr_q <= '0;
+      rsp_q <= '0;
+      write_q <= '0;
+      op_q <= TBL_NOP;
+      shadow_q <= 1'b0;
+      find_view_q <= 1'b0;
+      sel_q <= '0;
+      stash_q <= '0;
+    end else begin
+      state_q <= state_d;
+      job_q <= job_d;
+      init_done_q <= init_done_d;
+      bucket_q <= bucket_d;
+      scrub_q <= scrub_d;
+      wait_q <= wait_d;
+      sync_adding_q <= sync_adding_d;
+      addr_q <= addr_d;
+      rsp_q <= rsp_d;
+      if (accept) begin
+        op_q <= cmd_i.op;
+        shadow_q <= !epoch_i;
+        find_view_q <= cmd_i.view;
+        sel_q <= index_cand;
+      end
+      if (state_q == MNT_DECIDE) begin
+        write_q <= plan_write;
+      end
+      if (write_grant) begin
+        for (int unsigned slot = 0; slot < StashEntries; slot++) begin
+          if (write_q[RamEntries+slot]) begin
+            stash_q[slot] <= cand_q[RamEntries+slot];
+          end
+        end
+      end
+    end
+  end
+
+  // CANDIDATE DATA
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      key_q <= cmd_i.data[KeyW-1:0];
+      result_q <= cmd_i.data[CmdResultLsb+:ResW];
+    end
+    if (capture) begin
+      for (int unsigned way = 0; way < NumWays; way++) begin
+        for (int unsigned slot = 0; slot < BucketEntries; slot++) begin
+          cand_q[way*BucketEntries+slot] <= entry_t'(ram_rdata_i[way][slot]);
+          orig_view_q[way*BucketEntries+slot] <= ram_rdata_i[way][slot][EntryW-1-:2];
+          single_q[way*BucketEntries+slot] <= ram_single_i[way][slot];
+          double_q[way*BucketEntries+slot] <= ram_double_i[way][slot];
+        end
+      end
+      for (int unsigned slot = 0; slot < StashEntries; slot++) begin
+        cand_q[RamEntries+slot] <= entry_t'(stash_q[slot]);
+        orig_view_q[RamEntries+slot] <= stash_q[slot][EntryW-1-:2];
+      end
+    end
+    if (state_q == MNT_MATCH) begin
+      for (int unsigned cand = 0; cand < NumCand; cand++) begin
+        key_eq_q[cand] <= word_good[cand] && (cand_q[cand].key == key_q);
+        result_eq_q[cand] <= cand_q[cand].result == result_q;
+        free_q[cand] <= word_good[cand] && (cand_q[cand].view == '0);
+      end
+    end
+    if (state_q == MNT_DECIDE) begin
+      cand_q <= plan_cand;
+    end
+  end
+
+  // RAM PORT
+
+  always_comb begin
+    ram_req_o = '0;
+    ram_we_o = 1'b0;
+    ram_entry_we_o = '0;
+    ram_addr_o = addr_q;
+    ram_wdata_o = '0;
+    case (state_q)
+      MNT_INIT: begin
+        ram_req_o = {NumWays{grant_i}};
+        ram_we_o = 1'b1;
+        ram_entry_we_o = '1;
+        ram_addr_o = {NumWays{bucket_q}};
+      end
+      MNT_READ: begin
+        ram_req_o = {NumWays{grant_i}};
+      end
+      MNT_WRITE: begin
+        ram_we_o = 1'b1;
+        for (int unsigned way = 0; way < NumWays; way++) begin
+          ram_req_o[way] = grant_i && (|write_q[way*BucketEntries+:BucketEntries]);
+          for (int unsigned slot = 0; slot < BucketEntries; slot++) begin
+            ram_entry_we_o[way][slot] = write_q[way*BucketEntries+slot];
+            ram_wdata_o[way][slot] = cand_q[way*BucketEntries+slot];
+          end
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // OUTPUTS
+
+  assign rsp_valid_o = state_q == MNT_RESPOND;
+  assign rsp_o = rsp_q;
+  assign init_done_o = init_done_q;
+  assign stash_o = stash_q;
+
+  // UNUSED COMMAND FIELDS
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_cmd;  // target, count and the key and result bits above the table widths
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_cmd = ^{cmd_i.target, cmd_i.count, cmd_i.data};
+
+  // ASSERTIONS
+
+  logic cmd_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_open_q <= 1'b0;
+    end else if (accept) begin
+      cmd_open_q <= 1'b1;
+    end else if (rsp_valid_o) begin
+      cmd_open_q <= 1'b0;
+    end
+  end
+
+  `WG_ASSERT(ready_after_init_a, cmd_ready_o |-> init_done_o)
+  `WG_ASSERT(one_command_a, accept |-> !cmd_open_q)
+  `WG_ASSERT(response_has_command_a, rsp_valid_o |-> cmd_open_q)
+  `WG_ASSERT(response_pulse_a, rsp_valid_o |=> !rsp_valid_o)
+  `WG_ASSERT(ram_only_on_grant_a, |ram_req_o |-> grant_i)
+  // Host writes and sync leave the active bit of every entry as it was
+  logic [NumCand-1:0] active_kept;
+
+  always_comb begin
+    for (int unsigned cand = 0; cand < NumCand; cand++) begin
+      active_kept[cand] = !write_q[cand] ||
+          (cand_q[cand].view[!shadow_q] == orig_view_q[cand][!shadow_q]);
+    end
+  end
+
+  `WG_ASSERT(active_bits_kept_a, write_grant && (job_q != JOB_SCRUB) |-> &active_kept)
+
+endmodule
