@@ -71,8 +71,7 @@ module wg_acl_maint
     OP_SCRUB,
     OP_WRITE,
     OP_READ,
-    OP_SYNC,
-    OP_REPAIR
+    OP_SYNC
   } op_e;
 
   // COMMAND BUFFER
@@ -131,13 +130,13 @@ module wg_acl_maint
   logic cmd_fill_ok;
   logic [CountW-1:0] cmd_fill_end;
   logic cmd_target_ok;
-  logic cmd_repair_shadow;
+  logic cmd_view_active;
 
   assign cmd_target_ok = cmd_q.target <= TargetLast;
   assign cmd_index_ok = 32'(cmd_q.index) < NumRules;
   assign cmd_fill_end = CountW'(cmd_q.index) + CountW'(cmd_q.count);
   assign cmd_fill_ok = 32'(cmd_fill_end) <= NumRules;
-  assign cmd_repair_shadow = cmd_q.view != epoch_i;
+  assign cmd_view_active = cmd_q.view == epoch_i;
 
   // SEQUENCER
 
@@ -271,10 +270,14 @@ module wg_acl_maint
           state_d = SEQ_RESPOND;
           case (cmd_q.op)
             TBL_NOP: status_d = ST_OK;
-            TBL_WRITE: begin
+            // A repair is a shadow write. Naming the active bank is refused,
+            // because the write would change the policy without an activation.
+            TBL_WRITE, TBL_REPAIR: begin
               op_d = OP_WRITE;
               if (!cmd_target_ok || !cmd_index_ok) begin
                 status_d = ST_BAD_INDEX;
+              end else if (cmd_q.op == TBL_REPAIR && cmd_view_active) begin
+                status_d = ST_PROTECT;
               end else begin
                 state_d = SEQ_WRITE;
               end
@@ -293,17 +296,6 @@ module wg_acl_maint
               bank_d = cmd_q.view;
               if (!cmd_target_ok || !cmd_index_ok) begin
                 status_d = ST_BAD_INDEX;
-              end else begin
-                state_d = SEQ_READ;
-              end
-            end
-            TBL_REPAIR: begin
-              op_d   = OP_REPAIR;
-              bank_d = cmd_q.view;
-              if (!cmd_target_ok || !cmd_index_ok) begin
-                status_d = ST_BAD_INDEX;
-              end else if (cmd_repair_shadow) begin
-                state_d = SEQ_WRITE;
               end else begin
                 state_d = SEQ_READ;
               end
@@ -333,11 +325,18 @@ module wg_acl_maint
         end
       end
 
+      // A lookup can take the lane in the cycle after a scrub started. The
+      // scrub then puts its word back and lets a waiting command go first,
+      // because under full load the next free window may be a round away.
       SEQ_READ: begin
         if (free) begin
           issue_read = 1'b1;
           wait_d = WaitW'(EccLat - 2);
           state_d = SEQ_WAIT;
+        end else if (op_q == OP_SCRUB && cmd_pending_q) begin
+          scrub_target_d = target_q;
+          scrub_index_d = index_q;
+          state_d = SEQ_IDLE;
         end
       end
 
@@ -348,14 +347,11 @@ module wg_acl_maint
         end
       end
 
-      // Repair keeps the host data, every other read keeps the word read
       SEQ_CAPTURE: begin
         single_d = read_single;
         double_d = read_double;
-        if (op_q != OP_REPAIR) begin
-          data_d = read_word;
-        end
-        state_d = SEQ_DECIDE;
+        data_d   = read_word;
+        state_d  = SEQ_DECIDE;
       end
 
       SEQ_DECIDE: begin
@@ -363,14 +359,6 @@ module wg_acl_maint
           OP_READ: begin
             status_d = double_q ? ST_UE : ST_OK;
             state_d  = SEQ_RESPOND;
-          end
-          OP_REPAIR: begin
-            if (double_q) begin
-              state_d = SEQ_WRITE;
-            end else begin
-              status_d = ST_PROTECT;
-              state_d  = SEQ_RESPOND;
-            end
           end
           OP_SYNC: begin
             if (!double_q) begin

@@ -14,7 +14,6 @@ module wg_ram_1p #(
 
   // MACRO CATALOG
 
-  localparam int unsigned MaxFlopBits = 4096;
   localparam int unsigned NumMacros = 15;
 
   // Footprints in nm from the macro LEFs. The choice minimizes the placed
@@ -75,6 +74,7 @@ module wg_ram_1p #(
   endfunction
 
 `ifdef WG_FAKERAM
+  localparam int unsigned MaxFlopBits = 4096;
   localparam bit UseMacros = (Width * Depth) > MaxFlopBits;
 `else
   localparam bit UseMacros = 1'b0;

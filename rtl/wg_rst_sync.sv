@@ -9,7 +9,11 @@ module wg_rst_sync (
 
   localparam int unsigned Stages = 2;
 
+  // Every unit's assertions disable on the released reset, which Verilator
+  // counts as a synchronous use of this asynchronously set register.
+  /* verilator lint_off SYNCASYNCNET */
   logic [Stages-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -94,11 +94,10 @@ module wg_trie_maint #(
     RAM_ROOT   = 2'd3
   } ram_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     OP_READ,
     OP_FILL,
     OP_SYNC,
-    OP_REPAIR,
     OP_SCRUB
   } op_e;
 
@@ -160,14 +159,14 @@ module wg_trie_maint #(
     endcase
   endfunction
 
-  // Membership bits in the read layout, view 0 first
+  // Shadow bit of a write, the first membership bit of the image
   // verilator lint_off UNUSEDSIGNAL
   // Each target reads its own fields of the data.
-  function automatic logic [NumViews-1:0] cmd_members(ram_e ram, logic [CmdDataW-1:0] data);
+  function automatic logic cmd_shadow(ram_e ram, logic [CmdDataW-1:0] data);
     case (ram)
-      RAM_NODE:  return data[NodeMemberPos+:NumViews];
-      RAM_ENTRY: return data[EntryMemberPos+:NumViews];
-      default:   return data[ResultMemberPos+:NumViews];
+      RAM_NODE:  return data[NodeMemberPos];
+      RAM_ENTRY: return data[EntryMemberPos];
+      default:   return data[ResultMemberPos];
     endcase
   endfunction
 
@@ -225,7 +224,6 @@ module wg_trie_maint #(
   logic check_protect_q;
   tbl_status_e status_q;
   logic [WordW-1:0] new_content_q;
-  logic [NumViews-1:0] new_members_q;
   logic new_shadow_q;
   logic [WordW-1:0] wdata_q;
   logic [NumRams-1:0][CmdIndexW-1:0] init_idx_q;
@@ -379,13 +377,6 @@ module wg_trie_maint #(
         decide_write = !rdouble && (rmember[shadow_q] != rmember[active_view]);
         decide_wdata = word_join(sel_q, word_content(sel_q, rword), sync_members);
       end
-      OP_REPAIR: begin
-        decide_write = rdouble;
-        decide_wdata = word_join(sel_q, new_content_q, new_members_q);
-        if (!rdouble) begin
-          decide_status = ST_PROTECT;
-        end
-      end
       OP_SCRUB: decide_write = rsingle;
       default:  decide_write = 1'b0;
     endcase
@@ -421,7 +412,6 @@ module wg_trie_maint #(
       check_protect_q <= 1'b0;
       status_q <= ST_OK;
       new_content_q <= '0;
-      new_members_q <= '0;
       new_shadow_q <= 1'b0;
       wdata_q <= '0;
       init_idx_q <= '0;
@@ -479,8 +469,7 @@ module wg_trie_maint #(
             first_q <= cmd_i.index;
             last_q <= cmd_i.index;
             new_content_q <= cmd_content(cmd_ram, cmd_i.data);
-            new_members_q <= cmd_members(cmd_ram, cmd_i.data);
-            new_shadow_q <= cmd_members(cmd_ram, cmd_i.data) [0];
+            new_shadow_q <= cmd_shadow(cmd_ram, cmd_i.data);
             rsp_o <= '0;
             case (cmd_i.op)
               TBL_NOP: rsp_valid_o <= 1'b1;
@@ -517,15 +506,6 @@ module wg_trie_maint #(
                   state_q <= SEQ_CHECK;
                 end
               end
-              TBL_REPAIR: begin
-                if (!cmd_index_ok || !cmd_ptr_ok || cmd_ram == RAM_ROOT) begin
-                  rsp_valid_o  <= 1'b1;
-                  rsp_o.status <= ST_BAD_INDEX;
-                end else begin
-                  op_q <= OP_REPAIR;
-                  state_q <= SEQ_READ;
-                end
-              end
               TBL_SYNC: begin
                 for (int family = 0; family < NumFamilies; family++) begin
                   root_node_q[{1'(family), !epoch_i}]  <= root_node_q[{1'(family), epoch_i}];
@@ -537,6 +517,8 @@ module wg_trie_maint #(
                 last_q <= CmdIndexW'(NumNodes - 1);
                 state_q <= SEQ_READ;
               end
+              // A repair would set membership bits while the word's active bit
+              // is unknown, so it is refused with the other unsupported ops.
               default: begin
                 rsp_valid_o  <= 1'b1;
                 rsp_o.status <= ST_BAD_INDEX;

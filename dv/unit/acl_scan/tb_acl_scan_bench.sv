@@ -770,6 +770,55 @@ module tb_acl_scan_bench
     m_action_ue[active][action_ue] = 1'b0;
   endtask
 
+  // Repairs one word and checks that a refused repair changes no word of
+  // either bank and that a performed one leaves the other bank alone
+  task automatic repair(input bit target, input bit bank, input int unsigned rule,
+                        input logic [WordW-1:0] word, input tbl_status_e status);
+    tbl_cmd_t command;
+    tbl_rsp_t response;
+    logic [LaneCodeW-1:0] lane_before[2];
+    logic [ActionCodeW-1:0] action_before[2];
+    for (int view = 0; view < 2; view++) begin
+      lane_before[view]   = lane_peek[lane_of(rule)][lane_addr(1'(view), rule)];
+      action_before[view] = action_peek[view][rule];
+    end
+
+    command = make_cmd(TBL_REPAIR, target, bank, rule);
+    command.data[WordW-1:0] = word;
+    host(command, response);
+    checks++;
+    if (response.status != status) begin
+      fail($sformatf(
+           "repair target %0d bank %0d index %0d status %0d, expected %0d",
+           target,
+           bank,
+           rule,
+           response.status,
+           status
+           ));
+    end
+
+    for (int view = 0; view < 2; view++) begin
+      bit changed;
+      changed = lane_peek[lane_of(rule)][lane_addr(1'(view), rule)] !== lane_before[view] ||
+          action_peek[view][rule] !== action_before[view];
+      if (changed && (status != ST_OK || view != bank)) begin
+        fail($sformatf("repair of bank %0d index %0d changed bank %0d", bank, rule, view));
+      end
+    end
+
+    if (status == ST_OK && !target) begin
+      m_value[bank][rule] = word[KeyW-1:0];
+      m_mask[bank][rule]  = word[2*KeyW-1:KeyW];
+      m_valid[bank][rule] = word[2*KeyW];
+      m_ue[bank][rule]    = 1'b0;
+    end else if (status == ST_OK) begin
+      m_action[bank][rule] = word[ActionW-1:0];
+      m_action_ue[bank][rule] = 1'b0;
+    end
+    check_read(target, bank, rule);
+  endtask
+
   // Host access to the active bank and malformed commands
   task automatic test_protect();
     tbl_rsp_t response;
@@ -777,32 +826,47 @@ module tb_acl_scan_bench
     int unsigned rule;
     int unsigned bit0;
     int unsigned bit1;
+    logic [WordW-1:0] word;
+    key_t hit_key;
     bit active;
     active = epoch;
     rule = $urandom_range(0, NumRules - 1);
+    word = {1'b1, {KeyW{1'b1}}, rand_key()};
+    hit_key = word[KeyW-1:0];
 
-    // Repair of a readable active word is refused
-    command = make_cmd(TBL_REPAIR, 0, active, rule);
-    command.data[WordW-1:0] = {1'b1, {KeyW{1'b0}}, rand_key()};
-    host(command, response);
-    if (response.status != ST_PROTECT) begin
-      fail($sformatf("repair of a good word status %0d", response.status));
-    end
-    check_read(1'b0, active, rule);
+    // Active repair refused
+    repair(1'b0, active, rule, word, ST_PROTECT);
+    repair(1'b1, active, rule, WordW'($urandom), ST_PROTECT);
 
-    // Repair of a poisoned active word rewrites it
+    // Poisoned active words stay poisoned
     rand_bits(1'b0, bit0, bit1);
     flip(1'b0, active, rule, bit0, bit1, 1'b1);
     m_ue[active][rule] = 1'b1;
-    host(command, response);
-    if (response.status != ST_OK) begin
-      fail($sformatf("repair of a poisoned word status %0d", response.status));
-    end
-    m_ue[active][rule] = 1'b0;
-    m_value[active][rule] = command.data[KeyW-1:0];
-    m_mask[active][rule] = '0;
-    m_valid[active][rule] = 1'b1;
-    check_read(1'b0, active, rule);
+    repair(1'b0, active, rule, word, ST_PROTECT);
+    rand_bits(1'b1, bit0, bit1);
+    flip(1'b1, active, rule, bit0, bit1, 1'b1);
+    m_action_ue[active][rule] = 1'b1;
+    repair(1'b1, active, rule, WordW'($urandom), ST_PROTECT);
+    queue_lookup(active, hit_key);
+    lookups(8, 1'b0);
+
+    // Shadow repair is a plain write
+    repair(1'b0, !active, rule, word, ST_OK);
+    repair(1'b1, !active, rule, WordW'($urandom), ST_OK);
+    queue_lookup(!active, hit_key);
+    queue_lookup(active, hit_key);
+    drain();
+
+    // The replacement goes live with the flip
+    set_epoch(!active);
+    check_read(1'b0, !active, rule);
+    queue_lookup(!active, hit_key);
+    lookups(8, 1'b0);
+
+    // The old bank is now the shadow, so its poisoned words can be repaired
+    repair(1'b0, active, rule, {1'b1, rand_key(), rand_key()}, ST_OK);
+    repair(1'b1, active, rule, WordW'($urandom), ST_OK);
+    set_epoch(active);
     lookups(8, 1'b0);
 
     // A shadow write right after a flip waits for lookups of the old epoch
@@ -833,6 +897,8 @@ module tb_acl_scan_bench
     if (response.status != ST_BAD_INDEX) fail("write past the table accepted");
     host(make_cmd(TBL_WRITE, 2, 1'b0, 0), response);
     if (response.status != ST_BAD_INDEX) fail("write to an unknown target accepted");
+    host(make_cmd(TBL_REPAIR, 0, !active, NumRules), response);
+    if (response.status != ST_BAD_INDEX) fail("repair past the table accepted");
 
     // A write still waiting for a lane window when the epoch flips is refused
     no_spare   = 1'b1;

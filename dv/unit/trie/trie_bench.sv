@@ -480,6 +480,24 @@ module trie_bench #(
     node = response.data[PtrW-1:0];
   endtask
 
+  function automatic logic [NodeCodeW-1:0] stored_word(input logic [3:0] target,
+                                                       input int unsigned index);
+    case (target)
+      TargetNode: return u_dut.u_node_ram.u_ram.mem[index];
+      TargetEntry: return NodeCodeW'(u_dut.u_entry_ram.u_ram.mem[index]);
+      default: return NodeCodeW'(u_dut.u_result_ram.u_ram.mem[index]);
+    endcase
+  endfunction
+
+  // A repair is refused like an unsupported op and leaves the stored word as it was
+  task automatic expect_repair_refused(input logic [3:0] target, input int unsigned index,
+                                       input logic [CmdDataW-1:0] data, input string what);
+    logic [NodeCodeW-1:0] original;
+    original = stored_word(target, index);
+    expect_status(make_cmd(TBL_REPAIR, target, index, data), ST_BAD_INDEX, what);
+    if (stored_word(target, index) !== original) fail($sformatf("%s wrote the word", what));
+  endtask
+
   task automatic wait_scrub_pass();
     repeat (8 * (NumNodes + NumEntries + NumResults)) @(negedge clk);
   endtask
@@ -495,6 +513,8 @@ module trie_bench #(
     int unsigned ones;
     tbl_rsp_t saved;
     tbl_rsp_t response;
+    tbl_rsp_t roots[2];
+    tbl_cmd_t request;
     logic [CmdDataW-1:0] data;
     bit [255:0] slots;
     route_res_t route;
@@ -543,10 +563,12 @@ module trie_bench #(
     if (u_dut.u_result_ram.u_ram.mem[result_index][3] == result_code[3]) begin
       fail("scrub rewrote an uncorrectable word");
     end
-    expect_status(make_cmd(TBL_REPAIR, TargetResult, result_index, saved.data), ST_OK,
-                  "repair of a poisoned result");
-    expect_status(make_cmd(TBL_REPAIR, TargetResult, result_index, saved.data), ST_PROTECT,
-                  "repair of a good result");
+    expect_repair_refused(TargetResult, result_index, saved.data, "repair of a poisoned result");
+    rerun(0, 0, 0, '0, 1, route);
+
+    // Test action: the testbench restores the stored word through the RAM model
+    u_dut.u_result_ram.u_ram.mem[result_index] = result_code;
+    expect_repair_refused(TargetResult, result_index, saved.data, "repair of a good result");
     rerun(0, 0, 0, '0, 0, none);
 
     // Double error in an IPv4 root entry
@@ -565,8 +587,9 @@ module trie_bench #(
     u_dut.u_entry_ram.u_ram.mem[slot_entry][0] = !entry_code[0];
     u_dut.u_entry_ram.u_ram.mem[slot_entry][5] = !entry_code[5];
     rerun(0, 0, 1, slots, 0, none);
-    expect_status(make_cmd(TBL_REPAIR, TargetEntry, slot_entry, saved.data), ST_OK,
-                  "repair of a poisoned entry");
+    expect_repair_refused(TargetEntry, slot_entry, saved.data, "repair of a poisoned entry");
+    rerun(0, 0, 1, slots, 0, none);
+    u_dut.u_entry_ram.u_ram.mem[slot_entry] = entry_code;  // test action, restore
     rerun(0, 0, 0, '0, 0, none);
 
     // Double error in the IPv6 root node
@@ -581,9 +604,27 @@ module trie_bench #(
     if (u_dut.u_node_ram.u_ram.mem[node6][100] == node_code[100]) begin
       fail("sync rewrote an uncorrectable word");
     end
-    expect_status(make_cmd(TBL_REPAIR, TargetNode, node6, saved.data), ST_OK,
-                  "repair of a poisoned node");
+    expect_repair_refused(TargetNode, node6, saved.data, "repair of a poisoned node");
+    rerun(0, 1, 0, '0, 0, none);
+    u_dut.u_node_ram.u_ram.mem[node6] = node_code;  // test action, restore
     rerun(0, 0, 0, '0, 0, none);
+
+    // Roots have no repair either
+    for (int view = 0; view < 2; view++) begin
+      request = make_cmd(TBL_READ, TargetRoot, 1, '0);
+      request.view = 1'(view);
+      command(request, roots[view]);
+    end
+    data = '0;
+    data[PtrW-1:0] = PtrW'(node4);
+    data[RootValidPos] = 1'b1;
+    expect_status(make_cmd(TBL_REPAIR, TargetRoot, 1, data), ST_BAD_INDEX, "repair of a root");
+    for (int view = 0; view < 2; view++) begin
+      request = make_cmd(TBL_READ, TargetRoot, 1, '0);
+      request.view = 1'(view);
+      command(request, response);
+      if (response !== roots[view]) fail($sformatf("repair of a root changed view %0d", view));
+    end
     $display("fault injection: %0d corrected and %0d uncorrectable pulses", corr_count,
              uncorr_count);
   endtask
