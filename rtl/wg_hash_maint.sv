@@ -1,4 +1,4 @@
-// Maintenance sequencer of a hashed table: init, host commands, sync and scrub.
+// Maintenance sequencer of a hashed table: init, host commands, moves, sync and scrub.
 module wg_hash_maint #(
     parameter  int unsigned KeyW          = 32,
     parameter  int unsigned ResW          = wg_pkg::LabelW,
@@ -71,7 +71,8 @@ module wg_hash_maint #(
     MNT_DECIDE  = 4'd6,
     MNT_WRITE   = 4'd7,
     MNT_NEXT    = 4'd8,
-    MNT_RESPOND = 4'd9
+    MNT_RESPOND = 4'd9,
+    MNT_CUCKOO  = 4'd10
   } mnt_state_e;
 
   typedef enum logic [1:0] {
@@ -97,6 +98,8 @@ module wg_hash_maint #(
   logic [WaitW-1:0] wait_d;
   logic sync_adding_q;  // second sync walk
   logic sync_adding_d;
+  logic moved_q;  // insert already made room once
+  logic moved_d;
   logic [StashEntries-1:0][EntryW-1:0] stash_q;
 
   // COMMAND
@@ -145,6 +148,45 @@ module wg_hash_maint #(
   assign capture = (state_q == MNT_WAIT) && (wait_q == '0);
   assign last_bucket = bucket_q == LastBucket;
   assign word_good = {{StashEntries{1'b1}}, ~double_q};
+
+  // KICK PATHS
+  // An insert that finds its buckets and the stash full hands over to the
+  // path engine. Once a home slot is free the insert reads its buckets again
+  // and decides as if the slot had always been there.
+
+  logic cuckoo_start;
+  logic cuckoo_done;
+  tbl_status_e cuckoo_status;
+  logic [NumWays-1:0] cuckoo_req;
+  logic cuckoo_we;
+  logic [NumWays-1:0][BucketEntries-1:0] cuckoo_entry_we;
+  logic [NumWays-1:0][IndexW-1:0] cuckoo_addr;
+  logic [NumWays-1:0][BucketEntries-1:0][EntryW-1:0] cuckoo_wdata;
+
+  assign cuckoo_start = (state_q == MNT_DECIDE) && (plan_status == ST_FULL) && !moved_q;
+
+  wg_hash_cuckoo #(
+      .KeyW         (KeyW),
+      .ResW         (ResW),
+      .Buckets      (Buckets),
+      .NumWays      (NumWays),
+      .BucketEntries(BucketEntries)
+  ) u_cuckoo (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (cuckoo_start),
+      .home_i        (addr_q),
+      .done_o        (cuckoo_done),
+      .status_o      (cuckoo_status),
+      .grant_i       (grant_i),
+      .ram_req_o     (cuckoo_req),
+      .ram_we_o      (cuckoo_we),
+      .ram_entry_we_o(cuckoo_entry_we),
+      .ram_addr_o    (cuckoo_addr),
+      .ram_wdata_o   (cuckoo_wdata),
+      .ram_double_i  (ram_double_i),
+      .ram_rdata_i   (ram_rdata_i)
+  );
 
   // COMMAND HASH
 
@@ -363,6 +405,7 @@ module wg_hash_maint #(
     scrub_d = scrub_q;
     wait_d = wait_q;
     sync_adding_d = sync_adding_q;
+    moved_d = moved_q;
     addr_d = addr_q;
     rsp_d = rsp_q;
 
@@ -381,6 +424,7 @@ module wg_hash_maint #(
         rsp_d.status = ST_OK;
         rsp_d.data   = '0;
         if (accept) begin
+          moved_d = 1'b0;
           case (cmd_i.op)
             TBL_INSERT, TBL_DELETE, TBL_FIND: begin
               job_d   = JOB_HASHED;
@@ -450,8 +494,20 @@ module wg_hash_maint #(
 
       MNT_DECIDE: begin
         rsp_d.status = plan_status;
-        rsp_d.data = plan_data;
-        state_d = (|plan_write) ? MNT_WRITE : MNT_NEXT;
+        rsp_d.data   = plan_data;
+        if (cuckoo_start) begin
+          moved_d = 1'b1;
+          state_d = MNT_CUCKOO;
+        end else begin
+          state_d = (|plan_write) ? MNT_WRITE : MNT_NEXT;
+        end
+      end
+
+      MNT_CUCKOO: begin
+        if (cuckoo_done) begin
+          rsp_d.status = cuckoo_status;
+          state_d = (cuckoo_status == ST_OK) ? MNT_READ : MNT_NEXT;
+        end
       end
 
       MNT_WRITE: begin
@@ -501,6 +557,7 @@ module wg_hash_maint #(
       scrub_q <= '0;
       wait_q <= '0;
       sync_adding_q <= 1'b0;
+      moved_q <= 1'b0;
       addr_q <= '0;
       rsp_q <= '0;
       write_q <= '0;
@@ -517,6 +574,7 @@ module wg_hash_maint #(
       scrub_q <= scrub_d;
       wait_q <= wait_d;
       sync_adding_q <= sync_adding_d;
+      moved_q <= moved_d;
       addr_q <= addr_d;
       rsp_q <= rsp_d;
       if (accept) begin
@@ -599,6 +657,13 @@ module wg_hash_maint #(
           end
         end
       end
+      MNT_CUCKOO: begin
+        ram_req_o = cuckoo_req;
+        ram_we_o = cuckoo_we;
+        ram_entry_we_o = cuckoo_entry_we;
+        ram_addr_o = cuckoo_addr;
+        ram_wdata_o = cuckoo_wdata;
+      end
       default: begin
       end
     endcase
@@ -648,5 +713,7 @@ module wg_hash_maint #(
   end
 
   `WG_ASSERT(active_bits_kept_a, write_grant && (job_q != JOB_SCRUB) |-> &active_kept)
+  `WG_ASSERT(cuckoo_once_a, cuckoo_start |-> job_q == JOB_HASHED && op_q == TBL_INSERT)
+  `WG_ASSERT(cuckoo_port_a, |cuckoo_req |-> state_q == MNT_CUCKOO)
 
 endmodule

@@ -9,6 +9,7 @@ rtl/wg_ecc_ram.sv
 rtl/wg_hash_pkg.sv
 rtl/wg_hash_func.sv
 rtl/wg_hash_lookup.sv
+rtl/wg_hash_cuckoo.sv
 rtl/wg_hash_maint.sv
 rtl/wg_hash_table.sv
 dv/unit/hash_table/hash_table_env.sv

@@ -1,0 +1,16 @@
++incdir+rtl
+rtl/wg_pkg.sv
+rtl/wg_secded_pkg.sv
+rtl/wg_secded_enc.sv
+rtl/wg_secded_dec.sv
+rtl/wg_fakeram_tile.sv
+rtl/wg_ram_1p.sv
+rtl/wg_ecc_ram.sv
+rtl/wg_hash_pkg.sv
+rtl/wg_hash_func.sv
+rtl/wg_hash_lookup.sv
+rtl/wg_hash_cuckoo.sv
+rtl/wg_hash_maint.sv
+rtl/wg_hash_table.sv
+dv/unit/hash_cuckoo/hash_cuckoo_env.sv
+dv/unit/hash_cuckoo/tb_hash_cuckoo.sv
