@@ -1,0 +1,965 @@
+// Directed smoke test of wg_top: program, arm, flip, then check decisions and their cycles.
+module tb_top_smoke;
+  import wg_pkg::*;
+
+`ifdef WG_SMOKE_LARGE
+  localparam build_e Build = BUILD_LARGE;
+  localparam int unsigned Delay1g = 320;
+  localparam int unsigned DelayCan = 4160;
+`else
+  localparam build_e Build = BUILD_SMALL;
+  localparam int unsigned Delay1g = 192;
+  localparam int unsigned DelayCan = 1088;
+`endif
+
+  localparam int unsigned NumEth = num_eth(Build);
+  localparam int unsigned NumCan = build_cfg(Build).num_can;
+  localparam int unsigned NumPorts = num_ports(Build);
+  // The trie copies its pools word by word in free cycles during SYNC
+  localparam longint unsigned SyncCycles = 4 * (build_cfg(
+      Build
+  ).trie_nodes + build_cfg(
+      Build
+  ).trie_entries + build_cfg(
+      Build
+  ).trie_results) + 10000;
+  localparam longint unsigned Watchdog = 200000 + SyncCycles;
+
+  // Register addresses
+  localparam logic [15:0] RegId = 16'h0000;
+  localparam logic [15:0] RegStatus = 16'h0044;
+  localparam logic [15:0] RegMaxFrame = 16'h0050;
+  localparam logic [15:0] RegActLow = 16'h0100;
+  localparam logic [15:0] RegActHigh = 16'h0104;
+  localparam logic [15:0] RegEpochCmd = 16'h0108;
+  localparam logic [15:0] RegEpochState = 16'h010C;
+  localparam logic [15:0] RegEpochResult = 16'h0110;
+  localparam logic [15:0] RegFlipLow = 16'h0114;
+  localparam logic [15:0] RegFlipHigh = 16'h0118;
+  localparam logic [15:0] RegTimeLow = 16'h0200;
+  localparam logic [15:0] RegTimeHigh = 16'h0204;
+  localparam logic [15:0] RegDefaultAction = 16'h0300;
+  localparam logic [15:0] RegDefaultEgress = 16'h0304;
+  localparam logic [15:0] RegDefaultInfo = 16'h0308;
+  localparam logic [15:0] RegSafeAction = 16'h030C;
+  localparam logic [15:0] RegMacLow = 16'h0318;
+  localparam logic [15:0] RegMacHigh = 16'h031C;
+  localparam logic [15:0] RegCmdTable = 16'h0400;
+  localparam logic [15:0] RegCmdOp = 16'h0404;
+  localparam logic [15:0] RegCmdTarget = 16'h0408;
+  localparam logic [15:0] RegCmdIndex = 16'h0410;
+  localparam logic [15:0] RegCmdGo = 16'h0418;
+  localparam logic [15:0] RegCmdStatus = 16'h041C;
+  localparam logic [15:0] RegCmdData = 16'h0440;
+  localparam logic [15:0] RegTestReq = 16'h0500;
+  localparam logic [15:0] RegTestView = 16'h0580;
+  localparam logic [15:0] RegTestGo = 16'h0584;
+  localparam logic [15:0] RegTestStatus = 16'h0588;
+  localparam logic [15:0] RegTestResult = 16'h0590;
+  localparam logic [15:0] RegIrqStatus = 16'h0600;
+  localparam logic [15:0] RegUnmapped = 16'h0800;
+
+  localparam logic [1:0] Okay = 2'b00;
+  localparam logic [1:0] Slverr = 2'b10;
+
+  // Policy of the test
+  localparam logic [47:0] RouterMac = 48'h02_00_00_00_00_01;
+  localparam logic [47:0] MacA = 48'h02_00_00_00_00_0A;
+  localparam logic [47:0] MacB = 48'h02_00_00_00_00_0B;
+  localparam logic [47:0] MacC = 48'h02_00_00_00_00_0C;
+  localparam logic [31:0] HostIp = 32'hC0A8_0102;
+  localparam logic [31:0] RemoteIp = 32'h0A01_0203;
+  localparam logic [15:0] UdpSrc = 16'd1234;
+  localparam logic [15:0] UdpDst = 16'd53;
+  localparam logic [5:0] Dscp = 6'd10;
+  localparam logic [15:0] L2Type = 16'h88B5;
+  localparam logic [28:0] CanId = 29'h123;
+  localparam int unsigned CanIndex = 0;
+  localparam int unsigned CanPort = NumEth + CanIndex;
+  localparam int unsigned RoutedPort = 0;
+  localparam int unsigned BridgedPort = 1;
+
+  // DUT
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+
+  logic [NumEth-1:0][63:0] eth_tdata;
+  logic [NumEth-1:0][7:0] eth_tkeep;
+  logic [NumEth-1:0] eth_tlast;
+  logic [NumEth-1:0] eth_tvalid;
+  logic [NumEth-1:0] eth_tready;
+  logic [NumCan-1:0] can_valid;
+  logic [NumCan-1:0] can_ready;
+  can_fields_t [NumCan-1:0] can_rec;
+  logic [NumPorts-1:0] desc_valid;
+  desc_t [NumPorts-1:0] desc;
+  logic [15:0] awaddr;
+  logic awvalid;
+  logic awready;
+  logic [31:0] wdata;
+  logic [3:0] wstrb;
+  logic wvalid;
+  logic wready;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic [15:0] araddr;
+  logic arvalid;
+  logic arready;
+  logic [31:0] rdata;
+  logic [1:0] rresp;
+  logic rvalid;
+  logic m_awvalid;
+  logic m_wvalid;
+  logic m_bready;
+  logic [NumIrq-1:0] irq;
+
+  wg_top #(
+      .Build(Build)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .eth_tdata_i     (eth_tdata),
+      .eth_tkeep_i     (eth_tkeep),
+      .eth_tlast_i     (eth_tlast),
+      .eth_tvalid_i    (eth_tvalid),
+      .eth_tready_o    (eth_tready),
+      .eth_fe_valid_i  ('0),
+      .eth_fe_bytes_i  ('0),
+      .eth_fe_fcs_ok_i ('0),
+      .can_valid_i     (can_valid),
+      .can_ready_o     (can_ready),
+      .can_rec_i       (can_rec),
+      .desc_valid_o    (desc_valid),
+      .desc_o          (desc),
+      .s_axil_awaddr_i (awaddr),
+      .s_axil_awvalid_i(awvalid),
+      .s_axil_awready_o(awready),
+      .s_axil_wdata_i  (wdata),
+      .s_axil_wstrb_i  (wstrb),
+      .s_axil_wvalid_i (wvalid),
+      .s_axil_wready_o (wready),
+      .s_axil_bresp_o  (bresp),
+      .s_axil_bvalid_o (bvalid),
+      .s_axil_bready_i (1'b1),
+      .s_axil_araddr_i (araddr),
+      .s_axil_arvalid_i(arvalid),
+      .s_axil_arready_o(arready),
+      .s_axil_rdata_o  (rdata),
+      .s_axil_rresp_o  (rresp),
+      .s_axil_rvalid_o (rvalid),
+      .s_axil_rready_i (1'b1),
+      .m_axi_awid_o    (),
+      .m_axi_awaddr_o  (),
+      .m_axi_awlen_o   (),
+      .m_axi_awsize_o  (),
+      .m_axi_awburst_o (),
+      .m_axi_awvalid_o (m_awvalid),
+      .m_axi_awready_i (1'b1),
+      .m_axi_wdata_o   (),
+      .m_axi_wstrb_o   (),
+      .m_axi_wlast_o   (),
+      .m_axi_wvalid_o  (m_wvalid),
+      .m_axi_wready_i  (1'b1),
+      .m_axi_bid_i     ('0),
+      .m_axi_bresp_i   ('0),
+      .m_axi_bvalid_i  (1'b0),
+      .m_axi_bready_o  (m_bready),
+      .irq_o           (irq)
+  );
+
+  // CLOCK, CYCLE COUNT AND WATCHDOG
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle++;
+      if (cycle >= Watchdog) begin
+        $display("TEST FAILED: watchdog after %0d cycles", cycle);
+        $finish;
+      end
+    end
+  end
+
+  int unsigned errors = 0;
+
+  task automatic fail(string what);
+    errors++;
+    $display("TEST FAILED: %s (cycle %0d)", what, cycle);
+  endtask
+
+  // Checks that end the run at once
+  task automatic fatal(string what);
+    fail(what);
+    $finish;
+  endtask
+
+  // AXI4-LITE MASTER
+  // Signals change at the falling edge, so a handshake seen there is taken at the next rising
+  // edge, in cycle `cycle`.
+
+  task automatic axi_write(input logic [15:0] addr, input logic [31:0] data,
+                           output logic [1:0] resp);
+    logic aw_hs;
+    logic w_hs;
+    awaddr  = addr;
+    awvalid = 1'b1;
+    wdata   = data;
+    wstrb   = 4'hF;
+    wvalid  = 1'b1;
+    while (awvalid || wvalid) begin
+      aw_hs = awvalid && awready;
+      w_hs  = wvalid && wready;
+      @(negedge clk);
+      if (aw_hs) awvalid = 1'b0;
+      if (w_hs) wvalid = 1'b0;
+    end
+    while (!bvalid) @(negedge clk);
+    resp = bresp;
+    @(negedge clk);
+  endtask
+
+  task automatic axi_read(input logic [15:0] addr, output logic [31:0] data,
+                          output logic [1:0] resp);
+    logic ar_hs;
+    araddr  = addr;
+    arvalid = 1'b1;
+    while (arvalid) begin
+      ar_hs = arready;
+      @(negedge clk);
+      if (ar_hs) arvalid = 1'b0;
+    end
+    while (!rvalid) @(negedge clk);
+    data = rdata;
+    resp = rresp;
+    @(negedge clk);
+  endtask
+
+  task automatic write_ok(input logic [15:0] addr, input logic [31:0] data);
+    logic [1:0] resp;
+    axi_write(addr, data, resp);
+    if (resp != Okay) fail($sformatf("write 0x%04h got response %0d", addr, resp));
+  endtask
+
+  task automatic read_ok(input logic [15:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    axi_read(addr, data, resp);
+    if (resp != Okay) fail($sformatf("read 0x%04h got response %0d", addr, resp));
+  endtask
+
+  task automatic expect_read(input logic [15:0] addr, input logic [31:0] expected);
+    logic [31:0] data;
+    read_ok(addr, data);
+    if (data !== expected) begin
+      fail($sformatf("read 0x%04h gave 0x%08h, expected 0x%08h", addr, data, expected));
+    end
+  endtask
+
+  // TABLE COMMANDS
+
+  task automatic table_cmd(input int unsigned table_id, input tbl_op_e op,
+                           input int unsigned target, input int unsigned index,
+                           input logic [CmdDataW-1:0] data, output logic [1:0] resp,
+                           output tbl_status_e status);
+    logic [31:0] word;
+    write_ok(RegCmdTable, table_id);
+    write_ok(RegCmdOp, 32'(op));
+    write_ok(RegCmdTarget, target);
+    write_ok(RegCmdIndex, index);
+    for (int k = 0; k < CmdDataW / 32; k++) begin
+      write_ok(RegCmdData + 16'(4 * k), data[32*k+:32]);
+    end
+    axi_write(RegCmdGo, 32'd1, resp);
+    read_ok(RegCmdStatus, word);
+    status = tbl_status_e'(word[6:4]);
+    if (word[1:0] != 2'b10) fail($sformatf("CMD_STATUS 0x%08h after a command", word));
+  endtask
+
+  task automatic table_cmd_ok(input int unsigned table_id, input tbl_op_e op,
+                              input int unsigned target, input int unsigned index,
+                              input logic [CmdDataW-1:0] data);
+    logic [1:0] resp;
+    tbl_status_e status;
+    table_cmd(table_id, op, target, index, data, resp, status);
+    if (resp != Okay || status != ST_OK) begin
+      fail($sformatf(
+           "table %0d op %0d index %0d: response %0d status %0d", table_id, op, index, resp, status
+           ));
+    end
+  endtask
+
+  // REFERENCE MODEL
+  // The policy as the host wrote it, and the decision rules of the specification.
+
+  logic [LabelW-1:0] mac_label[logic [MacVlanKeyW-1:0]];
+  route_res_t fdb_route[logic [MacVlanKeyW-1:0]];
+  route_res_t can_route[logic [CanRouteKeyW-1:0]];
+  logic [KeyW-1:0] rule_value[int unsigned];
+  logic [KeyW-1:0] rule_mask[int unsigned];
+  action_t rule_action[int unsigned];
+  globals_t model_globals[2];
+  logic [7:0] trie_prefix;  // one /8 route
+  route_res_t trie_route;
+  logic policy_view[2];  // views holding the programmed tables
+
+  function automatic logic is_can_kind(frame_kind_e kind);
+    return kind inside {KIND_CAN_CC, KIND_CAN_FD, KIND_CAN_XL};
+  endfunction
+
+  function automatic logic [LabelW-1:0] label_of(logic view_set, logic [MacVlanKeyW-1:0] key);
+    if (view_set && mac_label.exists(key)) return mac_label[key];
+    return '0;
+  endfunction
+
+  function automatic acl_key_t model_key(lookup_req_t req, logic view_set);
+    acl_key_t key;
+    key = '0;
+    if (is_can_kind(req.kind)) begin
+      key.can.id   = req.can.id;
+      key.can.ide  = req.can.ide;
+      key.can.rtr  = req.can.rtr;
+      key.can.port = req.port;
+      key.can.kind = req.kind;
+      key.can.dlc  = req.can.dlc;
+      key.can.sdt  = req.can.sdt;
+      key.can.vcid = req.can.vcid;
+      key.can.af   = req.can.af;
+      key.can.data = req.can.data[63:40];
+    end else begin
+      key.eth.l2_dst_label = label_of(view_set, {req.eth.vid, req.eth.dst_mac});
+      key.eth.l2_src_label = label_of(view_set, {req.eth.vid, req.eth.src_mac});
+      key.eth.port = req.port;
+      key.eth.kind = req.kind;
+      key.eth.flags = req.flags;
+      key.eth.non_first_fragment = req.eth.non_first_fragment;
+      key.eth.vid = req.eth.vid;
+      key.eth.pcp = req.eth.pcp;
+      key.eth.ethertype = req.eth.ethertype;
+      key.eth.ip_proto = req.eth.ip_proto;
+      key.eth.dscp = req.eth.dscp;
+      key.eth.l4_src = req.eth.l4_src;
+      key.eth.l4_dst = req.eth.l4_dst;
+      key.eth.tcp_flags = req.eth.tcp_flags;
+      key.eth.l4_valid = req.eth.l4_valid;
+    end
+    return key;
+  endfunction
+
+  // Tables are empty in the boot view and hold the policy in the programmed view
+  function automatic desc_t model_decision(lookup_req_t req, logic epoch);
+    logic view_set;
+    globals_t g;
+    acl_key_t key;
+    logic hit;
+    int unsigned rule;
+    action_t action;
+    logic route_hit;
+    route_res_t route;
+    desc_t d;
+
+    view_set = policy_view[epoch];
+    g = model_globals[epoch];
+    key = model_key(req, view_set);
+
+    hit = 1'b0;
+    rule = 0;
+    if (view_set) begin
+      for (int unsigned i = 0; i < num_rules(Build); i++) begin
+        if (!hit && rule_value.exists(i) && ((key.bits ^ rule_value[i]) & rule_mask[i]) == '0) begin
+          hit  = 1'b1;
+          rule = i;
+        end
+      end
+    end
+    action = hit ? rule_action[rule] : g.default_action;
+
+    route_hit = 1'b0;
+    route = '0;
+    if (is_can_kind(req.kind)) begin
+      logic [CanRouteKeyW-1:0] ckey;
+      ckey = {req.port, req.can.ide, req.can.id};
+      if (view_set && can_route.exists(ckey)) begin
+        route_hit = 1'b1;
+        route = can_route[ckey];
+      end
+    end else if (req.kind inside {KIND_IPV4, KIND_IPV6} && req.eth.dst_mac == g.router_mac) begin
+      if (view_set && req.kind == KIND_IPV4 && req.eth.dst_ip[31:24] == trie_prefix) begin
+        route_hit = 1'b1;
+        route = trie_route;
+      end
+    end else if (view_set && fdb_route.exists({req.eth.vid, req.eth.dst_mac})) begin
+      route_hit = 1'b1;
+      route = fdb_route[{req.eth.vid, req.eth.dst_mac}];
+    end
+    if (!route_hit) route = g.default_route;
+
+    d = '0;
+    d.permit = action.permit;
+    d.egress = action.permit ? route.egress : '0;
+    d.tunnel = (action.tunnel != '0) ? action.tunnel : route.tunnel;
+    d.queue = (action.queue != '0) ? action.queue : route.queue;
+    d.remark_en = action.remark_en;
+    d.remark_dscp = action.remark_dscp;
+    d.mirror = action.mirror;
+    d.log = action.log;
+    d.epoch = epoch;
+    d.rule_hit = hit;
+    d.rule = hit ? RuleW'(rule) : '0;
+    d.reason.no_match = !hit;
+    d.reason.default_route = !route_hit;
+    d.reason.parse = req.flags;
+    return d;
+  endfunction
+
+  // FRAMES
+  // Each frame is built as bytes, and its request as the parser rules give it.
+
+  typedef byte unsigned frame_t[$];
+
+  function automatic void put16(ref frame_t f, input logic [15:0] v);
+    f.push_back(v[15:8]);
+    f.push_back(v[7:0]);
+  endfunction
+
+  function automatic void put_mac(ref frame_t f, input logic [47:0] mac);
+    for (int k = 5; k >= 0; k--) f.push_back(mac[8*k+:8]);
+  endfunction
+
+  function automatic frame_t routed_frame();
+    frame_t f;
+    put_mac(f, RouterMac);
+    put_mac(f, MacA);
+    put16(f, 16'h0800);
+    f.push_back(8'h45);
+    f.push_back({Dscp, 2'b00});
+    put16(f, 16'd46);  // IPv4 20 + UDP 8 + payload 18
+    put16(f, 16'h1234);
+    put16(f, 16'h0000);
+    f.push_back(8'd64);
+    f.push_back(8'd17);
+    put16(f, 16'h0000);
+    put16(f, HostIp[31:16]);
+    put16(f, HostIp[15:0]);
+    put16(f, RemoteIp[31:16]);
+    put16(f, RemoteIp[15:0]);
+    put16(f, UdpSrc);
+    put16(f, UdpDst);
+    put16(f, 16'd26);
+    put16(f, 16'h0000);
+    for (int k = 0; k < 18; k++) f.push_back(8'(k));
+    return f;
+  endfunction
+
+  function automatic frame_t bridged_frame();
+    frame_t f;
+    put_mac(f, MacB);
+    put_mac(f, MacC);
+    put16(f, L2Type);
+    for (int k = 0; k < 46; k++) f.push_back(8'(k + 100));
+    return f;
+  endfunction
+
+  function automatic lookup_req_t routed_req(int unsigned port);
+    lookup_req_t r;
+    r = '0;
+    r.port = PortW'(port);
+    r.kind = KIND_IPV4;
+    r.eth.dst_mac = RouterMac;
+    r.eth.src_mac = MacA;
+    r.eth.ethertype = 16'h0800;
+    r.eth.src_ip = 128'(HostIp);
+    r.eth.dst_ip = 128'(RemoteIp);
+    r.eth.ip_proto = 8'd17;
+    r.eth.dscp = Dscp;
+    r.eth.l4_valid = 1'b1;
+    r.eth.l4_src = UdpSrc;
+    r.eth.l4_dst = UdpDst;
+    r.eth.length_hint = 16'd64;
+    r.eth.length_exact = 1'b1;
+    return r;
+  endfunction
+
+  function automatic lookup_req_t bridged_req(int unsigned port);
+    lookup_req_t r;
+    r = '0;
+    r.port = PortW'(port);
+    r.kind = KIND_L2;
+    r.eth.dst_mac = MacB;
+    r.eth.src_mac = MacC;
+    r.eth.ethertype = L2Type;
+    r.eth.length_hint = 16'd64;
+    r.eth.length_exact = 1'b1;
+    return r;
+  endfunction
+
+  function automatic can_fields_t can_record();
+    can_fields_t c;
+    c = '0;
+    c.id = CanId;
+    c.dlc = 11'd8;
+    c.data = 64'h1122_3344_5566_7788;
+    return c;
+  endfunction
+
+  function automatic lookup_req_t can_req();
+    lookup_req_t r;
+    r = '0;
+    r.port = PortW'(CanPort);
+    r.kind = KIND_CAN_CC;
+    r.can = can_record();
+    return r;
+  endfunction
+
+  // Returns the cycle in which the beat with tlast was taken
+  task automatic send_frame(input int unsigned port, input frame_t f, output longint unsigned done);
+    int unsigned beats;
+    beats = (f.size() + 7) / 8;
+    for (int unsigned b = 0; b < beats; b++) begin
+      logic hs;
+      eth_tdata[port] = '0;
+      eth_tkeep[port] = '0;
+      for (int unsigned k = 0; k < 8; k++) begin
+        if (8 * b + k < f.size()) begin
+          eth_tdata[port][8*k+:8] = f[8*b+k];
+          eth_tkeep[port][k] = 1'b1;
+        end
+      end
+      eth_tlast[port]  = b == beats - 1;
+      eth_tvalid[port] = 1'b1;
+      do begin
+        hs   = eth_tready[port];
+        done = cycle;
+        @(negedge clk);
+      end while (!hs);
+    end
+    eth_tvalid[port] = 1'b0;
+    eth_tlast[port]  = 1'b0;
+  endtask
+
+  task automatic send_can(input int unsigned index, input can_fields_t rec,
+                          output longint unsigned done);
+    logic hs;
+    can_rec[index]   = rec;
+    can_valid[index] = 1'b1;
+    do begin
+      hs   = can_ready[index];
+      done = cycle;
+      @(negedge clk);
+    end while (!hs);
+    can_valid[index] = 1'b0;
+  endtask
+
+  // DESCRIPTOR MONITOR
+
+  typedef struct {
+    longint unsigned when;
+    desc_t d;
+  } seen_t;
+
+  seen_t seen[NumPorts][$];
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      for (int p = 0; p < NumPorts; p++) begin
+        if (desc_valid[p] === 1'b1) seen[p].push_back('{when: cycle, d: desc[p]});
+      end
+    end
+  end
+
+  task automatic expect_desc(input string name, input int unsigned port,
+                             input longint unsigned done, input int unsigned delay,
+                             input desc_t expected);
+    seen_t got;
+    longint unsigned limit;
+    limit = done + delay + 8;
+    while (seen[port].size() == 0 && cycle < limit) @(negedge clk);
+    if (seen[port].size() == 0) begin
+      fail($sformatf("%s: no descriptor on port %0d by cycle %0d", name, port, limit));
+      return;
+    end
+    got = seen[port].pop_front();
+    if (got.when != done + delay) begin
+      fail($sformatf(
+           "%s: descriptor in cycle %0d, expected %0d + %0d = %0d",
+           name,
+           got.when,
+           done,
+           delay,
+           done + delay
+           ));
+    end
+    if (got.d !== expected) begin
+      fail($sformatf("%s: descriptor %h, expected %h", name, got.d, expected));
+    end else begin
+      $display("%s: descriptor %h in cycle %0d as expected", name, got.d, got.when);
+    end
+  endtask
+
+  // Runs a host test lookup and compares TEST_RESULT with the model
+  task automatic test_lookup(input lookup_req_t req, input logic view);
+    logic [31:0] word;
+    desc_t expected;
+    int unsigned polls;
+    for (int k = 0; k < 20; k++) begin
+      write_ok(RegTestReq + 16'(4 * k), 32'((640)'(req) >> (32 * k)));
+    end
+    write_ok(RegTestView, 32'(view));
+    write_ok(RegTestGo, 32'd1);
+    polls = 0;
+    do begin
+      read_ok(RegTestStatus, word);
+      polls++;
+    end while (word[1:0] != 2'b10 && polls < 200);
+    if (word[1:0] != 2'b10) fail("test lookup did not finish");
+    expected = model_decision(req, view);
+    for (int k = 0; k < 3; k++) begin
+      expect_read(RegTestResult + 16'(4 * k), 32'(($bits(desc_t) + 24)'(expected) >> (32 * k)));
+    end
+  endtask
+
+  // POLICY PROGRAMMING
+
+  task automatic program_policy(input logic view);
+    logic [CmdDataW-1:0] data;
+    route_res_t route;
+    action_t action;
+    acl_key_t value;
+    acl_key_t mask;
+
+    // MAC+VLAN labels
+    mac_label[{12'd0, MacA}] = 8'd5;
+    mac_label[{12'd0, MacB}] = 8'd6;
+    mac_label[{12'd0, MacC}] = 8'd7;
+    foreach (mac_label[key]) begin
+      data = '0;
+      data[127:0] = 128'(key);
+      data[128+:8] = mac_label[key];
+      table_cmd_ok(1, TBL_INSERT, 0, 0, data);
+    end
+
+    // FDB entry
+    route = '{egress: 32'h0000_0004, tunnel: 8'd0, queue: 3'd1};
+    fdb_route[{12'd0, MacB}] = route;
+    data = '0;
+    data[127:0] = 128'({12'd0, MacB});
+    data[128+:RouteResW] = route;
+    table_cmd_ok(4, TBL_INSERT, 0, 0, data);
+
+    // CAN route
+    route = '{egress: 32'(1) << (CanPort + 1), tunnel: 8'd3, queue: 3'd5};
+    can_route[{PortW'(CanPort), 1'b0, CanId}] = route;
+    data = '0;
+    data[127:0] = 128'({PortW'(CanPort), 1'b0, CanId});
+    data[128+:RouteResW] = route;
+    table_cmd_ok(5, TBL_INSERT, 0, 0, data);
+
+    // Rule 0: routed UDP to port 53 from label 5
+    value = '0;
+    mask = '0;
+    value.eth.l2_src_label = 8'd5;
+    mask.eth.l2_src_label = '1;
+    value.eth.kind = KIND_IPV4;
+    mask.eth.kind = frame_kind_e'(3'b111);
+    value.eth.l4_dst = UdpDst;
+    mask.eth.l4_dst = '1;
+    value.eth.l4_valid = 1'b1;
+    mask.eth.l4_valid = 1'b1;
+    action = '0;
+    action.permit = 1'b1;
+    action.queue = 3'd2;
+    action.remark_en = 1'b1;
+    action.remark_dscp = 6'd46;
+    rule_value[0] = value.bits;
+    rule_mask[0] = mask.bits;
+    rule_action[0] = action;
+
+    // Rule 1: the CAN identifier
+    value = '0;
+    mask = '0;
+    value.can.id = CanId;
+    mask.can.id = '1;
+    value.can.kind = KIND_CAN_CC;
+    mask.can.kind = frame_kind_e'(3'b111);
+    action = '0;
+    action.permit = 1'b1;
+    action.log = 1'b1;
+    action.tunnel = 8'd7;
+    rule_value[1] = value.bits;
+    rule_mask[1] = mask.bits;
+    rule_action[1] = action;
+
+    foreach (rule_value[i]) begin
+      data = '0;
+      data[127:0] = rule_value[i];
+      data[255:128] = rule_mask[i];
+      data[256] = 1'b1;
+      table_cmd_ok(0, TBL_WRITE, 0, i, data);
+      data = '0;
+      data[31:0] = rule_action[i];
+      table_cmd_ok(0, TBL_WRITE, 1, i, data);
+    end
+
+    // Trie: 10.0.0.0/8 from the IPv4 root
+    trie_prefix = 8'd10;
+    trie_route = '{egress: 32'h0000_0002, tunnel: 8'd9, queue: 3'd0};
+    data = '0;
+    data[0] = 1'b1;
+    data[trie_prefix] = 1'b1;
+    data[272] = 1'b1;
+    data[273] = 1'b1;
+    table_cmd_ok(6, TBL_WRITE, 0, 0, data);
+    data = '0;
+    data[34] = 1'b1;
+    data[35] = 1'b1;
+    table_cmd_ok(6, TBL_WRITE, 1, 0, data);
+    data[17] = 1'b1;  // result 0
+    table_cmd_ok(6, TBL_WRITE, 1, 1, data);
+    data = '0;
+    data[RouteResW-1:0] = trie_route;
+    data[63] = 1'b1;
+    data[64] = 1'b1;
+    table_cmd_ok(6, TBL_WRITE, 2, 0, data);
+    data = '0;
+    data[16] = 1'b1;
+    table_cmd_ok(6, TBL_WRITE, 3, 0, data);
+
+    // Globals
+    model_globals[view] = '0;
+    model_globals[view].router_mac = RouterMac;
+    model_globals[view].default_action.permit = 1'b1;
+    model_globals[view].default_action.mirror = 1'b1;
+    model_globals[view].default_route = '{egress: 32'h0000_0008, tunnel: 8'd0, queue: 3'd4};
+    write_ok(RegDefaultAction, model_globals[view].default_action);
+    write_ok(RegDefaultEgress, model_globals[view].default_route.egress);
+    write_ok(
+        RegDefaultInfo, {
+        21'd0, model_globals[view].default_route.queue, model_globals[view].default_route.tunnel});
+    write_ok(RegMacLow, RouterMac[31:0]);
+    write_ok(RegMacHigh, {16'd0, RouterMac[47:32]});
+    policy_view[view] = 1'b1;
+  endtask
+
+  // SEQUENCE
+
+  longint unsigned open_cycle;
+  logic open_seen;
+
+  initial begin
+    open_seen  = 1'b0;
+    open_cycle = 0;
+    forever begin
+      @(negedge clk);
+      if (!open_seen && eth_tready[0] === 1'b1) begin
+        open_seen  = 1'b1;
+        open_cycle = cycle;
+      end
+    end
+  end
+
+  initial begin
+    logic [31:0] word;
+    logic [31:0] high;
+    logic [1:0] resp;
+    tbl_status_e status;
+    longint unsigned aw_cycle;
+    longint unsigned ar_cycle;
+    longint unsigned done;
+    logic [TimeW-1:0] act_time;
+    logic [TimeW-1:0] flip_time;
+    logic [CmdDataW-1:0] data;
+    int unsigned polls;
+    longint unsigned limit;
+
+    eth_tdata = '0;
+    eth_tkeep = '0;
+    eth_tlast = '0;
+    eth_tvalid = '0;
+    can_valid = '0;
+    can_rec = '0;
+    awaddr = '0;
+    awvalid = 1'b0;
+    wdata = '0;
+    wstrb = '0;
+    wvalid = 1'b0;
+    araddr = '0;
+    arvalid = 1'b0;
+    model_globals[0] = '0;
+    model_globals[1] = '0;
+    policy_view[0] = 1'b0;
+    policy_view[1] = 1'b0;
+
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Access offered during initialization, taken in the open cycle
+    araddr = RegId;
+    arvalid = 1'b1;
+    awaddr = RegMaxFrame;
+    awvalid = 1'b1;
+    wdata = 32'd2000;
+    wstrb = 4'hF;
+    wvalid = 1'b1;
+    aw_cycle = 0;
+    ar_cycle = 0;
+    while (arvalid || awvalid) begin
+      if (arvalid && arready) ar_cycle = cycle;
+      if (awvalid && awready && wready) aw_cycle = cycle;
+      if (eth_tready[0] !== 1'b1 && (arready || awready || wready)) begin
+        fatal("slave ready before the open cycle");
+      end
+      @(negedge clk);
+      if (ar_cycle != 0) arvalid = 1'b0;
+      if (aw_cycle != 0) begin
+        awvalid = 1'b0;
+        wvalid  = 1'b0;
+      end
+    end
+    if (ar_cycle != open_cycle || aw_cycle != open_cycle) begin
+      fail($sformatf(
+           "first accesses taken in cycles %0d and %0d, open cycle %0d",
+           ar_cycle,
+           aw_cycle,
+           open_cycle
+           ));
+    end
+    while (!rvalid) @(negedge clk);
+    if (rdata != 32'h5747_4143 || rresp != Okay) fail("ID read in the open cycle");
+    while (!bvalid) @(negedge clk);
+    if (bresp != Okay) fail("write in the open cycle refused");
+    @(negedge clk);
+    $display("open in cycle %0d, first accesses served", open_cycle);
+    expect_read(RegMaxFrame, 32'd2000);
+    expect_read(RegStatus, 32'h1);
+
+    // Refused accesses
+    axi_write(RegUnmapped, 32'd1, resp);
+    if (resp != Slverr) fail("write to an unmapped address not refused");
+    axi_read(RegUnmapped, word, resp);
+    if (resp != Slverr || word != 0) fail("read of an unmapped address not refused");
+    axi_write(RegId, 32'd1, resp);
+    if (resp != Slverr) fail("write to a read-only register not refused");
+
+    // Boot view: the frame is dropped with no_match and default_route
+    send_frame(RoutedPort, routed_frame(), done);
+    expect_desc("boot frame", RoutedPort, done, Delay1g, model_decision(routed_req(RoutedPort), 1'b0
+                ));
+
+    // Shadow view 1
+    program_policy(1'b1);
+
+    // Host test lookups in both views
+    test_lookup(routed_req(RoutedPort), 1'b1);
+    test_lookup(bridged_req(BridgedPort), 1'b0);
+
+    // Arm 3 us ahead
+    read_ok(RegTimeLow, word);
+    read_ok(RegTimeHigh, high);
+    act_time = {high, word} + 64'd3000;
+    write_ok(RegActLow, act_time[31:0]);
+    write_ok(RegActHigh, act_time[63:32]);
+    write_ok(RegEpochCmd, 32'd1);
+    polls = 0;
+    do begin
+      read_ok(RegEpochState, word);
+      polls++;
+    end while (word[2:0] != 3'(EPOCH_ARMED) && polls < 50);
+    if (word[2:0] != 3'(EPOCH_ARMED)) fail($sformatf("EPOCH_STATE 0x%08h after arm", word));
+
+    // Locked shadow
+    axi_write(RegDefaultAction, 32'hFFFF_FFFF, resp);
+    if (resp != Slverr) fail("globals write while armed not refused");
+    expect_read(RegDefaultAction, model_globals[1].default_action);
+    table_cmd(0, TBL_WRITE, 1, 0, '0, resp, status);
+    if (resp != Slverr || status != ST_LOCKED) fail("table write while armed not refused");
+
+    // Flip and drain
+    polls = 0;
+    do begin
+      read_ok(RegEpochState, word);
+      polls++;
+    end while (word[2:0] != 3'(EPOCH_IDLE) && polls < 2000);
+    if (word != 32'h10) fail($sformatf("EPOCH_STATE 0x%08h after the activation", word));
+    expect_read(RegEpochResult, 32'h1);
+    read_ok(RegFlipLow, word);
+    read_ok(RegFlipHigh, high);
+    flip_time = {high, word};
+    if (flip_time < act_time || flip_time >= act_time + 64'd40) begin
+      fail($sformatf("flip at %0d ns, activation time %0d ns", flip_time, act_time));
+    end
+    read_ok(RegIrqStatus, word);
+    if (word[IRQ_ACTIVATED] != 1'b1 || word[IRQ_CMD_DONE] != 1'b1) begin
+      fail($sformatf("IRQ_STATUS 0x%08h after the activation", word));
+    end
+
+    // A write that would change a trie node of the active view
+    data = '0;
+    data[0] = 1'b1;
+    data[272] = 1'b1;
+    data[273] = 1'b1;
+    table_cmd(6, TBL_WRITE, 0, 0, data, resp, status);
+    if (resp != Slverr || status != ST_PROTECT) begin
+      fail($sformatf("active trie node write: response %0d status %0d", resp, status));
+    end
+
+    // Decisions in the new view
+    fork
+      begin
+        longint unsigned done_routed;
+        send_frame(RoutedPort, routed_frame(), done_routed);
+        expect_desc("routed frame", RoutedPort, done_routed, Delay1g, model_decision(
+                    routed_req(RoutedPort), 1'b1));
+      end
+      begin
+        longint unsigned done_bridged;
+        send_frame(BridgedPort, bridged_frame(), done_bridged);
+        expect_desc("bridged frame", BridgedPort, done_bridged, Delay1g, model_decision(
+                    bridged_req(BridgedPort), 1'b1));
+      end
+      begin
+        longint unsigned done_can;
+        send_can(CanIndex, can_record(), done_can);
+        expect_desc("CAN record", CanPort, done_can, DelayCan, model_decision(can_req(), 1'b1));
+      end
+    join
+
+    // SYNC copies the active view into the shadow view
+    write_ok(RegEpochCmd, 32'd3);
+    limit = cycle + SyncCycles;
+    do begin
+      repeat (100) @(negedge clk);
+      read_ok(RegEpochState, word);
+    end while (word[2:0] != 3'(EPOCH_IDLE) && cycle < limit);
+    if (word[2:0] != 3'(EPOCH_IDLE)) fail($sformatf("SYNC not done after %0d cycles", SyncCycles));
+    expect_read(RegEpochResult, 32'h4);
+    model_globals[0] = model_globals[1];
+    policy_view[0]   = 1'b1;
+    expect_read(RegDefaultAction, model_globals[0].default_action);
+    test_lookup(routed_req(RoutedPort), 1'b0);
+    test_lookup(can_req(), 1'b0);
+
+    // Nothing else left
+    repeat (64) @(negedge clk);
+    for (int p = 0; p < NumPorts; p++) begin
+      if (seen[p].size() != 0)
+        fail($sformatf("%0d extra descriptors on port %0d", seen[p].size(), p));
+    end
+    if (m_awvalid || m_wvalid || !m_bready) fail("log master not idle");
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

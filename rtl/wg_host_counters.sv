@@ -1,0 +1,103 @@
+// Saturating event counters per port and per table, cleared by any write.
+module wg_host_counters
+  import wg_pkg::*;
+#(
+    parameter int unsigned NumPorts  = 26,
+    parameter int unsigned NumTables = 9
+) (
+    input logic clk_i,
+    // Assertions sample the reset as their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Register access
+    input  logic        wr_valid_i,
+    input  logic [15:0] wr_addr_i,
+    input  logic [15:0] rd_addr_i,
+    output logic [31:0] rd_data_o,
+
+    // Events
+    input logic [ NumPorts-1:0] keyq_ovf_i,
+    input logic [ NumPorts-1:0] overrun_i,
+    input logic [ NumPorts-1:0] lost_i,
+    input logic [NumTables-1:0] ecc_corr_i,
+    input logic [NumTables-1:0] ecc_uncorr_i
+);
+
+  `include "wg_assert.svh"
+
+  localparam int unsigned NumGroups = 5;
+  localparam int unsigned NumCounters = 3 * NumPorts + 2 * NumTables;
+  localparam int unsigned CountW = 32;
+
+  // Group bases and sizes: key queue, overrun, lost, ECC corrected, ECC uncorrectable
+  localparam logic [NumGroups-1:0][15:0] GroupBase = {
+    16'h12C0, 16'h1280, 16'h1100, 16'h1080, 16'h1000
+  };
+  localparam int unsigned GroupSize[NumGroups] = '{
+      NumPorts,
+      NumPorts,
+      NumPorts,
+      NumTables,
+      NumTables
+  };
+  localparam int unsigned GroupFirst[NumGroups] = '{
+      0,
+      NumPorts,
+      2 * NumPorts,
+      3 * NumPorts,
+      3 * NumPorts + NumTables
+  };
+
+  logic [NumCounters-1:0][CountW-1:0] count_q;
+  logic [NumCounters-1:0] event_in;
+  logic [NumCounters-1:0] clear;
+
+  assign event_in = {ecc_uncorr_i, ecc_corr_i, lost_i, overrun_i, keyq_ovf_i};
+
+  // Counter index of an address, or NumCounters when none
+  function automatic int unsigned counter_of(logic [15:0] addr);
+    int unsigned found;
+    found = NumCounters;
+    for (int unsigned g = 0; g < NumGroups; g++) begin
+      if (addr >= GroupBase[g] && addr < GroupBase[g] + 16'(4 * GroupSize[g]) &&
+          addr[1:0] == 2'b00) begin
+        found = GroupFirst[g] + ((32'(addr) - 32'(GroupBase[g])) >> 2);
+      end
+    end
+    return found;
+  endfunction
+
+  int unsigned wr_index;
+  int unsigned rd_index;
+  assign wr_index = counter_of(wr_addr_i);
+  assign rd_index = counter_of(rd_addr_i);
+
+  for (genvar k = 0; k < NumCounters; k++) begin : gen_counter
+    assign clear[k] = wr_valid_i && wr_index == k;
+
+    // An event in the cycle of a clear leaves the count at one
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q[k] <= '0;
+      end else if (clear[k]) begin
+        count_q[k] <= CountW'(event_in[k]);
+      end else if (event_in[k] && count_q[k] != '1) begin
+        count_q[k] <= count_q[k] + 1'b1;
+      end
+    end
+
+    `WG_ASSERT(saturates, count_q[k] == '1 && !clear[k] |=> count_q[k] == '1)
+  end
+
+  always_comb begin
+    rd_data_o = '0;
+    for (int unsigned k = 0; k < NumCounters; k++) begin
+      if (rd_index == k) begin
+        rd_data_o = count_q[k];
+      end
+    end
+  end
+
+endmodule

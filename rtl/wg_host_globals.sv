@@ -1,0 +1,100 @@
+// Per-epoch globals in two banks; the host reads and writes the shadow bank.
+module wg_host_globals
+  import wg_pkg::*;
+(
+    input logic clk_i,
+    // Assertions sample the reset as their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Register access
+    input  logic        wr_valid_i,
+    input  logic [15:0] wr_addr_i,
+    input  logic [31:0] wr_data_i,
+    input  logic [15:0] rd_addr_i,
+    output logic [31:0] rd_data_o,
+
+    input logic epoch_i,
+    input logic copy_i,   // active bank into the shadow bank
+
+    output globals_t [1:0] globals_o
+);
+
+  `include "wg_assert.svh"
+
+  localparam logic [15:0] AddrDefaultAction = 16'h0300;
+  localparam logic [15:0] AddrDefaultEgress = 16'h0304;
+  localparam logic [15:0] AddrDefaultInfo = 16'h0308;
+  localparam logic [15:0] AddrSafeAction = 16'h030C;
+  localparam logic [15:0] AddrSafeEgress = 16'h0310;
+  localparam logic [15:0] AddrSafeInfo = 16'h0314;
+  localparam logic [15:0] AddrMacLow = 16'h0318;
+  localparam logic [15:0] AddrMacHigh = 16'h031C;
+  localparam int unsigned MacHighW = 16;
+  localparam int unsigned InfoW = TunnelW + QueueW;
+
+  globals_t [1:0] bank_q;
+  globals_t shadow_d;
+  globals_t shadow;
+  logic [31:0] mac_low_q;  // held until the high word commits
+
+  globals_t active;
+
+  assign shadow = bank_q[!epoch_i];
+  assign active = bank_q[epoch_i];
+
+  always_comb begin
+    shadow_d = shadow;
+    if (copy_i) begin
+      shadow_d = bank_q[epoch_i];
+    end else if (wr_valid_i) begin
+      unique case (wr_addr_i)
+        AddrDefaultAction: shadow_d.default_action = action_t'(wr_data_i);
+        AddrDefaultEgress: shadow_d.default_route.egress = wr_data_i;
+        AddrDefaultInfo:
+        {shadow_d.default_route.queue, shadow_d.default_route.tunnel} = wr_data_i[InfoW-1:0];
+        AddrSafeAction: shadow_d.safe_action = action_t'(wr_data_i);
+        AddrSafeEgress: shadow_d.safe_route.egress = wr_data_i;
+        AddrSafeInfo:
+        {shadow_d.safe_route.queue, shadow_d.safe_route.tunnel} = wr_data_i[InfoW-1:0];
+        AddrMacHigh: shadow_d.router_mac = {wr_data_i[MacHighW-1:0], mac_low_q};
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_q <= '0;
+      mac_low_q <= '0;
+    end else begin
+      bank_q[!epoch_i] <= shadow_d;
+      if (wr_valid_i && wr_addr_i == AddrMacLow) begin
+        mac_low_q <= wr_data_i;
+      end
+    end
+  end
+
+  assign globals_o = bank_q;
+
+  always_comb begin
+    unique case (rd_addr_i)
+      AddrDefaultAction: rd_data_o = shadow.default_action;
+      AddrDefaultEgress: rd_data_o = shadow.default_route.egress;
+      AddrDefaultInfo: rd_data_o = 32'({shadow.default_route.queue, shadow.default_route.tunnel});
+      AddrSafeAction: rd_data_o = shadow.safe_action;
+      AddrSafeEgress: rd_data_o = shadow.safe_route.egress;
+      AddrSafeInfo: rd_data_o = 32'({shadow.safe_route.queue, shadow.safe_route.tunnel});
+      AddrMacLow: rd_data_o = shadow.router_mac[31:0];
+      AddrMacHigh: rd_data_o = 32'(shadow.router_mac[47:32]);
+      default: rd_data_o = '0;
+    endcase
+  end
+
+  // ASSERTIONS
+
+  `WG_ASSERT(active_bank_stable, $stable(epoch_i) |-> $stable(active))
+  `WG_ASSERT(no_write_with_copy, copy_i |-> !wr_valid_i)
+
+endmodule

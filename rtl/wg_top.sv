@@ -1,0 +1,730 @@
+// Top level of Wight-ACL.
+module wg_top
+  import wg_pkg::*;
+#(
+    parameter build_e Build = BUILD_LARGE,
+    localparam int unsigned NumEth = num_eth(Build),
+    localparam int unsigned NumCan = build_cfg(Build).num_can,
+    localparam int unsigned NumPorts = num_ports(Build)
+) (
+    input logic clk_i,
+    // Assertions sample the reset as their disable condition
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Ethernet header snoops
+    input  logic [NumEth-1:0][63:0] eth_tdata_i,
+    input  logic [NumEth-1:0][ 7:0] eth_tkeep_i,
+    input  logic [NumEth-1:0]       eth_tlast_i,
+    input  logic [NumEth-1:0]       eth_tvalid_i,
+    output logic [NumEth-1:0]       eth_tready_o,
+
+    // Frame-end sideband
+    input logic [NumEth-1:0]       eth_fe_valid_i,
+    input logic [NumEth-1:0][15:0] eth_fe_bytes_i,
+    input logic [NumEth-1:0]       eth_fe_fcs_ok_i,
+
+    // CAN records
+    input  logic        [NumCan-1:0] can_valid_i,
+    output logic        [NumCan-1:0] can_ready_o,
+    input  can_fields_t [NumCan-1:0] can_rec_i,
+
+    // Decisions
+    output logic  [NumPorts-1:0] desc_valid_o,
+    output desc_t [NumPorts-1:0] desc_o,
+
+    // AXI4-Lite slave
+    input  logic [15:0] s_axil_awaddr_i,
+    input  logic        s_axil_awvalid_i,
+    output logic        s_axil_awready_o,
+    input  logic [31:0] s_axil_wdata_i,
+    input  logic [ 3:0] s_axil_wstrb_i,
+    input  logic        s_axil_wvalid_i,
+    output logic        s_axil_wready_o,
+    output logic [ 1:0] s_axil_bresp_o,
+    output logic        s_axil_bvalid_o,
+    input  logic        s_axil_bready_i,
+    input  logic [15:0] s_axil_araddr_i,
+    input  logic        s_axil_arvalid_i,
+    output logic        s_axil_arready_o,
+    output logic [31:0] s_axil_rdata_o,
+    output logic [ 1:0] s_axil_rresp_o,
+    output logic        s_axil_rvalid_o,
+    input  logic        s_axil_rready_i,
+
+    // AXI4 log master
+    output logic [  3:0] m_axi_awid_o,
+    output logic [ 63:0] m_axi_awaddr_o,
+    output logic [  7:0] m_axi_awlen_o,
+    output logic [  2:0] m_axi_awsize_o,
+    output logic [  1:0] m_axi_awburst_o,
+    output logic         m_axi_awvalid_o,
+    input  logic         m_axi_awready_i,
+    output logic [127:0] m_axi_wdata_o,
+    output logic [ 15:0] m_axi_wstrb_o,
+    output logic         m_axi_wlast_o,
+    output logic         m_axi_wvalid_o,
+    input  logic         m_axi_wready_i,
+    input  logic [  3:0] m_axi_bid_i,
+    input  logic [  1:0] m_axi_bresp_i,
+    input  logic         m_axi_bvalid_i,
+    output logic         m_axi_bready_o,
+
+    output logic [NumIrq-1:0] irq_o
+);
+
+  `include "wg_assert.svh"
+
+  localparam build_cfg_t Cfg = build_cfg(Build);
+  localparam int unsigned NumTables = 7;
+  localparam int unsigned TableAcl = 0;
+  localparam int unsigned TableMacLabel = 1;
+  localparam int unsigned TableIpv4Label = 2;
+  localparam int unsigned TableIpv6Label = 3;
+  localparam int unsigned TableFdb = 4;
+  localparam int unsigned TableCanRoute = 5;
+  localparam int unsigned TableTrie = 6;
+
+  // RESET AND OPEN
+
+  logic rst_n;
+  logic open;
+  logic [NumTables-1:0] init_done;
+
+  wg_rst_sync u_rst_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
+  );
+
+  assign open = rst_n && (&init_done);
+
+  // FRONT END
+
+  logic [NumPorts-1:0] hdr_done;
+  logic [NumPorts-1:0] alloc_ok;
+  logic [NumPorts-1:0][HandleW-1:0] alloc_handle;
+  logic [NumPorts-1:0] req_valid;
+  lookup_req_t [NumPorts-1:0] req;
+
+  for (genvar p = 0; p < NumEth; p++) begin : gen_parser
+    wg_eth_parser #(
+        .Build(Build),
+        .Port (p)
+    ) u_parser (
+        .clk_i         (clk_i),
+        .rst_ni        (rst_n),
+        .open_i        (open),
+        .s_tdata_i     (eth_tdata_i[p]),
+        .s_tkeep_i     (eth_tkeep_i[p]),
+        .s_tlast_i     (eth_tlast_i[p]),
+        .s_tvalid_i    (eth_tvalid_i[p]),
+        .s_tready_o    (eth_tready_o[p]),
+        .hdr_done_o    (hdr_done[p]),
+        .alloc_ok_i    (alloc_ok[p]),
+        .alloc_handle_i(alloc_handle[p]),
+        .req_valid_o   (req_valid[p]),
+        .req_o         (req[p])
+    );
+  end
+
+  wg_can_keygen #(
+      .Build(Build)
+  ) u_can_keygen (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .open_i        (open),
+      .rec_valid_i   (can_valid_i),
+      .rec_ready_o   (can_ready_o),
+      .rec_i         (can_rec_i),
+      .hdr_done_o    (hdr_done[NumPorts-1:NumEth]),
+      .alloc_ok_i    (alloc_ok[NumPorts-1:NumEth]),
+      .alloc_handle_i(alloc_handle[NumPorts-1:NumEth]),
+      .req_valid_o   (req_valid[NumPorts-1:NumEth]),
+      .req_o         (req[NumPorts-1:NumEth])
+  );
+
+  // CALENDAR
+
+  logic epoch;
+  logic [PhaseW-1:0] phase;
+  logic [SlotW-1:0] slot;
+  logic disp_valid;
+  lookup_req_t disp_req;
+  logic disp_epoch;
+  logic disp_test;
+  logic [NumPorts-1:0] keyq_ovf;
+  logic test_valid;
+  lookup_req_t test_req;
+  logic test_view;
+  logic test_take;
+
+  wg_calendar #(
+      .Build(Build)
+  ) u_calendar (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .req_valid_i (req_valid),
+      .req_i       (req),
+      .epoch_i     (epoch),
+      .test_valid_i(test_valid),
+      .test_req_i  (test_req),
+      .test_view_i (test_view),
+      .test_take_o (test_take),
+      .phase_o     (phase),
+      .slot_o      (slot),
+      .disp_valid_o(disp_valid),
+      .disp_req_o  (disp_req),
+      .disp_epoch_o(disp_epoch),
+      .disp_test_o (disp_test),
+      .overflow_o  (keyq_ovf)
+  );
+
+  // LOOKUP ISSUE
+
+  globals_t [1:0] globals;
+  logic macl_valid;
+  logic [MacVlanKeyW-1:0] macl_key;
+  logic macl_epoch;
+  logic macl_res_valid;
+  hash_res_t macl_res;
+  logic v4l_valid;
+  logic [Ipv4KeyW-1:0] v4l_key;
+  logic v4l_epoch;
+  logic v4l_res_valid;
+  hash_res_t v4l_res;
+  logic v6l_valid;
+  logic [Ipv6KeyW-1:0] v6l_key;
+  logic v6l_epoch;
+  logic v6l_res_valid;
+  hash_res_t v6l_res;
+  logic fdb_valid;
+  logic [MacVlanKeyW-1:0] fdb_key;
+  logic fdb_epoch;
+  logic fdb_res_valid;
+  hash_res_t fdb_res;
+  logic canrt_valid;
+  logic [CanRouteKeyW-1:0] canrt_key;
+  logic canrt_epoch;
+  logic canrt_res_valid;
+  hash_res_t canrt_res;
+  logic acl_start;
+  acl_key_t acl_key;
+  logic acl_epoch;
+  logic acl_res_valid;
+  acl_res_t acl_res;
+  logic trie_start;
+  logic trie_family;
+  logic [127:0] trie_addr;
+  logic trie_epoch;
+  logic trie_res_valid;
+  trie_res_t trie_res;
+  logic ctx_valid;
+  lookup_ctx_t ctx;
+
+  wg_lookup_ctl #(
+      .Build(Build)
+  ) u_lookup_ctl (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .phase_i          (phase),
+      .disp_valid_i     (disp_valid),
+      .disp_req_i       (disp_req),
+      .disp_epoch_i     (disp_epoch),
+      .disp_test_i      (disp_test),
+      .globals_i        (globals),
+      .macl_valid_o     (macl_valid),
+      .macl_key_o       (macl_key),
+      .macl_epoch_o     (macl_epoch),
+      .macl_res_valid_i (macl_res_valid),
+      .macl_res_i       (macl_res),
+      .v4l_valid_o      (v4l_valid),
+      .v4l_key_o        (v4l_key),
+      .v4l_epoch_o      (v4l_epoch),
+      .v4l_res_valid_i  (v4l_res_valid),
+      .v4l_res_i        (v4l_res),
+      .v6l_valid_o      (v6l_valid),
+      .v6l_key_o        (v6l_key),
+      .v6l_epoch_o      (v6l_epoch),
+      .v6l_res_valid_i  (v6l_res_valid),
+      .v6l_res_i        (v6l_res),
+      .fdb_valid_o      (fdb_valid),
+      .fdb_key_o        (fdb_key),
+      .fdb_epoch_o      (fdb_epoch),
+      .fdb_res_valid_i  (fdb_res_valid),
+      .fdb_res_i        (fdb_res),
+      .canrt_valid_o    (canrt_valid),
+      .canrt_key_o      (canrt_key),
+      .canrt_epoch_o    (canrt_epoch),
+      .canrt_res_valid_i(canrt_res_valid),
+      .canrt_res_i      (canrt_res),
+      .acl_start_o      (acl_start),
+      .acl_key_o        (acl_key),
+      .acl_epoch_o      (acl_epoch),
+      .acl_res_valid_i  (acl_res_valid),
+      .acl_res_i        (acl_res),
+      .trie_start_o     (trie_start),
+      .trie_family_o    (trie_family),
+      .trie_addr_o      (trie_addr),
+      .trie_epoch_o     (trie_epoch),
+      .ctx_valid_o      (ctx_valid),
+      .ctx_o            (ctx)
+  );
+
+  // TABLES
+
+  logic [NumTables-1:0] cmd_valid;
+  logic [NumTables-1:0] cmd_ready;
+  tbl_cmd_t cmd;
+  logic [NumTables-1:0] rsp_valid;
+  tbl_rsp_t [NumTables-1:0] rsp;
+  logic [NumTables-1:0] ecc_corr;
+  logic [NumTables-1:0] ecc_uncorr;
+
+  wg_acl_scan #(
+      .Build(Build)
+  ) u_acl (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .epoch_i      (epoch),
+      .start_i      (acl_start),
+      .key_i        (acl_key),
+      .start_epoch_i(acl_epoch),
+      .res_valid_o  (acl_res_valid),
+      .res_o        (acl_res),
+      .cmd_valid_i  (cmd_valid[TableAcl]),
+      .cmd_ready_o  (cmd_ready[TableAcl]),
+      .cmd_i        (cmd),
+      .rsp_valid_o  (rsp_valid[TableAcl]),
+      .rsp_o        (rsp[TableAcl]),
+      .init_done_o  (init_done[TableAcl]),
+      .ecc_corr_o   (ecc_corr[TableAcl]),
+      .ecc_uncorr_o (ecc_uncorr[TableAcl])
+  );
+
+  wg_hash_table #(
+      .Build  (Build),
+      .KeyW   (MacVlanKeyW),
+      .ResW   (LabelW),
+      .Buckets(Cfg.label_buckets)
+  ) u_mac_label (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .epoch_i     (epoch),
+      .lkp_valid_i (macl_valid),
+      .lkp_key_i   (macl_key),
+      .lkp_epoch_i (macl_epoch),
+      .res_valid_o (macl_res_valid),
+      .res_o       (macl_res),
+      .cmd_valid_i (cmd_valid[TableMacLabel]),
+      .cmd_ready_o (cmd_ready[TableMacLabel]),
+      .cmd_i       (cmd),
+      .rsp_valid_o (rsp_valid[TableMacLabel]),
+      .rsp_o       (rsp[TableMacLabel]),
+      .init_done_o (init_done[TableMacLabel]),
+      .ecc_corr_o  (ecc_corr[TableMacLabel]),
+      .ecc_uncorr_o(ecc_uncorr[TableMacLabel])
+  );
+
+  wg_hash_table #(
+      .Build  (Build),
+      .KeyW   (Ipv4KeyW),
+      .ResW   (LabelW),
+      .Buckets(Cfg.label_buckets)
+  ) u_ipv4_label (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .epoch_i     (epoch),
+      .lkp_valid_i (v4l_valid),
+      .lkp_key_i   (v4l_key),
+      .lkp_epoch_i (v4l_epoch),
+      .res_valid_o (v4l_res_valid),
+      .res_o       (v4l_res),
+      .cmd_valid_i (cmd_valid[TableIpv4Label]),
+      .cmd_ready_o (cmd_ready[TableIpv4Label]),
+      .cmd_i       (cmd),
+      .rsp_valid_o (rsp_valid[TableIpv4Label]),
+      .rsp_o       (rsp[TableIpv4Label]),
+      .init_done_o (init_done[TableIpv4Label]),
+      .ecc_corr_o  (ecc_corr[TableIpv4Label]),
+      .ecc_uncorr_o(ecc_uncorr[TableIpv4Label])
+  );
+
+  wg_hash_table #(
+      .Build  (Build),
+      .KeyW   (Ipv6KeyW),
+      .ResW   (LabelW),
+      .Buckets(Cfg.label_buckets)
+  ) u_ipv6_label (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .epoch_i     (epoch),
+      .lkp_valid_i (v6l_valid),
+      .lkp_key_i   (v6l_key),
+      .lkp_epoch_i (v6l_epoch),
+      .res_valid_o (v6l_res_valid),
+      .res_o       (v6l_res),
+      .cmd_valid_i (cmd_valid[TableIpv6Label]),
+      .cmd_ready_o (cmd_ready[TableIpv6Label]),
+      .cmd_i       (cmd),
+      .rsp_valid_o (rsp_valid[TableIpv6Label]),
+      .rsp_o       (rsp[TableIpv6Label]),
+      .init_done_o (init_done[TableIpv6Label]),
+      .ecc_corr_o  (ecc_corr[TableIpv6Label]),
+      .ecc_uncorr_o(ecc_uncorr[TableIpv6Label])
+  );
+
+  wg_hash_table #(
+      .Build  (Build),
+      .KeyW   (MacVlanKeyW),
+      .ResW   (RouteResW),
+      .Buckets(Cfg.label_buckets)
+  ) u_fdb (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .epoch_i     (epoch),
+      .lkp_valid_i (fdb_valid),
+      .lkp_key_i   (fdb_key),
+      .lkp_epoch_i (fdb_epoch),
+      .res_valid_o (fdb_res_valid),
+      .res_o       (fdb_res),
+      .cmd_valid_i (cmd_valid[TableFdb]),
+      .cmd_ready_o (cmd_ready[TableFdb]),
+      .cmd_i       (cmd),
+      .rsp_valid_o (rsp_valid[TableFdb]),
+      .rsp_o       (rsp[TableFdb]),
+      .init_done_o (init_done[TableFdb]),
+      .ecc_corr_o  (ecc_corr[TableFdb]),
+      .ecc_uncorr_o(ecc_uncorr[TableFdb])
+  );
+
+  wg_hash_table #(
+      .Build  (Build),
+      .KeyW   (CanRouteKeyW),
+      .ResW   (RouteResW),
+      .Buckets(Cfg.canrt_buckets)
+  ) u_can_route (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .epoch_i     (epoch),
+      .lkp_valid_i (canrt_valid),
+      .lkp_key_i   (canrt_key),
+      .lkp_epoch_i (canrt_epoch),
+      .res_valid_o (canrt_res_valid),
+      .res_o       (canrt_res),
+      .cmd_valid_i (cmd_valid[TableCanRoute]),
+      .cmd_ready_o (cmd_ready[TableCanRoute]),
+      .cmd_i       (cmd),
+      .rsp_valid_o (rsp_valid[TableCanRoute]),
+      .rsp_o       (rsp[TableCanRoute]),
+      .init_done_o (init_done[TableCanRoute]),
+      .ecc_corr_o  (ecc_corr[TableCanRoute]),
+      .ecc_uncorr_o(ecc_uncorr[TableCanRoute])
+  );
+
+  wg_trie #(
+      .Build(Build)
+  ) u_trie (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .epoch_i      (epoch),
+      .start_i      (trie_start),
+      .family_i     (trie_family),
+      .addr_i       (trie_addr),
+      .start_epoch_i(trie_epoch),
+      .res_valid_o  (trie_res_valid),
+      .res_o        (trie_res),
+      .cmd_valid_i  (cmd_valid[TableTrie]),
+      .cmd_ready_o  (cmd_ready[TableTrie]),
+      .cmd_i        (cmd),
+      .rsp_valid_o  (rsp_valid[TableTrie]),
+      .rsp_o        (rsp[TableTrie]),
+      .init_done_o  (init_done[TableTrie]),
+      .ecc_corr_o   (ecc_corr[TableTrie]),
+      .ecc_uncorr_o (ecc_uncorr[TableTrie])
+  );
+
+  // RESOLVE AND RELEASE
+
+  logic res_wr_valid;
+  release_wr_t res_wr;
+  logic test_result_valid;
+  desc_t test_result;
+  logic [NumPorts-1:0] overrun;
+  logic [NumPorts-1:0] lost;
+
+  wg_resolve #(
+      .Build(Build)
+  ) u_resolve (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .ctx_valid_i     (ctx_valid),
+      .ctx_i           (ctx),
+      .trie_res_valid_i(trie_res_valid),
+      .trie_res_i      (trie_res),
+      .globals_i       (globals),
+      .wr_valid_o      (res_wr_valid),
+      .wr_o            (res_wr),
+      .test_valid_o    (test_result_valid),
+      .test_desc_o     (test_result)
+  );
+
+  wg_release #(
+      .Build(Build)
+  ) u_release (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .open_i        (open),
+      .hdr_done_i    (hdr_done),
+      .alloc_ok_o    (alloc_ok),
+      .alloc_handle_o(alloc_handle),
+      .wr_valid_i    (res_wr_valid),
+      .wr_i          (res_wr),
+      .epoch_i       (epoch),
+      .globals_i     (globals),
+      .desc_valid_o  (desc_valid_o),
+      .desc_o        (desc_o),
+      .overrun_o     (overrun),
+      .lost_o        (lost)
+  );
+
+  // TIMEBASE AND EPOCH
+
+  logic [TimeW-1:0] time_now;
+  logic [TimeW-1:0] time_next;
+  logic [TimeW-1:0] incr;
+  logic adjust_valid;
+  logic [31:0] adjust;
+  logic step_valid;
+  logic [TimeW-1:0] step;
+  logic [TimeW-1:0] timer_cmp;
+  logic timer_irq;
+  logic [TimeW-1:0] act_time;
+  logic arm;
+  logic disarm;
+  logic sync;
+  logic engines_idle;
+  logic sync_start;
+  logic sync_done;
+  logic walk_start;
+  epoch_state_e epoch_state;
+  logic lock;
+  logic hold;
+  logic flip;
+  logic activated;
+  logic disarmed;
+  logic synced;
+  logic reject;
+  reject_e reject_reason;
+
+  wg_timebase u_timebase (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .incr_i        (incr),
+      .adjust_valid_i(adjust_valid),
+      .adjust_i      (adjust),
+      .step_valid_i  (step_valid),
+      .step_i        (step),
+      .time_o        (time_now),
+      .time_next_o   (time_next),
+      .timer_cmp_i   (timer_cmp),
+      .timer_irq_o   (timer_irq)
+  );
+
+  // The checksum walk is not built: it ends in its first cycle with a match, so an arm is
+  // accepted without comparing EXP_CRC.
+  wg_epoch_ctrl #(
+      .Build(Build)
+  ) u_epoch_ctrl (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .phase_i        (phase),
+      .time_next_i    (time_next),
+      .act_time_i     (act_time),
+      .arm_i          (arm),
+      .disarm_i       (disarm),
+      .sync_i         (sync),
+      .engines_idle_i (engines_idle),
+      .sync_start_o   (sync_start),
+      .sync_done_i    (sync_done),
+      .walk_start_o   (walk_start),
+      .walk_done_i    (walk_start),
+      .walk_ok_i      (1'b1),
+      .epoch_o        (epoch),
+      .state_o        (epoch_state),
+      .lock_o         (lock),
+      .hold_o         (hold),
+      .flip_o         (flip),
+      .activated_o    (activated),
+      .disarmed_o     (disarmed),
+      .synced_o       (synced),
+      .reject_o       (reject),
+      .reject_reason_o(reject_reason)
+  );
+
+  // HOST REGISTERS AND INTERRUPTS
+
+  logic [NumIrq-1:0] irq_set;
+  logic [NumIrq-1:0] irq_level;
+  logic [NumIrq-1:0] irq_clear;
+  logic [NumIrq-1:0] irq_enable;
+  logic [NumIrq-1:0] irq_status;
+
+  // Scrub enable, frame size and header timeout feed units that are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic scrub_en;
+  logic [15:0] max_frame;
+  logic [31:0] hdr_timeout;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wg_host_regs #(
+      .Build(Build)
+  ) u_host_regs (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .open_i             (open),
+      .s_axil_awaddr_i    (s_axil_awaddr_i),
+      .s_axil_awvalid_i   (s_axil_awvalid_i),
+      .s_axil_awready_o   (s_axil_awready_o),
+      .s_axil_wdata_i     (s_axil_wdata_i),
+      .s_axil_wstrb_i     (s_axil_wstrb_i),
+      .s_axil_wvalid_i    (s_axil_wvalid_i),
+      .s_axil_wready_o    (s_axil_wready_o),
+      .s_axil_bresp_o     (s_axil_bresp_o),
+      .s_axil_bvalid_o    (s_axil_bvalid_o),
+      .s_axil_bready_i    (s_axil_bready_i),
+      .s_axil_araddr_i    (s_axil_araddr_i),
+      .s_axil_arvalid_i   (s_axil_arvalid_i),
+      .s_axil_arready_o   (s_axil_arready_o),
+      .s_axil_rdata_o     (s_axil_rdata_o),
+      .s_axil_rresp_o     (s_axil_rresp_o),
+      .s_axil_rvalid_o    (s_axil_rvalid_o),
+      .s_axil_rready_i    (s_axil_rready_i),
+      .phase_i            (phase),
+      .slot_i             (slot),
+      .epoch_i            (epoch),
+      .epoch_state_i      (epoch_state),
+      .lock_i             (lock),
+      .hold_i             (hold),
+      .flip_i             (flip),
+      .activated_i        (activated),
+      .disarmed_i         (disarmed),
+      .synced_i           (synced),
+      .reject_i           (reject),
+      .reject_reason_i    (reject_reason),
+      .act_time_o         (act_time),
+      .arm_o              (arm),
+      .disarm_o           (disarm),
+      .sync_o             (sync),
+      .sync_start_i       (sync_start),
+      .sync_done_o        (sync_done),
+      .engines_idle_o     (engines_idle),
+      .globals_o          (globals),
+      .time_i             (time_now),
+      .incr_o             (incr),
+      .adjust_valid_o     (adjust_valid),
+      .adjust_o           (adjust),
+      .step_valid_o       (step_valid),
+      .step_o             (step),
+      .timer_cmp_o        (timer_cmp),
+      .cmd_valid_o        (cmd_valid),
+      .cmd_ready_i        (cmd_ready),
+      .cmd_o              (cmd),
+      .rsp_valid_i        (rsp_valid),
+      .rsp_i              (rsp),
+      .ecc_corr_i         (ecc_corr),
+      .ecc_uncorr_i       (ecc_uncorr),
+      .test_valid_o       (test_valid),
+      .test_req_o         (test_req),
+      .test_view_o        (test_view),
+      .test_take_i        (test_take),
+      .test_result_valid_i(test_result_valid),
+      .test_result_i      (test_result),
+      .keyq_ovf_i         (keyq_ovf),
+      .overrun_i          (overrun),
+      .lost_i             (lost),
+      .scrub_en_o         (scrub_en),
+      .max_frame_o        (max_frame),
+      .hdr_timeout_o      (hdr_timeout),
+      .irq_set_o          (irq_set),
+      .irq_clear_o        (irq_clear),
+      .irq_enable_o       (irq_enable),
+      .irq_status_i       (irq_status)
+  );
+
+  always_comb begin
+    irq_level = '0;
+    irq_level[IRQ_TIMER] = timer_irq;
+  end
+
+  wg_irq u_irq (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .set_i   (irq_set),
+      .level_i (irq_level),
+      .clear_i (irq_clear),
+      .enable_i(irq_enable),
+      .status_o(irq_status),
+      .irq_o   (irq_o)
+  );
+
+  // LOG MASTER
+  // The log engine is not built, so the master stays idle and takes every response.
+
+  assign m_axi_awid_o = '0;
+  assign m_axi_awaddr_o = '0;
+  assign m_axi_awlen_o = '0;
+  assign m_axi_awsize_o = '0;
+  assign m_axi_awburst_o = '0;
+  assign m_axi_awvalid_o = 1'b0;
+  assign m_axi_wdata_o = '0;
+  assign m_axi_wstrb_o = '0;
+  assign m_axi_wlast_o = 1'b0;
+  assign m_axi_wvalid_o = 1'b0;
+  assign m_axi_bready_o = 1'b1;
+
+  // Frame ends are read only by the policers, rule counters and log engine, none built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{eth_fe_valid_i, eth_fe_bytes_i, eth_fe_fcs_ok_i, m_axi_awready_i,
+                           m_axi_wready_i, m_axi_bid_i, m_axi_bresp_i, m_axi_bvalid_i};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ASSERTIONS
+  // Every unit answers at its offset from the dispatch cycle.
+
+`ifndef SYNTHESIS
+  logic [LookupLat-1:0] lookup_history_q;
+  logic [AclLat-1:0] acl_history_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_history_q <= '0;
+      acl_history_q <= '0;
+    end else begin
+      lookup_history_q <= {lookup_history_q[LookupLat-2:0], disp_valid && !disp_test};
+      acl_history_q <= {acl_history_q[AclLat-2:0], acl_start};
+    end
+  end
+`endif
+
+  `WG_ASSERT(mac_label_on_time, macl_valid |-> ##(HashLat) macl_res_valid)
+  `WG_ASSERT(ipv4_label_on_time, v4l_valid |-> ##(HashLat) v4l_res_valid)
+  `WG_ASSERT(ipv6_label_on_time, v6l_valid |-> ##(HashLat) v6l_res_valid)
+  `WG_ASSERT(fdb_on_time, fdb_valid |-> ##(HashLat) fdb_res_valid)
+  `WG_ASSERT(can_route_on_time, canrt_valid |-> ##(HashLat) canrt_res_valid)
+  `WG_ASSERT(acl_start_on_time, disp_valid |-> ##(OfsAclStart) acl_start)
+  `WG_ASSERT(acl_on_time, disp_valid |-> ##(OfsAclStart+AclLat) acl_res_valid)
+  `WG_ASSERT(trie_on_time, trie_start |-> ##(TrieLat) trie_res_valid)
+  `WG_ASSERT(trie_from_dispatch, trie_start |-> disp_valid)
+  `WG_ASSERT(context_on_time, disp_valid |-> ##(OfsTrieStart+TrieLat) ctx_valid)
+  `WG_ASSERT(release_write_on_time, disp_valid && !disp_test |-> ##(LookupLat) res_wr_valid)
+  `WG_ASSERT(test_result_on_time, disp_valid && disp_test |-> ##(LookupLat) test_result_valid)
+  `WG_ASSERT(no_stray_release_write, res_wr_valid |-> lookup_history_q[LookupLat-1])
+  `WG_ASSERT(no_stray_acl_result, acl_res_valid |-> acl_history_q[AclLat-1])
+  `WG_ASSERT(closed_until_init,
+             !open |-> eth_tready_o == '0 && can_ready_o == '0 && desc_valid_o == '0)
+  `WG_ASSERT(one_command_per_table, $onehot0(cmd_valid) || epoch_state == EPOCH_SYNC)
+
+endmodule
