@@ -1,0 +1,234 @@
+#!/usr/bin/env python3
+"""Run every unit test in dv/unit under the simulator and report pass and fail counts."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+UNIT_DIR = Path("dv/unit")
+KNOWN_FAILING = Path("dv/known_failing.txt")
+PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
+FAIL_MARK = "TEST FAILED"
+
+
+def parse_args():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=float, default=600.0, help="wall-clock seconds per run")
+    parser.add_argument("--simulator", choices=["poppy", "verilator"], default="poppy")
+    parser.add_argument("--unit-dir", type=Path, default=UNIT_DIR)
+    parser.add_argument("--known-failing", type=Path, default=KNOWN_FAILING)
+    parser.add_argument("tests", nargs="*", help="run only these tests")
+    return parser.parse_args()
+
+
+def read_seeds(test_dir):
+    path = test_dir / "seeds"
+    if not path.exists():
+        return [1], None
+    seeds = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        word = line.split("#", 1)[0].strip()
+        if not word:
+            continue
+        if not re.fullmatch(r"\d+", word):
+            return [], f"{path}:{number}: not a seed: {line!r}"
+        seeds.append(int(word))
+    if not seeds:
+        return [], f"{path}: no seed"
+    return seeds, None
+
+
+def read_known_failing(path, names):
+    known = {}
+    errors = []
+    if not path.exists():
+        return known, errors
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        text = line.split("#", 1)[0].strip()
+        if not text:
+            continue
+        fields = text.split(None, 1)
+        if len(fields) < 2:
+            errors.append(f"{path}:{number}: needs a test name and a reason")
+            continue
+        if fields[0] not in names:
+            errors.append(f"{path}:{number}: no test named {fields[0]}")
+            continue
+        known[fields[0]] = fields[1]
+    return known, errors
+
+
+def run_logged(command, log, timeout, header=""):
+    """Run one command with its own process group, output to log; returns (exit code, timed out)."""
+    with open(log, "w") as out:
+        out.write(header + "$ " + shlex.join(command) + "\n")
+        out.flush()
+        proc = subprocess.Popen(
+            command,
+            stdout=out,
+            stderr=subprocess.STDOUT,
+            stdin=subprocess.DEVNULL,
+            start_new_session=True,
+        )
+        try:
+            return proc.wait(timeout=timeout), False
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
+            out.write(f"\nrunner: killed after {timeout:.0f} s\n")
+            return None, True
+
+
+def judge(log, code, timed_out):
+    if timed_out:
+        return "time-out"
+    text = Path(log).read_text(errors="replace")
+    if FAIL_MARK in text:
+        line = next(l for l in text.splitlines() if FAIL_MARK in l)
+        return line.strip()[:200]
+    if code != 0:
+        return f"exit code {code}"
+    if not PASS_LINE.search(text):
+        return "no TEST PASSED line"
+    return None
+
+
+def run_poppy(unit_dir, test, seed, timeout, log_dir):
+    log = log_dir / f"{test}.{seed}.log"
+    command = ["poppy", "sim", "-f", str(unit_dir / test / "files.f"),
+               "--top", f"tb_{test}", "--seed", str(seed)]
+    started = time.monotonic()
+    code, timed_out = run_logged(command, log, timeout)
+    return judge(log, code, timed_out), log, time.monotonic() - started
+
+
+def build_verilator(unit_dir, test, timeout, build_dir):
+    obj = build_dir / test
+    log = build_dir / f"{test}.build.log"
+    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+               "-f", str(unit_dir / test / "files.f"), "--top-module", f"tb_{test}",
+               "-Mdir", str(obj), "-j", "2"]
+    code, timed_out = run_logged(command, log, timeout)
+    if timed_out:
+        return "build time-out", log
+    if code != 0:
+        return f"build failed, exit code {code}", log
+    return None, log
+
+
+def run_verilator(test, seed, timeout, build_dir):
+    log = build_dir / f"{test}.{seed}.log"
+    command = [str(build_dir / test / f"Vtb_{test}"), f"+verilator+seed+{seed}"]
+    started = time.monotonic()
+    code, timed_out = run_logged(command, log, timeout)
+    return judge(log, code, timed_out), log, time.monotonic() - started
+
+
+def main():
+    args = parse_args()
+    os.chdir(Path(__file__).resolve().parent.parent)
+
+    if args.simulator == "poppy":
+        log_dir = Path("build/test")
+    else:
+        log_dir = Path("build/vtest")
+    log_dir.mkdir(parents=True, exist_ok=True)
+
+    # DISCOVERY
+    problems = []
+    tests = {}
+    for test_dir in sorted(p for p in args.unit_dir.glob("*") if p.is_dir()):
+        name = test_dir.name
+        if args.tests and name not in args.tests:
+            continue
+        if not (test_dir / "files.f").is_file():
+            if any(test_dir.glob("*.sv")):
+                problems.append((name, "-", f"{test_dir}/files.f missing"))
+            else:
+                print(f"note: {test_dir} has no files.f yet, not a test")
+            continue
+        seeds, error = read_seeds(test_dir)
+        if error:
+            problems.append((name, "-", error))
+            continue
+        tests[name] = seeds
+    for name in args.tests:
+        if not (args.unit_dir / name).is_dir():
+            problems.append((name, "-", "no such test"))
+
+    all_names = {p.name for p in args.unit_dir.glob("*") if (p / "files.f").is_file()}
+    known, known_errors = read_known_failing(args.known_failing, all_names)
+    problems += [("known_failing", "-", e) for e in known_errors]
+
+    # BUILD (Verilator only)
+    runnable = dict(tests)
+    if args.simulator == "verilator" and tests:
+        with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
+            builds = {t: pool.submit(build_verilator, args.unit_dir, t, args.timeout, log_dir) for t in tests}
+            for test, future in builds.items():
+                error, log = future.result()
+                if error:
+                    del runnable[test]
+                    problems.append((test, "-", f"{error} ({log})"))
+
+    # RUNS
+    results = {}
+    started = time.monotonic()
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+        futures = {}
+        for test, seeds in runnable.items():
+            for seed in seeds:
+                if args.simulator == "poppy":
+                    future = pool.submit(run_poppy, args.unit_dir, test, seed, args.timeout, log_dir)
+                else:
+                    future = pool.submit(run_verilator, test, seed, args.timeout, log_dir)
+                futures[future] = (test, seed)
+        for future in concurrent.futures.as_completed(futures):
+            test, seed = futures[future]
+            error, log, seconds = future.result()
+            results[(test, seed)] = (error, log)
+            state = "PASS" if error is None else "FAIL"
+            if error is not None and test in known:
+                state = "KNOWN"
+            print(f"{state:5} {test} seed {seed} {seconds:.1f} s"
+                  + ("" if error is None else f": {error} ({log})"), flush=True)
+
+    # SUMMARY
+    passed = 0
+    failed = []
+    known_failing = []
+    for test in sorted(runnable):
+        runs = [(seed, *results[(test, seed)]) for seed in runnable[test]]
+        errors = [(seed, error, log) for seed, error, log in runs if error is not None]
+        if test in known:
+            if errors:
+                known_failing.append(f"{test} ({known[test]})")
+                passed += len(runs) - len(errors)
+            else:
+                failed.append(f"{test}: passes now, take it off {args.known_failing}")
+            continue
+        passed += len(runs) - len(errors)
+        failed += [f"{test} seed {seed}: {error} ({log})" for seed, error, log in errors]
+    failed += [f"{name}: {error}" for name, _, error in problems]
+
+    print(f"time {time.monotonic() - started:.1f} s, logs in {log_dir}")
+    for line in failed:
+        print(f"FAILED {line}")
+    if known_failing:
+        print("known failing: " + ", ".join(known_failing))
+    if not results and not failed:
+        print("no test ran")
+    print(f"{passed} passed, {len(failed)} failed")
+    return 1 if failed or not results else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
