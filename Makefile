@@ -1,0 +1,207 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+NPROC ?= $(shell nproc)
+BUILD_DIR := build
+RTL_LIST := rtl/wg_rtl.f
+PKG_FILE := rtl/wg_pkg.sv
+
+# Each top is linted and elaborated over the whole file list, once per build
+# where the module has the Build parameter.
+LINT_TOPS := \
+  wg_pkg \
+  wg_ram_1p \
+  wg_secded_dec \
+  wg_ecc_ram \
+  wg_fifo \
+  wg_crc32 \
+  wg_rst_sync \
+  wg_timebase \
+  wg_irq \
+  wg_eth_parser \
+  wg_can_keygen \
+  wg_calendar \
+  wg_epoch_ctrl \
+  wg_lookup_ctl \
+  wg_hash_table \
+  wg_acl_scan \
+  wg_trie \
+  wg_resolve \
+  wg_release \
+  wg_host_regs \
+  wg_top
+
+BUILDS := BUILD_LARGE BUILD_SMALL
+
+# TOP AND BUILD LOOKUP
+
+top_file = $(firstword $(shell grep -E '(^|/)$(1)\.sv$$' $(RTL_LIST) 2>/dev/null))
+has_build = $(shell grep -Eqs '\<build_e[[:space:]]+Build\>' $(call top_file,$1) && echo yes)
+is_package = $(shell grep -Eqs '^[[:space:]]*package[[:space:]]+$(1)[[:space:]]*;' $(call top_file,$1) && echo yes)
+top_variants = $(if $(call has_build,$1),$(addprefix $1@,$(BUILDS)),$1@default)
+job_top = $(word 1,$(subst @, ,$1))
+job_build = $(word 2,$(subst @, ,$1))
+
+# Verilator takes a number for the enum parameter, read from the package.
+build_value = $(shell sed -nE "s/^[[:space:]]*$(1)[[:space:]]*=[[:space:]]*([0-9]+'d[0-9]+).*/\1/p" $(PKG_FILE))
+
+LINT_JOBS = $(foreach t,$(LINT_TOPS),$(call top_variants,$t))
+
+include tools/tools.mk
+
+.PHONY: ci check-tools lint lint-verilator lint-slang test vtest elab model check-rtl clean FORCE
+
+# Lint and elaboration run in parallel, then the tests, which use every core.
+ci:
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j$(NPROC) -O lint elab || status=1; \
+	$(MAKE) --no-print-directory test || status=1; \
+	if [ $$status -ne 0 ]; then echo "ci: FAILED"; else echo "ci: passed"; fi; \
+	exit $$status
+
+# TOOLS
+# The machine image carries every tool; they are checked, never installed.
+
+OPEN_TOOLS := verilator slang yosys
+
+check-tools:
+	@status=0; \
+	for tool in $(OPEN_TOOLS) $(TEAM_TOOLS); do \
+	  command -v $$tool >/dev/null || { echo "check-tools: $$tool not found"; status=1; }; \
+	done; \
+	exit $$status
+
+# FILE LIST
+
+check-rtl:
+	@test -f $(RTL_LIST) || { echo "check-rtl: $(RTL_LIST) missing"; exit 1; }
+	@missing=0; \
+	while read -r word; do \
+	  case "$$word" in ''|'#'*|'//'*|+*|-*) continue ;; esac; \
+	  if [ ! -f "$$word" ]; then echo "check-rtl: $$word listed but missing"; missing=1; fi; \
+	done < $(RTL_LIST); \
+	for top in $(LINT_TOPS); do \
+	  grep -Eq "(^|/)$$top\.sv$$" $(RTL_LIST) || { echo "check-rtl: top $$top not in $(RTL_LIST)"; missing=1; }; \
+	done; \
+	exit $$missing
+
+# LINT
+# Waivers that no single file can carry inline. A package declares constants
+# for every unit, and each unit uses only a few of them. The descriptor field
+# queue clashes with a C++ name that Verilator renames. The assertion macro
+# disables on the asynchronous reset, which Verilator counts as a synchronous
+# use of rst_ni.
+
+LINT_DIR := $(BUILD_DIR)/lint
+VERILATOR_WAIVERS := $(LINT_DIR)/waivers.vlt
+
+lint: lint-verilator lint-slang
+
+lint-verilator: $(addprefix $(LINT_DIR)/verilator/,$(addsuffix .log,$(LINT_JOBS)))
+	@echo "lint: Verilator clean on $(words $(LINT_JOBS)) top and build pairs"
+
+lint-slang: $(addprefix $(LINT_DIR)/slang/,$(addsuffix .log,$(LINT_JOBS)))
+	@echo "lint: slang clean on $(words $(LINT_JOBS)) top and build pairs"
+
+$(VERILATOR_WAIVERS): Makefile
+	@mkdir -p $(@D)
+	@printf '%s\n' '`verilator_config' \
+	  'lint_off -rule UNUSEDPARAM -file "*rtl/*_pkg.sv"' \
+	  'lint_off -rule SYMRSVDWORD -file "*rtl/wg_pkg.sv" -match "*common word: '"'"'queue'"'"'*"' \
+	  'lint_off -rule SYNCASYNCNET -file "*rtl/*.sv" -match "*flopped as both synchronous and async: '"'"'rst_ni'"'"'*"' > $@
+
+$(LINT_DIR)/verilator/%.log: $(VERILATOR_WAIVERS) FORCE | check-rtl
+	@command -v verilator >/dev/null || { echo "lint: verilator not found"; exit 1; }
+	@mkdir -p $(@D)
+	@top=$(call job_top,$*); build=$(call job_build,$*); \
+	param=""; \
+	if [ "$$build" != default ]; then \
+	  value="$(call build_value,$(call job_build,$*))"; \
+	  [ -n "$$value" ] || { echo "lint: $$build not found in $(PKG_FILE)"; exit 1; }; \
+	  param="-GBuild=$$value"; \
+	fi; \
+	if verilator --lint-only -Wall $(VERILATOR_WAIVERS) -f $(RTL_LIST) \
+	     --top-module $$top $$param > $@ 2>&1; then \
+	  echo "lint verilator $$top $$build: clean"; \
+	else \
+	  cat $@; echo "lint verilator $$top $$build: FAILED"; exit 1; \
+	fi
+
+$(LINT_DIR)/slang/%.log: FORCE | check-rtl
+	@command -v slang >/dev/null || { echo "lint: slang not found"; exit 1; }
+	@mkdir -p $(@D)
+	@top=$(call job_top,$*); build=$(call job_build,$*); \
+	param=""; topopt="--top $$top"; files=$(RTL_LIST); \
+	[ "$$build" = default ] || param="-G Build=wg_pkg::$$build"; \
+	if [ "$(call is_package,$(call job_top,$*))" = yes ]; then \
+	  topopt="-Wno-missing-top"; files=$(@D)/$$top.f; \
+	  sed -E "/(^|\/)$$top\.sv$$/q" $(RTL_LIST) > $$files; \
+	fi; \
+	if slang --error-limit=50 $$topopt $$param -f $$files > $@ 2>&1 \
+	   && ! grep -q 'warning:' $@; then \
+	  echo "lint slang $$top $$build: clean"; \
+	else \
+	  cat $@; echo "lint slang $$top $$build: FAILED"; exit 1; \
+	fi
+
+# TESTS
+
+TEST_TIMEOUT ?= 600
+
+test:
+	$(SIM_TEST_RUNNER) --jobs $(NPROC) --timeout $(TEST_TIMEOUT)
+
+vtest:
+	@command -v verilator >/dev/null || { echo "vtest: verilator not found"; exit 1; }
+	$(SIM_TEST_RUNNER) --simulator verilator --jobs $(NPROC) --timeout $(TEST_TIMEOUT)
+
+# PROTOCOL MODELS
+# Each model must pass as written. Each switch turns one decision of the
+# protocol off, and the model must then find its counterexample.
+
+MODEL_DIR := $(BUILD_DIR)/model
+MODELS := epoch hash_move
+MODEL_SWITCHES := \
+  epoch:HoldArmForEngine \
+  epoch:HoldArmForWalker \
+  epoch:HoldWritesInDrain \
+  epoch:ShortDrain \
+  hash_move:PathMayRevisit \
+  hash_move:ExecuteForward \
+  hash_move:ScrubAtomic \
+  hash_move:MovesDuringWalk
+MODEL_TIMEOUT ?= 300
+
+model:
+	@command -v rumur >/dev/null || { echo "model: rumur not found (Debian package rumur)"; exit 1; }
+	@command -v cc >/dev/null || { echo "model: no C compiler"; exit 1; }
+	@mkdir -p $(MODEL_DIR)
+	@for m in $(MODELS); do \
+	  rumur --quiet --output $(MODEL_DIR)/$$m.c model/$$m.m; \
+	  cc -O2 -mcx16 -o $(MODEL_DIR)/$$m $(MODEL_DIR)/$$m.c -lpthread; \
+	  start=$$SECONDS; \
+	  if timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$$m > $(MODEL_DIR)/$$m.log 2>&1 \
+	     && grep -q 'No error found' $(MODEL_DIR)/$$m.log; then \
+	    echo "model $$m: no error, $$(grep -Eo '[0-9]+ states' $(MODEL_DIR)/$$m.log | tail -n 1), $$((SECONDS - start)) s"; \
+	  else \
+	    tail -n 40 $(MODEL_DIR)/$$m.log; echo "model $$m: FAILED"; exit 1; \
+	  fi; \
+	done
+	@for pair in $(MODEL_SWITCHES); do \
+	  m=$${pair%%:*}; switch=$${pair#*:}; variant=$(MODEL_DIR)/$$m.$$switch; \
+	  sed -E "s/^( *$$switch: *)(true|false);/\1\2_flip;/; s/true_flip/false/; s/false_flip/true/" \
+	    model/$$m.m > $$variant.m; \
+	  ! cmp -s model/$$m.m $$variant.m || { echo "model $$m: no switch $$switch"; exit 1; }; \
+	  rumur --quiet --output $$variant.c $$variant.m; \
+	  cc -O2 -mcx16 -o $$variant $$variant.c -lpthread; \
+	  if timeout $(MODEL_TIMEOUT) $$variant > $$variant.log 2>&1; then \
+	    echo "model $$m with $$switch flipped: no counterexample, FAILED"; exit 1; \
+	  fi; \
+	  echo "model $$m with $$switch flipped: $$(grep -m 1 -E 'invariant .* failed|Assertion failed|violated|deadlock' $$variant.log | sed 's/^[[:space:]]*//')"; \
+	done
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+FORCE:
