@@ -104,6 +104,140 @@ A unit that reads a RAM for one lookup does so at offsets that are distinct
 modulo 16, so lookups 16 cycles apart never meet on a RAM, and the cycles left
 free for maintenance are the same in every slot.
 
+RAM read offsets
+~~~~~~~~~~~~~~~~
+
+The table below lists every RAM that a lookup reads, the read offsets from
+its unit's start, the same offsets from the dispatch cycle t0, and their
+phases (offset modulo 16). A read is the cycle in which the RAM request is
+presented. The trie offsets are those of an IPv6 walk (levels k = 0 to 7),
+and an IPv4 walk uses the first four of each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - offsets from the unit's start
+     - offsets from t0
+     - phases
+   * - label tables 1-3, 8 entry RAMs each
+     - t+2 (lookup presented in t)
+     - t0+2 (source key), t0+3 (destination key)
+     - 2, 3
+   * - L2 FDB and CAN route, 8 entry RAMs each
+     - t+2
+     - t0+3
+     - 3
+   * - ACL lane RAM (one per lane)
+     - t+1 to t+16 (row r at t+1+r)
+     - t0+8 to t0+23
+     - all 16
+   * - ACL action RAM (one per bank)
+     - t+21
+     - t0+28
+     - 12
+   * - trie node RAM
+     - t+1+5k
+     - t0+1, 6, 11, 16, 21, 26, 31, 36
+     - 1, 6, 11, 0, 5, 10, 15, 4
+   * - trie entry RAM
+     - t+4+5k
+     - t0+4, 9, 14, 19, 24, 29, 34, 39
+     - 4, 9, 14, 3, 8, 13, 2, 7
+   * - trie result RAM
+     - t+41
+     - t0+41
+     - 9
+
+The phases are distinct for every RAM, so the check above holds in the
+large build. The ACL lane RAMs are read in every phase of a slot that runs
+a scan, so their maintenance uses the slots without one (the spare slot and
+port slots whose queue was empty). The small build reads its lanes at the
+same offsets, and the formal build (8 rows) at t0+8 to t0+15.
+
+Macro mapping
+~~~~~~~~~~~~~
+
+With ``WG_FAKERAM`` defined, ``wg_ram_1p`` builds every array over 4,096
+bits from one ASAP7 fakeram macro type, tiled in columns (width) and rows
+(depth). It picks the type of least placed area, counting a 2 um halo on
+every side of each tile, with the first type of the catalog winning a tie.
+The stored width includes the SECDED check bits of ``wg_ecc_ram``. The
+mapping of the large build is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - data + check bits x words
+     - macro
+     - tiles per RAM
+     - RAMs
+     - tiles
+   * - MAC+VLAN labels, entry RAM
+     - 70 + 8 x 512
+     - 256x32
+     - 3 x 2
+     - 8
+     - 48
+   * - IPv4 labels, entry RAM
+     - 42 + 7 x 512
+     - 256x64
+     - 1 x 2
+     - 8
+     - 16
+   * - IPv6 labels, entry RAM
+     - 138 + 9 x 512
+     - 256x32
+     - 5 x 2
+     - 8
+     - 80
+   * - L2 FDB, entry RAM
+     - 105 + 8 x 512
+     - 256x128
+     - 1 x 2
+     - 8
+     - 16
+   * - CAN route, entry RAM
+     - 80 + 8 x 1024
+     - 256x32
+     - 3 x 4
+     - 8
+     - 96
+   * - ACL lane
+     - 257 + 10 x 32
+     - 32x46
+     - 6 x 1
+     - 16
+     - 96
+   * - ACL action
+     - 32 + 7 x 256
+     - 256x64
+     - 1 x 1
+     - 2
+     - 2
+   * - trie node
+     - 273 + 10 x 8192
+     - 2048x39
+     - 8 x 4
+     - 1
+     - 32
+   * - trie entry
+     - 28 + 7 x 32768
+     - 2048x39
+     - 1 x 16
+     - 1
+     - 16
+   * - trie result
+     - 45 + 7 x 2048
+     - 256x64
+     - 1 x 8
+     - 1
+     - 8
+
+The large build holds 410 macro tiles. The hashed stash, the trie roots and
+the globals are flops.
+
 Units and their signals
 -----------------------
 
@@ -306,8 +440,16 @@ for write protection), ``init_done_o``, and the pulses ``ecc_corr_o`` and
 
 ``wg_acl_scan``
 
-* Lookup: ``start_i``, ``key_i`` (``acl_key_t``), ``epoch_i`` of the lookup
-  in cycle t; ``res_valid_o``, ``res_o`` (``acl_res_t``) in t + ``AclLat``.
+* Lookup: ``start_i``, ``key_i`` (``acl_key_t``) and ``start_epoch_i``
+  (the lookup's epoch tag) in cycle t; ``res_valid_o``, ``res_o``
+  (``acl_res_t``) in t + ``AclLat``. ``epoch_i`` is the active epoch and
+  serves write protection only.
+* Result: a match gives ``hit``, the rule and its action. A forced safe hit
+  (an uncorrectable row before every match) gives ``hit``, ``safe``, the
+  row's rule index and action 0. No match gives all zeros.
+* After every change of ``epoch_i`` no maintenance access starts for
+  ``AclLat`` cycles, because lookups of the old epoch still read the bank
+  that has just become the shadow.
 * Command targets: 0 rule row (``data[127:0]`` value, ``data[255:128]`` mask,
   ``data[256]`` rule valid), 1 action word (``data[31:0]``). ``index`` is the
   rule number. Writes go into the shadow bank.
@@ -316,8 +458,10 @@ for write protection), ``init_done_o``, and the pulses ``ecc_corr_o`` and
 ``wg_trie``
 
 * Lookup: ``start_i``, ``family_i`` (0 IPv4, 1 IPv6), ``addr_i[127:0]``
-  (IPv4 in the low 32 bits, IPv6 walks bits 127 to 64), ``epoch_i`` in cycle
-  t; ``res_valid_o``, ``res_o`` (``trie_res_t``) in t + ``TrieLat``.
+  (IPv4 in the low 32 bits, IPv6 walks bits 127 to 64) and
+  ``start_epoch_i`` (the lookup's epoch tag) in cycle t; ``res_valid_o``,
+  ``res_o`` (``trie_res_t``) in t + ``TrieLat``. ``epoch_i`` is the active
+  epoch and serves write protection only. A miss gives route 0.
 * Node record: 256-bit run bitmap, entry base, one membership bit per view.
   Bit 0 of the bitmap is always set. The entry of key byte k is at
   base + popcount(bitmap[k:0]) - 1.
@@ -328,6 +472,22 @@ for write protection), ``init_done_o``, and the pulses ``ecc_corr_o`` and
 * Result record: ``route_res_t`` and one membership bit per view.
 * Roots: one node per family and view; only the shadow roots are written.
 * Command targets: 0 node, 1 entry, 2 result, 3 root.
+* Scrub walks every word of the node, entry and result RAMs.
+
+Lookup control
+~~~~~~~~~~~~~~
+
+``wg_lookup_ctl`` takes the dispatch (``disp_valid_i``, ``disp_req_i``,
+``disp_epoch_i``, ``disp_test_i``) and issues each lookup to the tables at
+the offsets of the timeline above: label keys at t0 and t0+1, FDB or CAN
+route key at t0+1, trie start at t0 for frames routed by the trie, ACL
+start at t0+7. It chooses the route table of each frame, assembles the ACL
+key from the request fields and the four labels, and gathers the ``ue``
+flags of the hashed reads. Every slot in flight keeps its own context
+(request, epoch tag, test flag, labels, route result), which shifts by one
+at each boundary, so the lookups of consecutive slots never share state.
+The context reaches ``wg_resolve`` with the trie result at t0 +
+``TrieLat``.
 
 Resolve and state
 ~~~~~~~~~~~~~~~~~
@@ -344,7 +504,36 @@ look-ahead ``time_next_o`` (the value ``time_o`` will have in the next cycle).
 ``wg_epoch_ctrl`` owns the epoch register. In the cycle before a boundary
 (``phase_o`` = 15) it compares ``time_next_o`` with the activation time and,
 when armed, toggles the register so the lookup dispatched at the boundary
-carries the new epoch.
+carries the new epoch. An arm first enters HELD, which locks the shadow and
+lasts until no host table command is in flight. Scrub keeps a table's
+``cmd_ready_o`` low for a few cycles at a time and never blocks a command,
+so HELD does not wait for the ready lines. HELD then starts the walk.
+
+Host port
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - role
+   * - ``wg_host_regs``
+     - AXI4-Lite slave, address decode, access types and SLVERR rules,
+       tear-free 64-bit access, epoch, timebase, log and control registers,
+       write hold in DRAIN
+   * - ``wg_host_cmd``
+     - ``CMD_*`` registers, one table command at a time, the lock check,
+       and the SYNC fan-out to every table
+   * - ``wg_host_globals``
+     - both banks of ``globals_t``; writes go to the shadow bank, SYNC
+       copies the active bank into it
+   * - ``wg_host_test``
+     - ``TEST_*`` registers; hands the request to the calendar's spare slot
+       and stores the result
+   * - ``wg_host_counters``
+     - saturating event counters per port and per table
+   * - ``wg_irq``
+     - interrupt status, enable and the level lines
 
 Top level
 ---------

@@ -8,7 +8,8 @@ RTL started. The last six rows were found later, while the interface was
 being specified, and got the same treatment.
 
 A covering test that does not exist yet is marked "not written yet". Its
-planned name is the one used in ``verification.rst``.
+planned name is the one used in ``verification.rst``. A top-level test that
+exists but does not pass yet is marked "being written".
 
 .. list-table::
    :header-rows: 1
@@ -28,8 +29,9 @@ planned name is the one used in ``verification.rst``.
      - In cycle ``b-1`` the controller compares the registered look-ahead
        ``time_next`` with the activation time, so the flip lands at the
        first boundary ``b`` with ``time(b) >= T``.
-     - ``top_flip_sweep`` (every cycle position of a slot, on the boundary
-       included) and the lateness assertion; not written yet
+     - ``top_flip_sweep`` (one activation at each cycle position of a
+       slot, on the boundary included, with the never-early and
+       16-cycle checks), being written
    * - R2
      - A late arm was checked only at boundaries. With the time reached at
        cycle 16,004, a walk ending at 16,008 and the boundary at 16,016, the
@@ -38,7 +40,7 @@ planned name is the one used in ``verification.rst``.
      - The same compare runs in every cycle and rejects the arm at once if
        the time is reached while the arm is held or walking.
      - ``top_late_arm`` (time before, at and after the end of the walk);
-       not written yet
+       not written yet, and the walk is not built
    * - R3
      - Banked RAMs were not initialized after reset. After power-up, ACL
        rows, actions and policer configuration held random words, the first
@@ -49,8 +51,8 @@ planned name is the one used in ``verification.rst``.
        RAM, roots and globals are reset to drop, and the ports open only
        afterwards.
      - ``top_random_init`` (random initial state, every decision before the
-       first activation checked) and the netlist reset check from X; not
-       written yet
+       first activation checked), being written; the netlist reset check
+       from X is not run yet
    * - R4
      - An orphan frame end shifted every later charge. The header of a
        1,518-byte frame arrived during initialization (ready low), and its
@@ -61,7 +63,7 @@ planned name is the one used in ``verification.rst``.
        port's open header, an orphan is discarded and counted, and a
        missing one closes the frame and releases its reservation.
      - ``top_frame_end`` (frame end dropped, duplicated, and offered for a
-       header during reset); not written yet
+       header during reset); not written yet, and frame ends are not built
    * - R5
      - Read-modify-writes re-encoded uncorrectable words. A double-bit error
        in a policer token count was refilled and written back with fresh
@@ -72,8 +74,11 @@ planned name is the one used in ``verification.rst``.
        word is repaired to an empty bucket, a counter is zeroed and flagged,
        moves and SYNC skip the word, and table words stay poisoned until a
        host repair.
-     - ``top_ecc_rmw`` (injection into policer state, counters and hashed
-       buckets during moves and SYNC); not written yet
+     - unit tests ``hash_table`` (uncorrectable words kept through scrub
+       and SYNC), ``hash_cuckoo`` (uncorrectable word on a kick path) and
+       ``acl_scan`` (scrub leaves a poisoned word poisoned) cover the
+       table part; ``top_ecc_rmw`` for policer state and counters is not
+       written yet
    * - R6
      - The checksum of a hashed table was the XOR of per-entry CRCs, which
        is linear. With {A->3, B->7} expected and {A->7, B->3} in the shadow,
@@ -81,7 +86,7 @@ planned name is the one used in ``verification.rst``.
      - high
      - Sum modulo 2^32 of the per-entry CRC-32.
      - ``top_walk_swap`` (results swapped between two keys must reject); not
-       written yet
+       written yet, and the walk is not built
    * - R7
      - 128 expanded trie nodes could not hold the rated prefixes.
        10.k.1.0/24 for k = 1 to 127 needs 129 nodes, and the worst case is
@@ -89,8 +94,9 @@ planned name is the one used in ``verification.rst``.
      - high
      - Compressed stride-8 nodes (run bitmap and packed entries), larger
        pools, and a lookup budget of 52 cycles.
-     - ``top_trie_capacity`` (worst-case spread of 512 IPv4 and 256 IPv6
-       prefixes, and a realistic vehicle routing set); not written yet
+     - unit tests ``trie_large`` (two worst-case spreads of 512 IPv4 and
+       256 IPv6 prefixes on the large build) and ``trie`` (the same at the
+       small build's sizes, and a vehicle routing set)
    * - R8
      - Trie protection by membership bits while lookups follow pointers. A
        shadow node 5 pointed to node 9 with bits 00. After the flip node 9
@@ -100,8 +106,10 @@ planned name is the one used in ``verification.rst``.
      - Lookups check their tag's bit on every node, entry and result, and a
        clear bit is a miss with ``lookup_fault``. No host write can set an
        active bit.
-     - ``top_trie_protect`` and the formal property that host writes never
-       alter the active epoch; not written yet
+     - unit test ``trie`` (lookups check membership, faults on a clear
+       bit, writes to active items refused) and ``top_protect``, being
+       written; the formal property that host writes never alter the
+       active epoch is not run yet
    * - R9
      - A policer shared by several ports admitted one uncharged frame per
        port. Ten ports started 1,518-byte frames together into one 1 Mb/s
@@ -112,7 +120,7 @@ planned name is the one used in ``verification.rst``.
        end. A frame is admitted while tokens minus reservations are
        positive.
      - ``top_policer_shared`` (one policer shared by every Ethernet port);
-       not written yet
+       not written yet, and policers are not built
    * - R10
      - Policer and counter updates raced frame-end charges. A charge read
        policer 7 at ``c`` and wrote at ``c+k``, a check read it at ``c+1``
@@ -122,7 +130,8 @@ planned name is the one used in ``verification.rst``.
      - One fixed-depth read-modify-write pipeline per stateful RAM, with
        forwarding from a write to a read of the same index.
      - ``top_policer_rmw`` (back-to-back check and charge of one index,
-       counter sums against the model); not written yet
+       counter sums against the model); not written yet, and policers and
+       counters are not built
    * - L1
      - A cuckoo path that revisits a slot destroyed an active entry. The
        new key's path ran from slot 3 (entry A) to slot 9 (entry B), whose
@@ -132,15 +141,18 @@ planned name is the one used in ``verification.rst``.
      - high
      - The read-only search never uses a slot already on its own path. It
        tries another victim or reports ``ST_FULL``.
-     - unit test ``hash_table`` with forced collision chains; the
-       8-kick insertion is not built yet
+     - unit test ``hash_cuckoo`` (a path whose victim's other place
+       revisits a slot on the path, with lookups checked during the
+       moves)
    * - L2
      - The trie pools were too small for a full replacement policy beside
        the active one, so a complete policy change had to be split across
        two activations and some frames saw a mix.
      - high
      - Pools and buckets hold two disjoint full rated sets, one per view.
-     - ``top_trie_capacity`` with both views full; not written yet
+     - unit tests ``trie_large`` and ``trie``, whose capacity cases hold
+       two full spreads at once; both views of a full hashed table are
+       not tested yet
    * - L3
      - A repair let the host change the active policy. Repairing an
        uncorrectable trie entry with new content changed the active view's
@@ -149,7 +161,7 @@ planned name is the one used in ``verification.rst``.
      - A repair writes the shadow content and leaves the word poisoned for
        the active view, so active lookups keep the safe action until a
        checked activation replaces it.
-     - ``top_repair``; repair is not built yet
+     - ``top_repair``; not written yet, and repair is not built
    * - L4
      - The checksums left out the trie's packed entries. A wrong child
        pointer or result index in the shadow passed the walk and
@@ -157,7 +169,8 @@ planned name is the one used in ``verification.rst``.
      - high
      - The trie checksum covers nodes, packed entries, results and roots,
        each with its membership.
-     - ``top_walk_trie``; the checksum walk is not built yet
+     - ``top_walk_trie``; not written yet, and the checksum walk is not
+       built
    * - L5
      - A missing frame end on a port that then went quiet kept its
        reservation forever. A policer shared with other ports lost that
@@ -165,11 +178,13 @@ planned name is the one used in ``verification.rst``.
      - medium
      - An open header closes after the open-header timeout
        (``HDR_TIMEOUT``), releases its reservation and is counted.
-     - ``top_frame_end`` with a port that goes quiet; not written yet
+     - ``top_frame_end`` with a port that goes quiet; not written yet, and
+       the timeout is not built
    * - L6
      - Repairing a policer word left a negative or wrapped reservation
        count. A frame end released a reservation taken before the repair,
        and the count wrapped to about 2^32, so the policer denied everything.
      - medium
      - The reservation count saturates at zero on every release.
-     - ``top_ecc_rmw`` with a frame end after the repair; not written yet
+     - ``top_ecc_rmw`` with a frame end after the repair; not written yet,
+       and policers are not built

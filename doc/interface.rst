@@ -204,8 +204,8 @@ of the port's class. Decisions of one port leave in header order.
 
 Every port has a release queue of 4 entries, one per header whose decision
 has not left. A header that completes while 4 entries are taken is lost: it
-gets no descriptor, it is counted in ``LOST[p]`` and it raises
-``IRQ_DEC_FAULT``. An entry is freed in the cycle after its descriptor
+gets no descriptor, it is counted in ``LOST[p]`` in its completion cycle
+and it raises ``IRQ_DEC_FAULT``. An entry is freed in the cycle after its descriptor
 leaves. Under the rated traffic (minimum gap on every port) no header is
 lost.
 
@@ -213,10 +213,12 @@ The snoop
 ~~~~~~~~~
 
 The snoop carries the frame from the destination MAC address on, without
-FCS, cut after 128 bytes (16 beats). Every beat but the last carries 8 bytes.
-The snoop length is ``8 * (beats - 1) + popcount(tkeep)`` of the last beat.
-Beats after the 16th and before ``tlast`` are accepted and ignored. A snoop
-shorter than 128 bytes is the whole frame. Beats offered before the open
+FCS, cut after 128 bytes (16 beats). Every beat without ``tlast`` must carry
+8 valid bytes, and its ``tkeep`` is not used for the length. The snoop length
+is ``8 * (beats - 1) + popcount(tkeep)`` of the last beat. Beats after the
+16th and before ``tlast`` are accepted and ignored. A snoop shorter than 128
+bytes is the whole frame. A snoop of exactly 128 bytes counts as cut, even
+when the frame ended there. Beats offered before the open
 cycle are not accepted and belong to no header.
 
 Frame ends
@@ -288,11 +290,13 @@ calendar position can be read in ``CAL_POS``.
      - 0: port 0, 1: port 1, 2: CAN, 3: spare
 
 A dispatched lookup carries the epoch register's value in its boundary cycle
-(its epoch tag) and reads every table in the view of that tag. A release
-entry whose result is not present at its due cycle (the request was dropped,
-or the lookup was late) overruns: the port emits an overrun descriptor (see
-`Overrun descriptor`_), ``OVERRUN[p]`` is incremented and
-``IRQ_DEC_FAULT`` is raised. A result that arrives later is discarded.
+(its epoch tag) and reads every table in the view of that tag. A result
+written into its release entry in cycle ``due - 1`` or earlier leaves at the
+due cycle. A release entry whose result is not present by then (the request
+was dropped, or the lookup was late) overruns: the port emits an overrun
+descriptor (see `Overrun descriptor`_), ``OVERRUN[p]`` is incremented and
+``IRQ_DEC_FAULT`` is raised. A result written in the due cycle or later is
+discarded.
 
 Decision descriptor
 -------------------
@@ -384,7 +388,8 @@ Lookup request
      - source port
    * - [622:619]
      - ``handle``
-     - release entry (ignored by a test lookup)
+     - release entry in [620:619], and in [622:621] the number of its
+       earlier allocations modulo 4 (ignored by a test lookup)
    * - [618:616]
      - ``kind``
      - ``frame_kind_e``: 0 L2, 1 IPv4, 2 IPv6, 4 CAN CC, 5 CAN FD, 6 CAN XL
@@ -489,43 +494,57 @@ CAN XL when ``xlf`` is set, else CAN FD when ``fdf`` is set, else CAN CC.
 Ethernet parsing
 ~~~~~~~~~~~~~~~~
 
-The parser reads the snoop as follows. Fields not reached, or that do not
-apply to the kind, are zero.
+The parser walks the headers of the snoop in order: Ethernet with its tags,
+IPv4 with options or the IPv6 fixed header with up to two extension
+headers, then the fixed TCP or UDP header. Fields not reached, or that do
+not apply to the kind, are zero.
 
 * Bytes 0-5 are the destination MAC, 6-11 the source MAC, 12-13 a type. A
   type of 0x8100 or 0x88A8 is a tag: its TCI gives ``pcp`` (bits 15:13) and
   ``vid`` (bits 11:0) of the first tag, and the next two bytes are the next
-  type. At most two tags are parsed. The type after them is ``ethertype``.
+  type. At most two tags are parsed, and a tag counts only when both of its
+  TPID bytes are in the snoop. The type after the tags is ``ethertype``.
   The L2 header is ``14 + 4 * vlan_count`` bytes.
-* ``ethertype`` 0x0800 gives kind IPv4, 0x86DD kind IPv6, anything else kind
-  L2. A snoop shorter than 14 bytes is kind L2 with ``truncated``.
+* ``ethertype`` 0x0800 gives kind IPv4 and 0x86DD kind IPv6 when the whole
+  L2 header is in the snoop. Any other type, and a snoop that ends inside
+  the L2 header, gives kind L2.
 * IPv4: ``dscp`` is TOS[7:2], ``ip_proto`` the protocol byte, and the
   addresses bytes 12-19. Version not 4, IHL below 5 or total length below
-  ``IHL * 4`` sets ``malformed``, and no L4 header is parsed. MF set or
-  fragment offset non-zero sets ``fragment``. Offset non-zero sets
-  ``non_first_fragment``, and no L4 header is parsed. The L4 header starts
-  at ``IHL * 4``.
-* IPv6: version not 6 sets ``malformed``, and nothing after the fixed header
-  is parsed. ``dscp`` is traffic class[7:2]. Up to two extension headers of
-  types 0, 43, 44, 60 and 51 are walked, with lengths ``(len + 1) * 8``, 8
-  for the fragment header and ``(len + 2) * 4`` for AH. ``ip_proto`` is the
-  last next-header value read. A fragment header with its M flag set or a
-  non-zero offset sets ``fragment``, and a non-zero offset sets
-  ``non_first_fragment`` (no L4 header). A third extension header stops the
-  walk with ``beyond_window`` set and ``l4_valid`` 0, and ``ip_proto`` is
-  its type.
+  ``IHL * 4`` sets ``malformed``. MF set or fragment offset non-zero sets
+  ``fragment``, and offset non-zero sets ``non_first_fragment``. A
+  malformed header still gives these fields and bits. The IPv4 header is
+  ``IHL * 4`` bytes long, or 20 bytes when IHL is below 5. The L4 header
+  starts at ``IHL * 4`` and is parsed only when the header is neither
+  malformed nor a non-first fragment.
+* IPv6: ``dscp`` is traffic class[7:2], and ``ip_proto`` is the fixed
+  header's next header. Version not 6 sets ``malformed``, and then no
+  extension header and no L4 header is parsed. Otherwise up to two
+  extension headers of types 0, 43, 44, 60 and 51 are walked, with lengths
+  ``(len + 1) * 8``, 8 for the fragment header and ``(len + 2) * 4`` for
+  AH. Each walked header sets ``ip_proto`` to its next-header value. A
+  fragment header with its M flag set or a non-zero offset sets
+  ``fragment``, and a non-zero offset sets ``non_first_fragment`` (no L4
+  header). A third extension header sets ``beyond_window``, ``ip_proto``
+  is its type, and no L4 header is parsed.
 * TCP (6) gives the ports and ``tcp_flags`` (byte 13, bits 5:0). UDP (17)
-  gives the ports and zero flags. ``l4_valid`` is set only when the whole
-  fixed L4 header (TCP 20 bytes, UDP 8 bytes) lies in the snoop. The L4
-  fields are zero when ``l4_valid`` is 0.
+  gives the ports and zero flags. Other protocols give no L4 fields.
+  ``l4_valid`` is set when the whole fixed L4 header (TCP 20 bytes, UDP 8
+  bytes) lies in the snoop.
 
-Every header the parser walks (Ethernet with its tags, IPv4 with options,
-the IPv6 fixed header, each extension header, the fixed TCP or UDP header)
-must lie wholly in the snoop. The first that does not sets ``truncated`` if
-the snoop is shorter than 128 bytes, or ``beyond_window`` if it is 128
-bytes, and the parse stops there. Fields of L2 and L3 headers up to the cut
-are still given, with missing bytes read as zero. The ``malformed`` checks
-use only fields that lie wholly in the snoop.
+Bytes beyond the end of the snoop read as zero, and every field and check
+uses them as read. For example, an IPv4 frame that ends right after the
+Ethernet header has version 0, so it is both malformed and truncated.
+
+The parse stops at the first header that does not lie wholly in the snoop,
+and no later header is parsed. That header sets ``truncated`` if the snoop
+is shorter than 128 bytes, or ``beyond_window`` if it is 128 bytes. It
+still gives its fields from the bytes that arrived, followed by zeros, with
+two exceptions. A cut extension header gives nothing, so ``ip_proto`` keeps
+the value that names it and a cut fragment header sets no fragment bits. A
+cut TCP or UDP header gives its ports and flags, zero-filled, with
+``l4_valid`` 0. A header that would not be parsed anyway (after a
+malformed IPv6 header, after a non-first fragment or past a third extension
+header) never counts as cut.
 
 ``length_hint`` and ``length_exact``:
 
@@ -538,17 +557,18 @@ use only fields that lie wholly in the snoop.
    * - snoop shorter than 128 bytes
      - 1
      - snoop bytes + 4
-   * - 128 bytes, IPv4, total length in the snoop, not malformed
+   * - 128 bytes, kind IPv4
      - 0
      - total length + L2 header + 4
-   * - 128 bytes, IPv6, payload length in the snoop, not malformed
+   * - 128 bytes, kind IPv6
      - 0
      - payload length + 40 + L2 header + 4
-   * - otherwise
+   * - 128 bytes, kind L2
      - 0
      - 0 (a policer reserves ``MAX_FRAME``)
 
-The hint saturates at 65535.
+The hint is taken from the length field of malformed headers too, and it
+saturates at 65535.
 
 ACL key
 -------
@@ -648,8 +668,10 @@ bit. It matches key ``k`` when it is valid and
 ``((k ^ value) & mask) == 0`` (a mask bit of 1 compares that key bit). The
 rule index is ``row * lanes + lane``, and the lowest matching index wins. The
 scan reads the bank of the lookup's epoch tag. If the first rule whose word
-is uncorrectable comes before every matching rule, or the winner's action
-word is uncorrectable, the scan reports the safe case.
+is uncorrectable comes before every matching rule, the scan reports the
+safe case with that rule as its hit. If the winner's action word is
+uncorrectable, the scan reports the safe case with the winner as its hit.
+Uncorrectable rules after the winner are ignored.
 
 Routes
 ~~~~~~
@@ -689,7 +711,9 @@ significant, and:
 
 If a result index was remembered, the walk reads that result. A clear
 membership bit is a fault, otherwise the result is a hit. No remembered
-result is a miss. Pointer fields are used modulo their pool size.
+result is a miss. An entry address at or beyond the entry pool ends the
+walk as a fault. Child and result pointers always lie in their pools,
+because a write that holds a pointer beyond its pool is refused.
 
 Resolution
 ~~~~~~~~~~
@@ -699,10 +723,11 @@ Let ``G`` be the globals of the lookup's epoch tag.
 #. If any word the lookup read was uncorrectable (the scan's safe case, a
    label, FDB or CAN route word, a trie word, or the policer configuration),
    the action is ``G.safe_action``, the route ``G.safe_route``,
-   ``reason.safe`` is set, ``rule_hit`` is 0 and ``no_match`` and
-   ``default_route`` are 0. ``rule_hit`` and ``rule`` still give the
-   scan's result. When the uncorrectable word was a label, the key itself
-   was unreliable, so a model must not check ``rule_hit`` and ``rule``.
+   ``reason.safe`` is set, and ``no_match`` and ``default_route`` are 0.
+   ``rule_hit`` and ``rule`` still give the scan's result, including its
+   safe hit (see `ACL scan`_). When the uncorrectable word was a label, the
+   key itself was unreliable, so a model must not check ``rule_hit`` and
+   ``rule``.
 #. Otherwise the action is the winner's (``rule_hit`` 1, ``rule`` its
    index), or ``G.default_action`` with ``reason.no_match``. The route is
    the route hit, or ``G.default_route`` with ``reason.default_route``.
@@ -1019,10 +1044,15 @@ during initialization. The look-ahead ``time_next(c)`` equals
 ``time(c + 1)``. For a timebase write whose committing word is accepted in
 cycle ``w``:
 
-* ``INCR``: the new increment is added from ``time(w + 2) = time(w + 1) +
+* ``INCR``: the new increment is added from ``time(w + 6) = time(w + 5) +
   INCR`` on.
-* ``ADJUST``: ``time(w + 2)`` gets the value added once.
-* ``STEP``: ``time(w + 2)`` is the written value with a zero fraction.
+* ``ADJUST``: ``time(w + 5)`` gets the value added once.
+* ``STEP``: ``time(w + 5)`` is the written value with a zero fraction.
+
+The timebase adds its 96-bit value in three registered slices for 400 MHz,
+so a write reaches the count five cycles after it is accepted. A step and an
+adjust committed in the same cycle cannot occur, because one AXI write is
+accepted at a time.
 
 ``IRQ_TIMER`` is raised in every cycle in which ``time >= TIMER_CMP``.
 
@@ -1148,10 +1178,13 @@ Table commands
 The write to ``CMD_GO`` sends the command to its table and is answered when
 the table's response arrives. ``BUSY`` is set from the accept of that write
 to the response. ``DONE`` is cleared by ``CMD_GO`` and set with the status
-and response data. ``IRQ_CMD_DONE`` is raised at every completion. The
-``CMD_GO`` write gets SLVERR when the status is ``ST_PROTECT`` or
-``ST_LOCKED``, and when the table id or op is not listed below (the status
-then reads ``ST_BAD_INDEX`` and nothing changes). Every other status is
+and response data. ``IRQ_CMD_DONE`` is raised when a table's response
+arrives. The ``CMD_GO`` write gets SLVERR when the status is
+``ST_PROTECT`` or ``ST_LOCKED``, and when the table id or op is not listed
+below (the status then reads ``ST_BAD_INDEX`` and nothing changes). A
+command refused at the register file (op or table not listed, or locked)
+reaches no table. It sets ``DONE`` and the status but raises no
+``IRQ_CMD_DONE``. Every other status is
 answered with OKAY. ``TBL_SYNC`` is issued only by the epoch controller, so
 a host ``TBL_SYNC`` is an op not listed.
 
@@ -1245,10 +1278,10 @@ of 1 meet in one cycle, the bit stays set.
      - an arm was rejected
    * - 2
      - ``IRQ_ECC_CORR``
-     - a single-bit error was corrected
+     - an ``ECC_CORR`` event of any table
    * - 3
      - ``IRQ_ECC_UNCORR``
-     - an uncorrectable word was read by a lookup, scrub, walk or command
+     - an ``ECC_UNCORR`` event of any table
    * - 4
      - ``IRQ_LOG_PEND``
      - ``LOG_HEAD != LOG_TAIL`` (level)
@@ -1263,7 +1296,7 @@ of 1 meet in one cycle, the bit stays set.
      - an overrun or a lost header
    * - 8
      - ``IRQ_CMD_DONE``
-     - a table command, SYNC or test lookup completed
+     - a table answered a command, or SYNC or a test lookup completed
    * - 9
      - ``IRQ_TIMER``
      - ``time >= TIMER_CMP`` (level)
@@ -1358,6 +1391,17 @@ cleared by a write of any value (WC).
    * - 0x12C0 + 4t
      - ``ECC_UNCORR[t]``, t = 0-8
      - uncorrectable words of table ``t``
+
+Each table counts its ECC events as follows.
+
+* ACL: scrub alone counts, once per word and pass. A corrected word is
+  written back. Lookups and commands count nothing.
+* Hashed tables: every read of a bucket pair (lookup, command or scrub)
+  counts one event of each kind that any of its eight words showed. The
+  stash has no code and counts nothing.
+* Trie: ``ECC_CORR`` counts the words that scrub writes back corrected.
+  ``ECC_UNCORR`` counts the uncorrectable words read by scrub and by
+  lookups.
 
 Tables
 ------
@@ -1461,7 +1505,8 @@ the shadow view's bit is taken and the active bit is kept by hardware.
 Hashed keys are ``{vid, mac}`` (vid in [59:48]) for tables 1 and 4, the
 address for tables 2 and 3, and ``{port, ide, id}`` (port in [34:30]) for
 table 5. Their key is 8, 4, 16, 8 and 5 bytes long and their result 1, 1, 1,
-6 and 6 bytes (a label table's result is [135:128]).
+6 and 6 bytes (a label table's result is [135:128]). Key and result bits
+above a table's widths are ignored in a command and read as 0.
 
 Commands
 ~~~~~~~~
@@ -1474,7 +1519,7 @@ Commands
      - action
    * - ``TBL_NOP``
      - all
-     - nothing, ``ST_OK``
+     - nothing
    * - ``TBL_READ``
      - all
      - returns the item at ``INDEX``; for banked state the copy of
@@ -1493,16 +1538,21 @@ Commands
      - removes the key from the shadow view
    * - ``TBL_FIND``
      - 1-5
-     - searches the key in ``CMD_VIEW``; returns the item or
-       ``ST_NOT_FOUND``
+     - searches the key in ``CMD_VIEW``; returns its key and result with
+       both membership bits 0, or ``ST_NOT_FOUND``
    * - ``TBL_REPAIR``
      - 0-8
      - rewrites an uncorrectable word (below)
 
+Every table answers ``TBL_NOP`` with ``ST_OK`` and an op that it does not
+support with ``ST_BAD_INDEX``. The shadow view of a command is the one of
+the cycle in which the table accepts it.
+
 Status:
 
-* ``ST_BAD_INDEX``: an index, or a fill range, outside the target, or a
-  label of 0 given to an insert. Nothing changes.
+* ``ST_BAD_INDEX``: an index, or a fill range, outside the target, a trie
+  pointer beyond its pool in the write data, or a label of 0 given to an
+  insert. Nothing changes.
 * ``ST_PROTECT``: the command would change the content of an item in the
   active view, write an active root, or write policer state. Only the
   item's shadow bit may change. A fill checks its whole range first and
@@ -1512,16 +1562,23 @@ Status:
 * ``ST_FULL``: an insert found no free slot within 8 kicks. Nothing moves.
 * ``ST_NOT_FOUND``: a delete or find without the key in the view.
 * ``ST_UE``: the command read an uncorrectable word it needed. Nothing
-  changes.
+  changes. A ``TBL_READ`` of an uncorrectable word, and a trie
+  ``TBL_WRITE`` or ``TBL_FILL`` whose range holds one, answer ``ST_UE``.
+  ``TBL_INSERT``, ``TBL_DELETE`` and ``TBL_FIND`` answer ``ST_UE`` when the
+  key is not in a good word of the view and a word they read was
+  uncorrectable.
 
-Hashed tables hold two ways of 4-entry buckets and a 4-entry stash. Slot
+Hashed tables hold two ways of 4-entry buckets and a 4-entry stash. Each
+bucket entry is one SECDED word. The stash is held in flops without a
+code. Slot
 ``s`` is way 0 for ``s < 4B``, way 1 for ``4B <= s < 8B`` and the stash for
 ``8B <= s < 8B + 4``, with ``B`` buckets per way and four slots a bucket.
 The bucket of a key in way ``w`` is an H3 hash: index bit ``r`` is the
 parity of the key ANDed with row ``HashRows[w][r]`` of ``wg_hash_pkg``
-(a constant table made by ``dv/scripts/gen_hash_matrix.py``). A view holds at most one
-entry per key. A freed slot reads as zero. ``TBL_INSERT`` into the shadow
-view ``s`` (active view ``a``):
+(a constant table made by ``dv/scripts/gen_hash_matrix.py``). A view holds
+at most one entry per key. A slot is free when both of its bits are clear.
+A read of a free slot returns both bits 0, and its key and result are
+undefined. ``TBL_INSERT`` into the shadow view ``s`` (active view ``a``):
 
 .. list-table::
    :header-rows: 1
@@ -1532,26 +1589,48 @@ view ``s`` (active view ``a``):
      - nothing changes
    * - in ``s`` and ``a`` with another result
      - its ``s`` bit is cleared and a new entry in ``s`` only is made
-   * - in ``s`` only, another result
+   * - in ``s`` only, another result; one in ``a`` only holds the new
+       result
+     - the ``s``-only entry is freed and the ``a``-only entry gets its
+       ``s`` bit
+   * - in ``s`` only, another result, otherwise
      - its result is rewritten
    * - none in ``s``; one in ``a`` only with the same result
      - its ``s`` bit is set
    * - none in ``s`` otherwise
      - a new entry in ``s`` only is made
 
-A new entry goes into a free slot of either bucket or the stash. Failing
-that, the engine searches, reading only, for a path of at most 8 kicks that
-ends in a free slot, and never uses a slot already on its own path. A found
-path is executed from its free end backward, each move writing the new place
-before the old one is overwritten. A moved entry keeps both bits, so a
-lookup never misses an entry of its view during moves. ``TBL_DELETE`` clears the shadow bit and
-frees the slot when both bits are clear.
+A new entry goes into the lowest free slot of the bucket with more free
+slots (way 0 on a tie), or else into a free slot of the stash. Failing that, the engine searches, reading only,
+for a kick path that ends in a free slot. The path starts in one home
+bucket, takes a victim in each bucket that has no free slot, and continues
+in the victim's other bucket. It never uses a slot already on its own path
+and holds at most 8 kicks. When the walk from one home bucket fails, it is
+tried once from the other. A search that meets an uncorrectable word in a
+bucket without a free slot ends with ``ST_UE``, because that word could
+belong to the path. A found path is executed from its free end backward.
+Each move writes the entry into its new place and frees the old place in
+one cycle. The two places lie in different ways, which a lookup reads in
+the same cycle, so a lookup finds the entry exactly once before and after
+the move. A moved entry keeps both bits. Once a home slot is free, the
+insert is decided again as above. A move that finds a word gone
+uncorrectable since the search stops with ``ST_UE``. The moves already
+made stay, each of them whole, and the key is not inserted.
+
+``TBL_DELETE`` clears the shadow bit, which frees the slot when the active
+bit is clear too.
 
 A trie write may change only an item's shadow bit when the item is in the
 active view. A root read returns the root of ``CMD_VIEW``, and a root write
-goes to the shadow view's root of that family. A node
-whose shadow bit is clear may point to anything, because lookups check
-membership.
+goes to the shadow view's root of that family. ``TBL_FILL`` does not apply
+to roots. A node whose shadow bit is clear may point to anything, because
+lookups check membership.
+
+An ACL write or fill whose epoch changes between its acceptance and the
+write of a word answers ``ST_PROTECT``, and no word is written from then
+on. After every change of the epoch register the ACL starts no command and
+no scrub access for ``AclLat`` = 28 cycles, because lookups of the old
+epoch still read the bank that has just become the shadow.
 
 Policer state can only be read and repaired. Rule counters can be read,
 written and filled in every state, and a write clears ``invalid``.
@@ -1572,7 +1651,8 @@ The epoch register names the active view. The other view is the shadow.
 
 #. IDLE. Shadow writes and commands are accepted.
 #. ``EPOCH_CMD`` = ARM (only in IDLE) enters HELD and locks the shadow.
-   HELD lasts until every table's command engine is idle.
+   HELD lasts until no host table command is in flight. It does not wait
+   for scrub, which runs in every table all the time.
 #. WALK. Every table computes the checksum of its shadow view in its free
    cycles. When all are done, all nine checksums are compared with
    ``EXP_CRC``. A match enters ARMED. A mismatch, or an uncorrectable word
@@ -1600,7 +1680,11 @@ Rejects and commands:
   table: the active bank into the shadow bank of every banked RAM (globals
   included) and the active bit into the shadow bit of every versioned item.
   Words that are uncorrectable are skipped. The shadow is locked while it
-  runs. At the end the outcome is synced and ``IRQ_CMD_DONE`` is raised.
+  runs. At the end the outcome is synced and ``IRQ_CMD_DONE`` is raised. A
+  hashed table runs SYNC as two walks. The first frees the entries that are
+  in the shadow view only, and the second adds the shadow bit to every
+  active entry, so a shadow view never holds one key twice. A shadow-view
+  lookup during SYNC may see a key's old entry, a miss or its new entry.
 * ARM or SYNC outside IDLE gets SLVERR and changes nothing.
 
 A timebase step forward past ``ACT_TIME`` flips at the next boundary. A step
@@ -1812,6 +1896,11 @@ Where requests meet
      - SLVERR, nothing changes
    * - a test lookup across a flip
      - uses the view named in ``TEST_VIEW``
+   * - a shadow-view test lookup during SYNC
+     - sees a key's old entry, a miss or its new entry
+   * - an ACL write or fill and an epoch change between its acceptance
+       and a word's write
+     - ``ST_PROTECT``, no word written from then on
    * - a test lookup and a command in flight
      - order free unless the host waits for ``TEST_STATUS.DONE``
    * - scrub and a host write of one word

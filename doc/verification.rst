@@ -13,11 +13,14 @@ Every test is self-checking. It prints ``TEST PASSED`` only after all its
 checks ran, prints ``TEST FAILED`` with the reason on the first mismatch,
 and has a cycle watchdog. A missing input file, an unparsed line or a
 time-out is a failure. Randomness comes from ``$urandom`` seeded by the
-seed, and each test lists its fixed seeds. Every testbench runs in the
-simulator and under Verilator, which measures coverage.
+seed, and each test lists its fixed seeds. Every testbench is written for
+the simulator and for Verilator, which will measure coverage.
 
 Unit tests
 ----------
+
+Every unit test lives in ``dv/unit/<test>`` with its file list and, where it
+draws random numbers, a ``seeds`` file (seeds 1, 2 and 3).
 
 .. list-table::
    :header-rows: 1
@@ -25,76 +28,76 @@ Unit tests
    * - test
      - unit
      - checks
-     - state
-   * - ``ram_1p``, ``ecc_ram``, ``secded``
-     - memory wrappers
-     - read latency, every single-bit error corrected and flagged, every
-       double-bit error flagged, fakeram mapping by size
-     - exists
-   * - ``fifo``, ``rst_sync``, ``crc32``
+   * - ``ram_1p``
+     - ``wg_ram_1p``
+     - read latency and write-then-read on several sizes, flops and macro
+       tiling
+   * - ``secded``, ``ecc_ram``
+     - SECDED wrappers
+     - every single-bit error corrected and flagged, double-bit errors
+       flagged, over a list of widths
+   * - ``fifo``, ``rst_sync``, ``crc32``, ``irq``
      - small blocks
-     - ordering, full and empty, release after two edges, CRC against zlib
-     - directory only
-   * - ``calendar``
-     - ``wg_calendar``
-     - slot map of each build, CAN rotation, the boundary-cycle rule, wait
-       bound, overflow with a queue leaving in the same cycle
-     - exists
-   * - ``release``
-     - ``wg_release``
-     - exact due cycle, overrun descriptor, stale handle discarded, lost
-       header at a full queue
-     - exists
-   * - ``hash_table``
-     - ``wg_hash_table``
-     - lookups in both views, the five insert cases, delete, find, protect,
-       moves never hide an entry, ``ST_FULL``, uncorrectable words
-     - exists
-   * - ``acl_scan``, ``acl_scan_large``
-     - ``wg_acl_scan``
-     - lowest-index match, uncorrectable row before, at and after the
-       winner, shadow-bank writes during scans
-     - exists
+     - FIFO order, full and empty against a queue model; reset asserted at
+       once and released after two edges at random instants; CRC-32
+       against zlib vectors; interrupt set, W1C and set winning over clear
    * - ``timebase``
      - ``wg_timebase``
-     - 32.32 accumulate, increment, adjust and step timing, look-ahead equal
-       to the next value, tear-free access
-     - directory only
-   * - ``irq``
-     - ``wg_irq``
-     - set, W1C, set winning over clear, level causes
-     - directory only
+     - accumulation, increment, adjust and step timing against a 96-bit
+       model, look-ahead equal to the next value
    * - ``eth_parser``
      - ``wg_eth_parser``
-     - scapy-built frames from ``dv/tests/cases``: tags, IPv4 options and
-       fragments, IPv6 extension headers, truncation at every byte, runts,
-       length hint
-     - not written yet
-   * - ``trie``
+     - 1,189 scapy-built frames with scapy's fields (tags, IPv4 options
+       and fragments, IPv6 extension headers, cuts at many lengths, runts,
+       length hint), back to back and with random gaps and junk outside
+       ``tkeep``
+   * - ``can_keygen``
+     - ``wg_can_keygen``
+     - random records on every CAN port against a model of the request
+   * - ``calendar``
+     - ``wg_calendar``
+     - slot map of each build, CAN rotation, the boundary-cycle rule, the
+       wait bound, full queues with the head leaving in the same cycle,
+       test lookups in spare slots
+   * - ``release``
+     - ``wg_release``
+     - exact due cycle, results before and at due, overrun descriptor of
+       the due cycle's epoch, stale handles discarded, lost headers at a
+       full queue
+   * - ``hash_table``
+     - ``wg_hash_table``
+     - lookups in both views against a view model, the insert cases,
+       delete, find, SYNC, slot reads, ``ST_FULL``, ECC events of lookups
+       and scrub, uncorrectable words kept through scrub and SYNC, small
+       and large builds
+   * - ``hash_cuckoo``
+     - ``wg_hash_table`` kick paths
+     - inserts that need kicks, a path that revisits a slot, an
+       uncorrectable word on a path, reset during moves, a full table;
+       lookups checked during every move
+   * - ``acl_scan``, ``acl_scan_large``
+     - ``wg_acl_scan``
+     - lowest-index match, boot image, uncorrectable rows before, at and
+       after the winner, scrub, SYNC, write protection, writes during
+       scans, flips (small build; the large build runs one short pass)
+   * - ``trie``, ``trie_large``
      - ``wg_trie``
-     - walks against a Python longest-prefix match, fault on a clear bit,
-       write protection
-     - not written yet
-   * - ``epoch_ctrl``
-     - ``wg_epoch_ctrl``
-     - flip rule at every phase, late arm in HELD and WALK, disarm against
-       a flip, drain length
-     - not written yet
-   * - ``policer``, ``counters``, ``log``
-     - later units
-     - arithmetic against the model, read-modify-write forwarding, ring
-       protocol
-     - not written yet
+     - walks against a Python longest-prefix match on random, vehicle and
+       worst-case capacity sets, faults on a clear bit, write protection,
+       uncorrectable words in lookups and commands, repair refused
+       (``trie_large`` runs the capacity set of the large build)
+
+The epoch controller, resolve, lookup control and host port have no
+testbench of their own and are checked at the top level.
 
 Top-level tests
 ---------------
 
-The top-level testbench holds Ethernet MAC models that replay scapy frames at
-line rate with minimum gap, CAN XL/FD models at 1 Mbit/s arbitration, a host
-model that runs the real update sequence over AXI4-Lite, a queue-manager
-model that checks every descriptor's content and cycle, and a memory model
-that backpressures the log ring at random. All top-level tests are not
-written yet.
+The top-level harness (``dv/top``) holds Ethernet MAC models that replay
+scapy frames at minimum gap, CAN models, a host model that runs the real
+update sequence over AXI4-Lite, and a queue-manager model that checks every
+descriptor's content and cycle against the reference model
+(``dv/model``). These tests are being written:
 
 .. list-table::
    :header-rows: 1
@@ -102,36 +105,32 @@ written yet.
    * - test
      - purpose
    * - ``top_smoke``
-     - one 1G port and one CAN port end to end, every descriptor field
-   * - ``top_traffic``
-     - minimum-size frames on every port, scrub, host writes and a
-       switchover in flight; measures the targets below
-   * - ``top_regs``
-     - reset values, access types, SLVERR on unmapped and read-only
-       addresses, tear-free 64-bit access, read and write of one register in
-       one cycle
+     - directed: program, arm, flip, then every descriptor field and cycle
+   * - ``top_e2e``
+     - one 1G port and one CAN port end to end on the small build
+   * - ``top_all_ports``
+     - minimum-size frames on every port of the large build with shadow
+       writes running
+   * - ``top_flip_sweep``
+     - sixteen activations, one at each cycle position of a slot, under
+       traffic; never early and at most 16 cycles late
+   * - ``top_protect``
+     - writes that would touch the active view or the locked shadow are
+       refused
+   * - ``top_random_init``
+     - decisions from a random initial state before the first activation
    * - ``top_reset``
-     - reset alone, in mid-traffic, and an access in the open cycle on every
-       port
-   * - ``top_test_lookup``
-     - host test lookups in both views, across a flip
-   * - ``top_step``
-     - timebase steps forward and backward across a pending activation
-   * - ``top_cuckoo_flip``
-     - a cuckoo move during the flip
-   * - ``top_ecc_winner``
-     - an uncorrectable error in the row holding the winning rule
-   * - ``top_log``
-     - ring full, FIFO full, random backpressure, error response and
-       restart
-   * - ``top_policer_accuracy``
-     - the policer target below
+     - reset in mid-traffic and accesses in the open cycle
 
-The tests of the design-review findings are listed in ``design_review.rst``
-(``top_flip_sweep``, ``top_late_arm``, ``top_random_init``,
-``top_frame_end``, ``top_ecc_rmw``, ``top_walk_swap``, ``top_walk_trie``,
-``top_trie_capacity``, ``top_trie_protect``, ``top_policer_shared``,
-``top_policer_rmw``, ``top_repair``).
+Still planned: ``top_regs`` (reset values, access types, SLVERR, tear-free
+access), ``top_test_lookup``, ``top_step`` (timebase steps across a pending
+activation), ``top_cuckoo_flip``, ``top_ecc_winner``, ``top_log`` and
+``top_policer_accuracy``. The last two wait for their units.
+
+The planned tests of the design-review findings are listed in
+``design_review.rst`` (``top_late_arm``, ``top_frame_end``,
+``top_ecc_rmw``, ``top_walk_swap``, ``top_walk_trie``,
+``top_policer_shared``, ``top_policer_rmw``, ``top_repair``).
 
 Targets
 -------
@@ -197,5 +196,13 @@ one table with the test that catches each.
 What was run
 ------------
 
-None of the top-level tests, formal proofs, coverage or mutant runs exist
-yet. The unit tests marked "exists" above are run by ``make test``.
+The unit tests above were run in the simulator on their seeds. All passed
+except ``hash_table``, which did not build in that run because its file
+list lacked the kick-path engine that the hashed table now instantiates.
+Of the top-level tests, ``top_smoke`` and ``top_random_init`` passed, and
+``top_flip_sweep``, ``top_protect`` and ``top_reset`` passed on some seeds
+and failed on others. ``top_e2e`` failed on every seed at a trie node
+read-back, and ``top_all_ports`` was not run. These failures are open.
+
+Not run yet: coverage, the formal proofs in CI, the mutant runs, the
+netlist checks and layout.
