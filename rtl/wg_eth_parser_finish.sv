@@ -275,7 +275,7 @@ module wg_eth_parser_finish
     logic [OffsetW-1:0] ext1_end;
     logic [OffsetW-1:0] ext2_end;
     logic [OffsetW-1:0] l4_end;
-    logic [15:0] ip_hint;
+    logic [16:0] ip_hint;  // carry kept for the saturation in stage 4
     logic [31:0] l4;
     logic [7:0] tcp_flags;
   } stage3_t;
@@ -328,9 +328,9 @@ module wg_eth_parser_finish
     s3_d.ext2_end = l3_start + OffsetW'(Ipv6Bytes) + s2_q.ext1_len + s2_q.ext2_len;
     s3_d.l4_end = l3_start + s2_q.l4_rel + l4_bytes(s3_d.final_proto);
     if (s2_q.is_ipv4) begin
-      s3_d.ip_hint = s2_q.ip_length + 16'(s2_q.l2_bytes) + 16'(FcsBytes);
+      s3_d.ip_hint = 17'(s2_q.ip_length) + 17'(s2_q.l2_bytes) + 17'(FcsBytes);
     end else if (s2_q.is_ipv6) begin
-      s3_d.ip_hint = s2_q.ip_length + 16'(Ipv6Bytes) + 16'(s2_q.l2_bytes) + 16'(FcsBytes);
+      s3_d.ip_hint = 17'(s2_q.ip_length) + 17'(Ipv6Bytes) + 17'(s2_q.l2_bytes) + 17'(FcsBytes);
     end
   end
 
@@ -410,7 +410,7 @@ module wg_eth_parser_finish
       s4_d.l4_given = !l3_cut && !s3_q.malformed && !s3_q.ipv4_non_first && l4_known;
       cut = l3_cut || (s4_d.l4_given && l4_cut);
       if (!exact) begin
-        s4_d.length_hint = s3_q.ip_hint;
+        s4_d.length_hint = s3_q.ip_hint[16] ? '1 : s3_q.ip_hint[15:0];
       end
     end else if (s3_q.is_ipv6) begin
       s4_d.kind = KIND_IPV6;
@@ -439,7 +439,7 @@ module wg_eth_parser_finish
           !s4_d.non_first_fragment && l4_known;
       cut = l3_cut || (!s3_q.malformed && (ext1_cut || ext2_cut)) || (s4_d.l4_given && l4_cut);
       if (!exact) begin
-        s4_d.length_hint = s3_q.ip_hint;
+        s4_d.length_hint = s3_q.ip_hint[16] ? '1 : s3_q.ip_hint[15:0];
       end
     end
 
@@ -509,5 +509,7 @@ module wg_eth_parser_finish
   `WG_ASSERT(a_valid_after, valid_i |-> ##Stages req_valid_o)
   `WG_ASSERT(a_valid_from, req_valid_o |-> $past(valid_i, Stages))
   `WG_ASSERT(a_req_port, req_valid_o |-> req_o.port == PortW'(Port))
+  `WG_ASSERT(a_hint_saturates,
+             (valid_q[2] && !s4_d.length_exact && s3_q.ip_hint[16]) |-> s4_d.length_hint == '1)
 
 endmodule
