@@ -1,0 +1,336 @@
+// Unit test of resolve against a model of the merge rules.
+module tb_resolve;
+  import wg_pkg::*;
+
+  localparam int unsigned Lookups = 20000;
+  localparam int unsigned Watchdog = (Lookups + 8) * 2 * SlotCycles;
+  localparam int unsigned CtxPhase = (OfsTrieStart + TrieLat) % SlotCycles;
+  localparam int unsigned Delay = LookupLat - (OfsTrieStart + TrieLat);
+  localparam int unsigned ReqW = $bits(lookup_req_t);
+  localparam int unsigned ReqWords = (ReqW + 31) / 32;
+
+  // DUT
+
+  logic clk;
+  logic rst_n;
+  logic ctx_valid;
+  lookup_ctx_t ctx;
+  logic trie_res_valid;
+  trie_res_t trie_res;
+  globals_t [1:0] globals;
+  logic wr_valid;
+  release_wr_t wr;
+  logic test_valid;
+  desc_t test_desc;
+
+  wg_resolve #(
+      .Build(BUILD_LARGE)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .ctx_valid_i     (ctx_valid),
+      .ctx_i           (ctx),
+      .trie_res_valid_i(trie_res_valid),
+      .trie_res_i      (trie_res),
+      .globals_i       (globals),
+      .wr_valid_o      (wr_valid),
+      .wr_o            (wr),
+      .test_valid_o    (test_valid),
+      .test_desc_o     (test_desc)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // MODEL
+
+  typedef struct {
+    longint unsigned due;
+    logic test;
+    logic [PortW-1:0] port;
+    logic [HandleW-1:0] handle;
+    desc_t desc;
+  } expect_t;
+
+  expect_t pending[$];
+  longint unsigned cycle;
+  int unsigned sent;
+  int unsigned checked;
+  int unsigned seen_safe;
+  int unsigned seen_no_match;
+  int unsigned seen_default_route;
+  int unsigned seen_fault;
+  int unsigned seen_test;
+  int unsigned seen_permit;
+  int unsigned seen_own_tunnel;
+  int unsigned seen_route_tunnel;
+
+  function automatic void fail(string reason);
+    $display("TEST FAILED: cycle %0d: %s", cycle, reason);
+    $finish;
+  endfunction
+
+  function automatic desc_t model_desc(lookup_ctx_t lookup, trie_res_t trie,
+                                       globals_t globals_in[2]);
+    globals_t g;
+    action_t action;
+    route_res_t route;
+    bit by_trie;
+    bit safe;
+    bit miss;
+    desc_t desc;
+    g = globals_in[lookup.epoch];
+    by_trie = lookup.route_sel == ROUTE_TRIE;
+    safe = lookup.ue || lookup.acl.safe || (by_trie && trie.ue);
+    miss = by_trie ? (!trie.hit || trie.fault) : !lookup.route_hit;
+    desc = '0;
+    if (safe) begin
+      action = g.safe_action;
+      route  = g.safe_route;
+    end else begin
+      action = lookup.acl.hit ? lookup.acl.action : g.default_action;
+      desc.reason.no_match = !lookup.acl.hit;
+      if (miss) begin
+        route = g.default_route;
+        desc.reason.default_route = 1'b1;
+      end else begin
+        route = by_trie ? trie.route : lookup.route;
+      end
+    end
+    desc.permit = action.permit;
+    desc.egress = action.permit ? route.egress : '0;
+    desc.tunnel = (action.tunnel != 0) ? action.tunnel : route.tunnel;
+    desc.queue = (action.queue != 0) ? action.queue : route.queue;
+    desc.remark_en = action.remark_en;
+    desc.remark_dscp = action.remark_dscp;
+    desc.mirror = action.mirror;
+    desc.log = action.log;
+    desc.epoch = lookup.epoch;
+    desc.rule_hit = lookup.acl.hit;
+    desc.rule = lookup.acl.rule;
+    desc.reason.safe = safe;
+    desc.reason.lookup_fault = by_trie && trie.fault;
+    desc.reason.parse = lookup.req.flags;
+    return desc;
+  endfunction
+
+  // STIMULUS
+
+  function automatic logic [ReqW-1:0] random_bits();
+    logic [ReqWords*32-1:0] wide;
+    for (int unsigned w = 0; w < ReqWords; w++) wide[w*32+:32] = $urandom;
+    return wide[ReqW-1:0];
+  endfunction
+
+  function automatic action_t random_action();
+    action_t action;
+    action = $urandom;
+    action.reserved = '0;
+    if ($urandom_range(2) == 0) action.tunnel = '0;
+    if ($urandom_range(2) == 0) action.queue = '0;
+    return action;
+  endfunction
+
+  function automatic route_res_t random_route();
+    return {$urandom, $urandom};
+  endfunction
+
+  function automatic globals_t random_globals();
+    globals_t g;
+    g.router_mac = {$urandom, $urandom};
+    g.default_action = random_action();
+    g.default_route = random_route();
+    g.safe_action = random_action();
+    g.safe_route = random_route();
+    return g;
+  endfunction
+
+  // Scan results keep the scan's forms: no match is all zeros and a safe hit has action 0
+  function automatic acl_res_t random_acl();
+    acl_res_t res;
+    res = '0;
+    case ($urandom_range(
+        5
+    ))
+      0, 1: ;
+      2: begin
+        res.hit  = 1'b1;
+        res.safe = 1'b1;
+        res.rule = RuleW'($urandom);
+      end
+      default: begin
+        res.hit = 1'b1;
+        res.rule = RuleW'($urandom);
+        res.action = random_action();
+      end
+    endcase
+    return res;
+  endfunction
+
+  function automatic trie_res_t random_trie();
+    trie_res_t res;
+    res = '0;
+    case ($urandom_range(
+        5
+    ))
+      0: res.fault = 1'b1;
+      1: ;
+      2: begin
+        res.ue = 1'b1;
+        res.hit = 1'($urandom);
+        res.route = random_route();
+      end
+      default: begin
+        res.hit   = 1'b1;
+        res.route = random_route();
+      end
+    endcase
+    return res;
+  endfunction
+
+  function automatic lookup_ctx_t random_ctx();
+    lookup_ctx_t value;
+    route_sel_e  routes[3] = '{ROUTE_FDB, ROUTE_CAN, ROUTE_TRIE};
+    value = {random_bits(), random_bits()};
+    value.valid = 1'b1;
+    value.test = ($urandom_range(4) == 0);
+    value.route_sel = routes[$urandom_range(2)];
+    value.ue = ($urandom_range(9) == 0);
+    value.acl = random_acl();
+    if (value.route_sel == ROUTE_TRIE) begin
+      value.route_hit = 1'b0;
+      value.route = '0;
+    end
+    return value;
+  endfunction
+
+  task automatic drive(longint unsigned now);
+    ctx_valid <= 1'b0;
+    ctx <= {random_bits(), random_bits()};
+    trie_res_valid <= 1'b0;
+    trie_res <= trie_res_t'({$urandom, $urandom});
+
+    // Globals change only while no lookup is between merge and write
+    if (now % SlotCycles inside {[6 : 11]} && $urandom_range(3) == 0) begin
+      globals[$urandom_range(1)] <= random_globals();
+    end
+
+    if (now % SlotCycles == CtxPhase && sent < Lookups && $urandom_range(4) != 0) begin
+      lookup_ctx_t lookup;
+      trie_res_t trie;
+      expect_t item;
+      globals_t g[2];
+      lookup = random_ctx();
+      trie   = random_trie();
+      g[0]   = globals[0];
+      g[1]   = globals[1];
+      ctx_valid <= 1'b1;
+      ctx <= lookup;
+      if (lookup.route_sel == ROUTE_TRIE) begin
+        trie_res_valid <= 1'b1;
+        trie_res <= trie;
+      end
+      item.due = now + Delay;
+      item.test = lookup.test;
+      item.port = lookup.req.port;
+      item.handle = lookup.req.handle;
+      item.desc = model_desc(lookup, trie, g);
+      pending.push_back(item);
+      sent++;
+      if (item.desc.reason.safe) seen_safe++;
+      if (item.desc.reason.no_match) seen_no_match++;
+      if (item.desc.reason.default_route) seen_default_route++;
+      if (item.desc.reason.lookup_fault) seen_fault++;
+      if (item.test) seen_test++;
+      if (item.desc.permit) seen_permit++;
+      if (lookup.acl.hit && !item.desc.reason.safe && lookup.acl.action.tunnel != 0)
+        seen_own_tunnel++;
+      if (lookup.acl.hit && !item.desc.reason.safe && lookup.acl.action.tunnel == 0)
+        seen_route_tunnel++;
+    end
+  endtask
+
+  // CHECK
+
+  task automatic check(longint unsigned now);
+    bit due;
+    due = pending.size() > 0 && pending[0].due == now;
+    if (wr_valid !== (due && !pending[0].test)) fail($sformatf("wr_valid %b", wr_valid));
+    if (test_valid !== (due && pending[0].test)) fail($sformatf("test_valid %b", test_valid));
+    if (!due) return;
+    if (pending[0].test) begin
+      if (test_desc !== pending[0].desc) begin
+        fail($sformatf("test descriptor %h, model %h", test_desc, pending[0].desc));
+      end
+    end else begin
+      if (wr.port !== pending[0].port || wr.handle !== pending[0].handle) begin
+        fail($sformatf(
+             "port/handle %0d/%0d, model %0d/%0d",
+             wr.port,
+             wr.handle,
+             pending[0].port,
+             pending[0].handle
+             ));
+      end
+      if (wr.desc !== pending[0].desc) begin
+        fail($sformatf("descriptor %h, model %h", wr.desc, pending[0].desc));
+      end
+    end
+    void'(pending.pop_front());
+    checked++;
+  endtask
+
+  // SEQUENCE
+
+  initial begin
+    rst_n = 1'b0;
+    cycle = 0;
+    sent = 0;
+    checked = 0;
+    seen_safe = 0;
+    seen_no_match = 0;
+    seen_default_route = 0;
+    seen_fault = 0;
+    seen_test = 0;
+    seen_permit = 0;
+    seen_own_tunnel = 0;
+    seen_route_tunnel = 0;
+    ctx_valid = 1'b0;
+    ctx = '0;
+    trie_res_valid = 1'b0;
+    trie_res = '0;
+    globals[0] = random_globals();
+    globals[1] = random_globals();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(posedge clk);
+    drive(cycle);
+    forever begin
+      @(posedge clk);
+      check(cycle);
+      if (sent == Lookups && pending.size() == 0) break;
+      cycle++;
+      drive(cycle);
+    end
+    if (checked != Lookups) fail($sformatf("%0d of %0d lookups checked", checked, Lookups));
+    if (seen_safe == 0 || seen_no_match == 0 || seen_default_route == 0 || seen_fault == 0 ||
+        seen_test == 0 || seen_permit == 0 || seen_own_tunnel == 0 || seen_route_tunnel == 0) begin
+      fail("a merge case was never drawn");
+    end
+    $display("%0d lookups: %0d safe, %0d no match, %0d default route, %0d fault, %0d test",
+             checked, seen_safe, seen_no_match, seen_default_route, seen_fault, seen_test);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  // WATCHDOG
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles", Watchdog);
+    $finish;
+  end
+
+endmodule
