@@ -49,14 +49,18 @@ build_value = $(shell sed -nE "s/^[[:space:]]*$(1)[[:space:]]*=[[:space:]]*([0-9
 LINT_JOBS = $(foreach t,$(LINT_TOPS),$(call top_variants,$t))
 
 include tools/tools.mk
+include tools/mutants.mk
+include tools/synth.mk
 
 .PHONY: ci check-tools lint lint-verilator lint-slang test vtest elab model check-rtl clean FORCE
 
-# Lint and elaboration run in parallel, then the tests, which use every core.
+# Lint and elaboration run in parallel, then the tests and the mutants, which
+# use every core.
 ci:
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j$(NPROC) -O lint elab || status=1; \
 	$(MAKE) --no-print-directory test || status=1; \
+	$(MAKE) --no-print-directory mutants || status=1; \
 	if [ $$status -ne 0 ]; then echo "ci: FAILED"; else echo "ci: passed"; fi; \
 	exit $$status
 
