@@ -103,7 +103,7 @@ def expect(frame):
         elif not f["malformed"] and not f["non_first"]:
             l4 = (l2_len + ip.ihl * 4, ip.proto)
         if n == SNOOP:
-            f["length_hint"] = (ip.len + l2_len + 4) & 0xFFFF
+            f["length_hint"] = min(ip.len + l2_len + 4, 0xFFFF)
 
     # IPv6 and extension headers
     if ethertype == ETH_IPV6:
@@ -117,7 +117,7 @@ def expect(frame):
         f["ip_proto"] = next_header
         position = l2_len + 40
         if n == SNOOP:
-            f["length_hint"] = (ip6.plen + 40 + l2_len + 4) & 0xFFFF
+            f["length_hint"] = min(ip6.plen + 40 + l2_len + 4, 0xFFFF)
         if n < position:
             cut = True
         elif not f["malformed"]:
