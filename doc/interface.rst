@@ -1753,9 +1753,21 @@ order, without the membership bits.
 
 The membership byte is 1 when the item's shadow bit is set and 0 otherwise.
 Membership bits inside the content bytes (trie entries) read as zero. An
-item outside the shadow view contributes zero content bytes, so the
-checksum depends only on the view. Each hashed table is summed over its own
-entries, so the checksum does not depend on placement.
+item outside the shadow view keeps its full length, a membership byte of 0
+followed by all-zero content bytes, so the checksum depends only on the view.
+Each hashed table is summed over its own entries, so the checksum does not
+depend on placement. Every field is little-endian, the router MAC included,
+and the two roots follow the results (IPv4 first). Until the policers are
+built, checksum 7 is that of their boot image, ``8 * NumPolicers`` zero
+bytes, and it is compared like the others.
+
+When all walks are done the nine checksums are compared with ``EXP_CRC``.
+The mismatch mask holds the result of that compare for a checksum or an
+uncorrectable-word reject (an uncorrectable word may also set its table's
+bit) and is 0 for every other outcome. An uncorrectable word read by a walk
+rejects the arm with reason uncorrectable word, which wins over checksum,
+and late wins over both. The walk's reads of a hashed table count in its
+``ECC_CORR`` and ``ECC_UNCORR`` counters like any other read.
 
 Policers
 --------

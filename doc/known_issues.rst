@@ -25,11 +25,6 @@ Features not built yet
        every response. The ``LOG`` registers are storage with their SLVERR
        rules, ``LOG_HEAD``, ``LOG_STATUS`` and ``LOG_OVF`` read 0, and the
        three log interrupts are never raised
-   * - checksum walk
-     - the walk engines of the tables are not built. WALK ends in its
-       first cycle as a match, so an arm is accepted without a checksum
-       check, ``WALK_CRC`` reads 0 and ``EXP_CRC`` is stored only. The
-       reject reasons checksum and uncorrectable word never occur
    * - repair
      - Repair with a per-view poison flag is not built; the host's repair
        command is refused

@@ -1,4 +1,4 @@
-// Maintenance sequencer of the ACL scan: init, host commands, sync and scrub.
+// Maintenance sequencer of the ACL scan: init, host commands, sync, checksum walk and scrub.
 module wg_acl_maint
   import wg_pkg::*;
 #(
@@ -39,6 +39,11 @@ module wg_acl_maint
     input  logic     [          1:0][ActionW-1:0] action_rdata_i,
     input  logic     [          1:0]              action_single_i,
     input  logic     [          1:0]              action_double_i,
+    // Checksum walk of the shadow bank
+    input  logic                                  walk_start_i,
+    output logic                                  walk_done_o,
+    output logic     [     CrcW-1:0]              walk_crc_o,
+    output logic                                  walk_ue_o,
     // Status
     output logic                                  init_done_o,
     output logic                                  ecc_corr_o,
@@ -55,7 +60,7 @@ module wg_acl_maint
   localparam logic TargetAction = 1'b1;
   localparam logic [3:0] TargetLast = 4'd1;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     SEQ_INIT,
     SEQ_IDLE,
     SEQ_READ,
@@ -63,7 +68,8 @@ module wg_acl_maint
     SEQ_CAPTURE,
     SEQ_DECIDE,
     SEQ_WRITE,
-    SEQ_RESPOND
+    SEQ_RESPOND,
+    SEQ_WALK
   } seq_state_e;
 
   typedef enum logic [2:0] {
@@ -137,6 +143,120 @@ module wg_acl_maint
   assign cmd_fill_end = CountW'(cmd_q.index) + CountW'(cmd_q.count);
   assign cmd_fill_ok = 32'(cmd_fill_end) <= NumRules;
   assign cmd_view_active = cmd_q.view == epoch_i;
+
+  // CHECKSUM WALK
+  // Rows and then actions of the shadow bank are read back to back in free cycles. A pending
+  // command stops the burst, and the walk resumes from its own index once the command is done.
+
+  localparam int unsigned RowBytes = 33;
+  localparam int unsigned ActionBytes = ActionW / 8;
+  localparam logic LengthRow = 1'b0;
+  localparam logic LengthAction = 1'b1;
+
+  typedef struct packed {
+    logic valid;
+    logic target;
+    logic [LaneW-1:0] lane;
+  } walk_tag_t;
+
+  logic walk_run_q;  // words left to issue
+  logic walk_busy_q;  // started and not done
+  logic walk_target_q;
+  logic walk_bank_q;
+  logic [RuleIdxW-1:0] walk_index_q;
+  logic walk_ue_q;
+  walk_tag_t [EccLat:1] walk_tag_q;
+  walk_tag_t walk_tag;
+  logic walk_issue;
+  logic walk_free;
+  logic walk_in_flight;
+  logic walk_crc_busy;
+  logic [LaneW-1:0] walk_lane;
+  logic [8*RowBytes-1:0] walk_item;
+  logic walk_item_ue;
+
+  assign walk_free = (walk_target_q == TargetLane) ? !lane_busy_i : !action_busy_i;
+  assign walk_in_flight = |{walk_tag_q[1].valid, walk_tag_q[EccLat].valid};
+  assign walk_tag = walk_tag_q[EccLat];
+
+  if (LaneBits > 0) begin : gen_walk_lane
+    assign walk_lane = walk_index_q[LaneW-1:0];
+  end else begin : gen_walk_one_lane
+    assign walk_lane = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_run_q <= 1'b0;
+      walk_busy_q <= 1'b0;
+      walk_target_q <= TargetLane;
+      walk_bank_q <= 1'b0;
+      walk_index_q <= '0;
+      walk_ue_q <= 1'b0;
+      walk_tag_q <= '0;
+    end else if (walk_start_i) begin
+      walk_run_q <= 1'b1;
+      walk_busy_q <= 1'b1;
+      walk_target_q <= TargetLane;
+      walk_bank_q <= !epoch_i;
+      walk_index_q <= '0;
+      walk_ue_q <= 1'b0;
+      walk_tag_q <= '0;
+    end else begin
+      walk_tag_q[1] <= '{valid: walk_issue, target: walk_target_q, lane: walk_lane};
+      for (int stage = 2; stage <= EccLat; stage++) begin
+        walk_tag_q[stage] <= walk_tag_q[stage-1];
+      end
+      if (walk_issue) begin
+        walk_index_q <= walk_index_q + 1'b1;
+        if (walk_index_q == RuleIdxW'(NumRules - 1)) begin
+          walk_index_q <= '0;
+          walk_target_q <= TargetAction;
+          walk_run_q <= walk_target_q == TargetLane;
+        end
+      end
+      if (walk_item_ue) begin
+        walk_ue_q <= 1'b1;
+      end
+      if (walk_busy_q && !walk_run_q && !walk_in_flight && !walk_crc_busy) begin
+        walk_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // The word read by the walk, corrected, without the bits above its own width
+  always_comb begin
+    walk_item = '0;
+    walk_item_ue = 1'b0;
+    if (walk_tag.valid) begin
+      if (walk_tag.target == TargetLane) begin
+        walk_item = (8 * RowBytes)'(lane_rdata_i[walk_tag.lane]);
+        walk_item_ue = lane_double_i[walk_tag.lane];
+      end else begin
+        walk_item = (8 * RowBytes)'(action_rdata_i[walk_bank_q]);
+        walk_item_ue = action_double_i[walk_bank_q];
+      end
+    end
+  end
+
+  wg_crc_walk #(
+      .MaxBytes  (RowBytes),
+      .NumLengths(2),
+      .Lengths   ({8'(ActionBytes), 8'(RowBytes)}),
+      .Sum       (1'b0)
+  ) u_walk_crc (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (walk_start_i),
+      .valid_i (walk_tag.valid && !walk_start_i),
+      .length_i((walk_tag.target == TargetLane) ? LengthRow : LengthAction),
+      .data_i  (walk_item),
+      .busy_o  (walk_crc_busy),
+      .crc_o   (walk_crc_o)
+  );
+
+  assign walk_done_o = !walk_busy_q;
+  assign walk_ue_o   = walk_ue_q;
 
   // SEQUENCER
 
@@ -309,6 +429,8 @@ module wg_acl_maint
             end
             default: status_d = ST_BAD_INDEX;
           endcase
+        end else if (quiet && walk_run_q) begin
+          state_d = SEQ_WALK;
         end else if (quiet && (scrub_target_q == TargetAction || !lane_busy_i)) begin
           // Scrub waits for an idle lane, so a host command never queues
           // behind a lane word that cannot be read before the next window.
@@ -421,6 +543,15 @@ module wg_acl_maint
         state_d  = SEQ_IDLE;
       end
 
+      // Reads already issued drain before the sequencer serves anything else
+      SEQ_WALK: begin
+        if (!walk_run_q || cmd_pending_q || !quiet) begin
+          if (!walk_in_flight) begin
+            state_d = SEQ_IDLE;
+          end
+        end
+      end
+
       default: state_d = SEQ_IDLE;
     endcase
   end
@@ -476,6 +607,8 @@ module wg_acl_maint
   logic [RowW-1:0] row;
 
   assign access = issue_read || issue_write;
+  assign walk_issue = state_q == SEQ_WALK && walk_run_q && walk_free && !cmd_pending_q && quiet &&
+      !walk_start_i;
   assign access_bank = (state_q == SEQ_INIT) ? init_bank_q : issue_write ? write_bank : bank_q;
   assign row = RowW'(index_q >> LaneBits);
 
@@ -484,10 +617,13 @@ module wg_acl_maint
     if (access && target_q == TargetLane) begin
       lane_req_o[lane_sel] = 1'b1;
     end
+    if (walk_issue && walk_target_q == TargetLane) begin
+      lane_req_o[walk_lane] = 1'b1;
+    end
   end
 
   assign lane_we_o = issue_write;
-  assign lane_addr_o = {access_bank, row};
+  assign lane_addr_o = walk_issue ? {walk_bank_q, RowW'(walk_index_q >> LaneBits)} : {access_bank, row};
   assign lane_wdata_o = data_q;
 
   always_comb begin
@@ -495,10 +631,13 @@ module wg_acl_maint
     if (access && target_q == TargetAction) begin
       action_req_o[access_bank] = 1'b1;
     end
+    if (walk_issue && walk_target_q == TargetAction) begin
+      action_req_o[walk_bank_q] = 1'b1;
+    end
   end
 
   assign action_we_o = issue_write;
-  assign action_addr_o = index_q;
+  assign action_addr_o = walk_issue ? walk_index_q : index_q;
   assign action_wdata_o = data_q[ActionW-1:0];
 
   // RESPONSE
@@ -529,5 +668,7 @@ module wg_acl_maint
              issue_write && (op_q == OP_WRITE || op_q == OP_SYNC) |-> write_bank != epoch_i)
   `WG_ASSERT(a_ops_after_init, state_q == SEQ_INIT |-> !cmd_pending_q)
   `WG_ASSERT(a_flags_exclusive, !(ecc_corr_o && ecc_uncorr_o))
+  `WG_ASSERT(a_walk_reads_only, walk_issue |-> !access)
+  `WG_ASSERT(a_walk_reads_shadow, walk_issue |-> walk_bank_q != epoch_i)
 
 endmodule

@@ -4,28 +4,33 @@ module wg_acl_scan
 #(
     parameter build_e Build = BUILD_LARGE
 ) (
-    input  logic     clk_i,
+    input  logic                clk_i,
     // Assertions sample the reset as their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic     rst_ni,
+    input  logic                rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic     epoch_i,
+    input  logic                epoch_i,
     // Lookup
-    input  logic     start_i,
-    input  acl_key_t key_i,
-    input  logic     start_epoch_i,
-    output logic     res_valid_o,
-    output acl_res_t res_o,
+    input  logic                start_i,
+    input  acl_key_t            key_i,
+    input  logic                start_epoch_i,
+    output logic                res_valid_o,
+    output acl_res_t            res_o,
     // Host commands
-    input  logic     cmd_valid_i,
-    output logic     cmd_ready_o,
-    input  tbl_cmd_t cmd_i,
-    output logic     rsp_valid_o,
-    output tbl_rsp_t rsp_o,
+    input  logic                cmd_valid_i,
+    output logic                cmd_ready_o,
+    input  tbl_cmd_t            cmd_i,
+    output logic                rsp_valid_o,
+    output tbl_rsp_t            rsp_o,
+    // Checksum walk
+    input  logic                walk_start_i = 1'b0,
+    output logic                walk_done_o,
+    output logic     [CrcW-1:0] walk_crc_o,
+    output logic                walk_ue_o,
     // Status
-    output logic     init_done_o,
-    output logic     ecc_corr_o,
-    output logic     ecc_uncorr_o
+    output logic                init_done_o,
+    output logic                ecc_corr_o,
+    output logic                ecc_uncorr_o
 );
 
   `include "wg_assert.svh"
@@ -306,6 +311,10 @@ module wg_acl_scan
       .action_rdata_i (action_rdata),
       .action_single_i(action_single),
       .action_double_i(action_double),
+      .walk_start_i   (walk_start_i),
+      .walk_done_o    (walk_done_o),
+      .walk_crc_o     (walk_crc_o),
+      .walk_ue_o      (walk_ue_o),
       .init_done_o    (init_done_o),
       .ecc_corr_o     (ecc_corr_o),
       .ecc_uncorr_o   (ecc_uncorr_o)

@@ -31,6 +31,7 @@ module wg_epoch_ctrl
     output logic walk_start_o,
     input  logic walk_done_i,
     input  logic walk_ok_i,
+    input  logic walk_ue_i = 1'b0,  // uncorrectable word read by the walk
 
     output logic         epoch_o,
     output epoch_state_e state_o,
@@ -127,7 +128,7 @@ module wg_epoch_ctrl
           end else begin
             state_d  = EPOCH_IDLE;
             reject_d = 1'b1;
-            reason_d = REJECT_CHECKSUM;
+            reason_d = walk_ue_i ? REJECT_UE : REJECT_CHECKSUM;
           end
         end
       end

@@ -1,4 +1,4 @@
-// Maintenance sequencer of a hashed table: init, host commands, moves, sync and scrub.
+// Maintenance sequencer of a hashed table: init, host commands, moves, sync, checksum walk and scrub.
 module wg_hash_maint #(
     parameter  int unsigned KeyW          = 32,
     parameter  int unsigned ResW          = wg_pkg::LabelW,
@@ -31,7 +31,13 @@ module wg_hash_maint #(
     input  logic [NumWays-1:0][BucketEntries-1:0]             ram_double_i,
     input  logic [NumWays-1:0][BucketEntries-1:0][EntryW-1:0] ram_rdata_i,
 
-    output logic [StashEntries-1:0][EntryW-1:0] stash_o
+    output logic [StashEntries-1:0][EntryW-1:0] stash_o,
+
+    // Checksum walk of the shadow view
+    input  logic                    walk_start_i,
+    output logic                    walk_done_o,
+    output logic [wg_pkg::CrcW-1:0] walk_crc_o,
+    output logic                    walk_ue_o
 );
 
   import wg_pkg::*;
@@ -72,14 +78,16 @@ module wg_hash_maint #(
     MNT_WRITE   = 4'd7,
     MNT_NEXT    = 4'd8,
     MNT_RESPOND = 4'd9,
-    MNT_CUCKOO  = 4'd10
+    MNT_CUCKOO  = 4'd10,
+    MNT_FEED    = 4'd11
   } mnt_state_e;
 
-  typedef enum logic [1:0] {
-    JOB_HASHED = 2'd0,  // insert, delete, find
-    JOB_INDEX  = 2'd1,  // read by slot index
-    JOB_SYNC   = 2'd2,
-    JOB_SCRUB  = 2'd3
+  typedef enum logic [2:0] {
+    JOB_HASHED = 3'd0,  // insert, delete, find
+    JOB_INDEX  = 3'd1,  // read by slot index
+    JOB_SYNC   = 3'd2,
+    JOB_SCRUB  = 3'd3,
+    JOB_WALK   = 3'd4
   } job_e;
 
   // STATE
@@ -101,6 +109,12 @@ module wg_hash_maint #(
   logic moved_q;  // insert already made room once
   logic moved_d;
   logic [StashEntries-1:0][EntryW-1:0] stash_q;
+  logic walk_run_q;  // buckets left
+  logic walk_busy_q;  // started and not done
+  logic walk_stale_q;  // a bucket step of an abandoned walk is still running
+  logic walk_shadow_q;
+  logic walk_ue_q;
+  logic [IndexW-1:0] walk_bucket_q;
 
   // COMMAND
 
@@ -389,11 +403,103 @@ module wg_hash_maint #(
         end
       end
 
+      JOB_WALK: ;
+
       default: begin
         plan_write[RamEntries-1:0] = single_q & ~double_q;
       end
     endcase
   end
+
+  // CHECKSUM WALK
+  // One bucket pair per step, the stash with the last one. Every good word in the shadow view
+  // is fed as its key bytes and then its result bytes, one entry a cycle.
+
+  localparam int unsigned KeyBytes = (KeyW + 7) / 8;
+  localparam int unsigned ResBytes = (ResW + 7) / 8;
+  localparam int unsigned ItemBytes = KeyBytes + ResBytes;
+
+  logic [NumCand-1:0] walk_members;
+  logic [NumCand-1:0] walk_mask_q;
+  logic [CandW-1:0] walk_pick;
+  logic walk_feed;
+  logic walk_last_bucket;
+  logic walk_crc_busy;
+  logic [8*ItemBytes-1:0] walk_item;
+
+  assign walk_last_bucket = walk_bucket_q == LastBucket;
+  assign walk_pick = first_set(walk_mask_q);
+  assign walk_feed = (state_q == MNT_FEED) && (|walk_mask_q) && !walk_stale_q && !walk_start_i;
+
+  always_comb begin
+    for (int unsigned cand = 0; cand < NumCand; cand++) begin
+      walk_members[cand] = word_good[cand] && ((cand < RamEntries) || walk_last_bucket) &&
+          cand_q[cand].view[walk_shadow_q];
+    end
+    walk_item = '0;
+    walk_item[8*KeyBytes-1:0] = (8 * KeyBytes)'(cand_q[walk_pick].key);
+    walk_item[8*KeyBytes+:8*ResBytes] = (8 * ResBytes)'(cand_q[walk_pick].result);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_run_q <= 1'b0;
+      walk_busy_q <= 1'b0;
+      walk_stale_q <= 1'b0;
+      walk_shadow_q <= 1'b0;
+      walk_ue_q <= 1'b0;
+      walk_bucket_q <= '0;
+      walk_mask_q <= '0;
+    end else if (walk_start_i) begin
+      walk_run_q <= 1'b1;
+      walk_busy_q <= 1'b1;
+      walk_stale_q <= (job_q == JOB_WALK) && (state_q != MNT_IDLE);
+      walk_shadow_q <= !epoch_i;
+      walk_ue_q <= 1'b0;
+      walk_bucket_q <= '0;
+      walk_mask_q <= '0;
+    end else begin
+      if (state_q == MNT_DECIDE && job_q == JOB_WALK) begin
+        walk_mask_q <= walk_members;
+        if (any_ue && !walk_stale_q) begin
+          walk_ue_q <= 1'b1;
+        end
+      end else if (walk_feed) begin
+        walk_mask_q[walk_pick] <= 1'b0;
+      end
+      if (state_q == MNT_NEXT && job_q == JOB_WALK) begin
+        walk_stale_q <= 1'b0;
+        if (!walk_stale_q) begin
+          walk_bucket_q <= walk_bucket_q + 1'b1;
+          if (walk_last_bucket) begin
+            walk_run_q <= 1'b0;
+          end
+        end
+      end
+      if (walk_busy_q && !walk_run_q && !walk_crc_busy) begin
+        walk_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  wg_crc_walk #(
+      .MaxBytes  (ItemBytes),
+      .NumLengths(1),
+      .Lengths   (8'(ItemBytes)),
+      .Sum       (1'b1)
+  ) u_walk_crc (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (walk_start_i),
+      .valid_i (walk_feed),
+      .length_i(1'b0),
+      .data_i  (walk_item),
+      .busy_o  (walk_crc_busy),
+      .crc_o   (walk_crc_o)
+  );
+
+  assign walk_done_o = !walk_busy_q;
+  assign walk_ue_o   = walk_ue_q;
 
   // SEQUENCE
 
@@ -459,6 +565,10 @@ module wg_hash_maint #(
               state_d = MNT_RESPOND;
             end
           endcase
+        end else if (walk_run_q && !walk_start_i) begin
+          job_d   = JOB_WALK;
+          addr_d  = {NumWays{walk_bucket_q}};
+          state_d = MNT_READ;
         end else begin
           job_d   = JOB_SCRUB;
           addr_d  = {NumWays{scrub_q}};
@@ -498,6 +608,8 @@ module wg_hash_maint #(
         if (cuckoo_start) begin
           moved_d = 1'b1;
           state_d = MNT_CUCKOO;
+        end else if (job_q == JOB_WALK) begin
+          state_d = MNT_FEED;
         end else begin
           state_d = (|plan_write) ? MNT_WRITE : MNT_NEXT;
         end
@@ -516,10 +628,19 @@ module wg_hash_maint #(
         end
       end
 
+      MNT_FEED: begin
+        if (walk_mask_q == '0 || walk_stale_q ||
+            (walk_feed && walk_mask_q == (NumCand'(1) << walk_pick))) begin
+          state_d = MNT_NEXT;
+        end
+      end
+
       MNT_NEXT: begin
         case (job_q)
-          JOB_SCRUB: begin
-            scrub_d = scrub_q + 1'b1;
+          JOB_SCRUB, JOB_WALK: begin
+            if (job_q == JOB_SCRUB) begin
+              scrub_d = scrub_q + 1'b1;
+            end
             state_d = MNT_IDLE;
           end
           JOB_SYNC: begin
@@ -715,5 +836,6 @@ module wg_hash_maint #(
   `WG_ASSERT(active_bits_kept_a, write_grant && (job_q != JOB_SCRUB) |-> &active_kept)
   `WG_ASSERT(cuckoo_once_a, cuckoo_start |-> job_q == JOB_HASHED && op_q == TBL_INSERT)
   `WG_ASSERT(cuckoo_port_a, |cuckoo_req |-> state_q == MNT_CUCKOO)
+  `WG_ASSERT(walk_reads_only_a, job_q == JOB_WALK |-> !ram_we_o)
 
 endmodule

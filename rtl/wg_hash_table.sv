@@ -28,6 +28,11 @@ module wg_hash_table #(
     output logic             rsp_valid_o,
     output wg_pkg::tbl_rsp_t rsp_o,
 
+    input  logic                    walk_start_i = 1'b0,
+    output logic                    walk_done_o,
+    output logic [wg_pkg::CrcW-1:0] walk_crc_o,
+    output logic                    walk_ue_o,
+
     output logic init_done_o,
     output logic ecc_corr_o,
     output logic ecc_uncorr_o
@@ -116,7 +121,11 @@ module wg_hash_table #(
       .ram_single_i  (ram_single),
       .ram_double_i  (ram_double),
       .ram_rdata_i   (ram_rdata),
-      .stash_o       (stash)
+      .stash_o       (stash),
+      .walk_start_i  (walk_start_i),
+      .walk_done_o   (walk_done_o),
+      .walk_crc_o    (walk_crc_o),
+      .walk_ue_o     (walk_ue_o)
   );
 
   // WAYS

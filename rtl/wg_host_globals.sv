@@ -18,7 +18,12 @@ module wg_host_globals
     input logic epoch_i,
     input logic copy_i,   // active bank into the shadow bank
 
-    output globals_t [1:0] globals_o
+    output globals_t [1:0] globals_o,
+
+    // Checksum of the shadow bank
+    input  logic            walk_start_i,
+    output logic            walk_done_o,
+    output logic [CrcW-1:0] walk_crc_o
 );
 
   `include "wg_assert.svh"
@@ -91,6 +96,52 @@ module wg_host_globals
       default: rd_data_o = '0;
     endcase
   end
+
+  // CHECKSUM
+  // The shadow bank is locked during the walk, so it is fed once, in the cycle after the start.
+
+  localparam int unsigned MacBytes = 6;
+  localparam int unsigned ActionBytes = 4;
+  localparam int unsigned RouteBytes = 6;
+  localparam int unsigned ImageBytes = MacBytes + 2 * (ActionBytes + RouteBytes);
+
+  logic walk_feed_q;
+  logic walk_busy;
+  logic [8*ImageBytes-1:0] image;
+
+  assign image = {
+    (8 * RouteBytes)'(shadow.safe_route),
+    shadow.safe_action,
+    (8 * RouteBytes)'(shadow.default_route),
+    shadow.default_action,
+    shadow.router_mac
+  };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_feed_q <= 1'b0;
+    end else begin
+      walk_feed_q <= walk_start_i;
+    end
+  end
+
+  wg_crc_walk #(
+      .MaxBytes  (ImageBytes),
+      .NumLengths(1),
+      .Lengths   (8'(ImageBytes)),
+      .Sum       (1'b0)
+  ) u_walk_crc (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (walk_start_i),
+      .valid_i (walk_feed_q && !walk_start_i),
+      .length_i(1'b0),
+      .data_i  (image),
+      .busy_o  (walk_busy),
+      .crc_o   (walk_crc_o)
+  );
+
+  assign walk_done_o = !walk_feed_q && !walk_busy;
 
   // ASSERTIONS
 

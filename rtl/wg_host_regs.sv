@@ -57,6 +57,15 @@ module wg_host_regs
     output logic                     engines_idle_o,
     output globals_t     [      1:0] globals_o,
 
+    // Checksum walk
+    input  logic                           walk_start_i,
+    input  logic [NumTables-1:0]           walk_done_i,
+    input  logic [NumTables-1:0][CrcW-1:0] walk_crc_i,
+    input  logic [NumTables-1:0]           walk_ue_i,
+    output logic                           walk_done_o,
+    output logic                           walk_ok_o,
+    output logic                           walk_ue_o,
+
     // Timebase
     input  logic [TimeW-1:0] time_i,
     output logic [TimeW-1:0] incr_o,
@@ -298,6 +307,9 @@ module wg_host_regs
   logic log_enable_q;
   outcome_e outcome_q;
   reject_e reason_q;
+  logic [NumCrc-1:0] mismatch_q;
+  logic [NumCrc-1:0] walk_mismatch;
+  logic [NumCrc-1:0][CrcW-1:0] walk_crc;
   logic [TimeW-1:0] flip_time_q;
   logic [31:0] time_high_q;
   logic [31:0] flip_high_q;
@@ -487,21 +499,26 @@ module wg_host_regs
     if (!rst_ni) begin
       outcome_q <= OUTCOME_NONE;
       reason_q <= REJECT_NONE;
+      mismatch_q <= '0;
       flip_time_q <= '0;
       can_idx_q <= '0;
     end else begin
       if (activated_i) begin
-        outcome_q <= OUTCOME_ACTIVATED;
-        reason_q  <= REJECT_NONE;
+        outcome_q  <= OUTCOME_ACTIVATED;
+        reason_q   <= REJECT_NONE;
+        mismatch_q <= '0;
       end else if (reject_i) begin
-        outcome_q <= OUTCOME_REJECTED;
-        reason_q  <= reject_reason_i;
+        outcome_q  <= OUTCOME_REJECTED;
+        reason_q   <= reject_reason_i;
+        mismatch_q <= (reject_reason_i == REJECT_LATE) ? '0 : walk_mismatch;
       end else if (disarmed_i) begin
-        outcome_q <= OUTCOME_DISARMED;
-        reason_q  <= REJECT_NONE;
+        outcome_q  <= OUTCOME_DISARMED;
+        reason_q   <= REJECT_NONE;
+        mismatch_q <= '0;
       end else if (synced_i) begin
-        outcome_q <= OUTCOME_SYNCED;
-        reason_q  <= REJECT_NONE;
+        outcome_q  <= OUTCOME_SYNCED;
+        reason_q   <= REJECT_NONE;
+        mismatch_q <= '0;
       end
       if (flip_i) begin
         flip_time_q <= time_i;
@@ -537,6 +554,8 @@ module wg_host_regs
   logic cmd_done_irq;
   logic test_done_irq;
   logic cmd_busy;
+  logic globals_walk_done;
+  logic [CrcW-1:0] globals_walk_crc;
 
   assign rd_addr = s_axil_araddr_i;
 
@@ -610,16 +629,40 @@ module wg_host_regs
   );
 
   wg_host_globals u_globals (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .wr_valid_i(wr_apply && wr_info.shadow),
-      .wr_addr_i (wr_addr),
-      .wr_data_i (wr_data),
-      .rd_addr_i (rd_addr),
-      .rd_data_o (globals_rd_data),
-      .epoch_i   (epoch_i),
-      .copy_i    (sync_start_i),
-      .globals_o (globals_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wr_valid_i  (wr_apply && wr_info.shadow),
+      .wr_addr_i   (wr_addr),
+      .wr_data_i   (wr_data),
+      .rd_addr_i   (rd_addr),
+      .rd_data_o   (globals_rd_data),
+      .epoch_i     (epoch_i),
+      .copy_i      (sync_start_i),
+      .globals_o   (globals_o),
+      .walk_start_i(walk_start_i),
+      .walk_done_o (globals_walk_done),
+      .walk_crc_o  (globals_walk_crc)
+  );
+
+  wg_host_walk #(
+      .Build    (Build),
+      .NumTables(NumTables)
+  ) u_walk (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .walk_start_i  (walk_start_i),
+      .walking_i     (epoch_state_i == EPOCH_WALK),
+      .table_done_i  (walk_done_i),
+      .table_crc_i   (walk_crc_i),
+      .table_ue_i    (walk_ue_i),
+      .globals_done_i(globals_walk_done),
+      .globals_crc_i (globals_walk_crc),
+      .exp_crc_i     (exp_crc_q),
+      .walk_done_o   (walk_done_o),
+      .walk_ok_o     (walk_ok_o),
+      .walk_ue_o     (walk_ue_o),
+      .mismatch_o    (walk_mismatch),
+      .walk_crc_o    (walk_crc)
   );
 
   // INTERRUPTS
@@ -673,7 +716,7 @@ module wg_host_regs
       AddrActLow: rd_local = act_time_q[31:0];
       AddrActHigh: rd_local = act_time_q[63:32];
       AddrEpochState: rd_local = {27'd0, epoch_i, 1'b0, epoch_state_i};
-      AddrEpochResult: rd_local = {25'd0, 1'b0, reason_q, 1'b0, outcome_q};
+      AddrEpochResult: rd_local = {7'd0, mismatch_q, 10'd0, reason_q, 1'b0, outcome_q};
       AddrFlipLow: rd_local = flip_time_q[31:0];
       AddrFlipHigh: rd_local = flip_high_q;
       AddrTimeLow: rd_local = time_i[31:0];
@@ -695,6 +738,8 @@ module wg_host_regs
       default: begin
         if (in_words(rd_addr, AddrExpCrc, NumCrc)) begin
           rd_local = exp_crc_q[rd_addr[5:2]];
+        end else if (in_words(rd_addr, AddrWalkCrc, NumCrc)) begin
+          rd_local = walk_crc[rd_addr[5:2]];
         end
       end
     endcase
@@ -737,6 +782,23 @@ module wg_host_regs
   assign s_axil_rresp_o  = rresp_q;
 
   // ASSERTIONS
+
+`ifndef SYNTHESIS
+  // Read response owed, from the bus handshakes alone
+  logic read_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_owed_q <= 1'b0;
+    end else if (ar_take) begin
+      read_owed_q <= 1'b1;
+    end else if (s_axil_rvalid_o && s_axil_rready_i) begin
+      read_owed_q <= 1'b0;
+    end
+  end
+
+  `WG_ASSERT(read_response_owed, s_axil_rvalid_o |-> read_owed_q)
+`endif
 
   `WG_ASSERT(closed_until_open,
              !open_i |-> !s_axil_awready_o && !s_axil_wready_o && !s_axil_arready_o)

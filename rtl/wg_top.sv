@@ -281,6 +281,10 @@ module wg_top
   tbl_rsp_t [NumTables-1:0] rsp;
   logic [NumTables-1:0] ecc_corr;
   logic [NumTables-1:0] ecc_uncorr;
+  logic walk_start;
+  logic [NumTables-1:0] walk_done;
+  logic [NumTables-1:0][CrcW-1:0] walk_crc;
+  logic [NumTables-1:0] walk_ue;
 
   wg_acl_scan #(
       .Build(Build)
@@ -298,6 +302,10 @@ module wg_top
       .cmd_i        (cmd),
       .rsp_valid_o  (rsp_valid[TableAcl]),
       .rsp_o        (rsp[TableAcl]),
+      .walk_start_i (walk_start),
+      .walk_done_o  (walk_done[TableAcl]),
+      .walk_crc_o   (walk_crc[TableAcl]),
+      .walk_ue_o    (walk_ue[TableAcl]),
       .init_done_o  (init_done[TableAcl]),
       .ecc_corr_o   (ecc_corr[TableAcl]),
       .ecc_uncorr_o (ecc_uncorr[TableAcl])
@@ -322,6 +330,10 @@ module wg_top
       .cmd_i       (cmd),
       .rsp_valid_o (rsp_valid[TableMacLabel]),
       .rsp_o       (rsp[TableMacLabel]),
+      .walk_start_i(walk_start),
+      .walk_done_o (walk_done[TableMacLabel]),
+      .walk_crc_o  (walk_crc[TableMacLabel]),
+      .walk_ue_o   (walk_ue[TableMacLabel]),
       .init_done_o (init_done[TableMacLabel]),
       .ecc_corr_o  (ecc_corr[TableMacLabel]),
       .ecc_uncorr_o(ecc_uncorr[TableMacLabel])
@@ -346,6 +358,10 @@ module wg_top
       .cmd_i       (cmd),
       .rsp_valid_o (rsp_valid[TableIpv4Label]),
       .rsp_o       (rsp[TableIpv4Label]),
+      .walk_start_i(walk_start),
+      .walk_done_o (walk_done[TableIpv4Label]),
+      .walk_crc_o  (walk_crc[TableIpv4Label]),
+      .walk_ue_o   (walk_ue[TableIpv4Label]),
       .init_done_o (init_done[TableIpv4Label]),
       .ecc_corr_o  (ecc_corr[TableIpv4Label]),
       .ecc_uncorr_o(ecc_uncorr[TableIpv4Label])
@@ -370,6 +386,10 @@ module wg_top
       .cmd_i       (cmd),
       .rsp_valid_o (rsp_valid[TableIpv6Label]),
       .rsp_o       (rsp[TableIpv6Label]),
+      .walk_start_i(walk_start),
+      .walk_done_o (walk_done[TableIpv6Label]),
+      .walk_crc_o  (walk_crc[TableIpv6Label]),
+      .walk_ue_o   (walk_ue[TableIpv6Label]),
       .init_done_o (init_done[TableIpv6Label]),
       .ecc_corr_o  (ecc_corr[TableIpv6Label]),
       .ecc_uncorr_o(ecc_uncorr[TableIpv6Label])
@@ -394,6 +414,10 @@ module wg_top
       .cmd_i       (cmd),
       .rsp_valid_o (rsp_valid[TableFdb]),
       .rsp_o       (rsp[TableFdb]),
+      .walk_start_i(walk_start),
+      .walk_done_o (walk_done[TableFdb]),
+      .walk_crc_o  (walk_crc[TableFdb]),
+      .walk_ue_o   (walk_ue[TableFdb]),
       .init_done_o (init_done[TableFdb]),
       .ecc_corr_o  (ecc_corr[TableFdb]),
       .ecc_uncorr_o(ecc_uncorr[TableFdb])
@@ -418,6 +442,10 @@ module wg_top
       .cmd_i       (cmd),
       .rsp_valid_o (rsp_valid[TableCanRoute]),
       .rsp_o       (rsp[TableCanRoute]),
+      .walk_start_i(walk_start),
+      .walk_done_o (walk_done[TableCanRoute]),
+      .walk_crc_o  (walk_crc[TableCanRoute]),
+      .walk_ue_o   (walk_ue[TableCanRoute]),
       .init_done_o (init_done[TableCanRoute]),
       .ecc_corr_o  (ecc_corr[TableCanRoute]),
       .ecc_uncorr_o(ecc_uncorr[TableCanRoute])
@@ -440,6 +468,10 @@ module wg_top
       .cmd_i        (cmd),
       .rsp_valid_o  (rsp_valid[TableTrie]),
       .rsp_o        (rsp[TableTrie]),
+      .walk_start_i (walk_start),
+      .walk_done_o  (walk_done[TableTrie]),
+      .walk_crc_o   (walk_crc[TableTrie]),
+      .walk_ue_o    (walk_ue[TableTrie]),
       .init_done_o  (init_done[TableTrie]),
       .ecc_corr_o   (ecc_corr[TableTrie]),
       .ecc_uncorr_o (ecc_uncorr[TableTrie])
@@ -507,7 +539,9 @@ module wg_top
   logic engines_idle;
   logic sync_start;
   logic sync_done;
-  logic walk_start;
+  logic walk_all_done;
+  logic walk_ok;
+  logic walk_any_ue;
   epoch_state_e epoch_state;
   logic lock;
   logic hold;
@@ -532,8 +566,6 @@ module wg_top
       .timer_irq_o   (timer_irq)
   );
 
-  // The checksum walk is not built: it ends in its first cycle with a match, so an arm is
-  // accepted without comparing EXP_CRC.
   wg_epoch_ctrl #(
       .Build(Build)
   ) u_epoch_ctrl (
@@ -549,8 +581,9 @@ module wg_top
       .sync_start_o   (sync_start),
       .sync_done_i    (sync_done),
       .walk_start_o   (walk_start),
-      .walk_done_i    (walk_start),
-      .walk_ok_i      (1'b1),
+      .walk_done_i    (walk_all_done),
+      .walk_ok_i      (walk_ok),
+      .walk_ue_i      (walk_any_ue),
       .epoch_o        (epoch),
       .state_o        (epoch_state),
       .lock_o         (lock),
@@ -621,6 +654,13 @@ module wg_top
       .sync_done_o        (sync_done),
       .engines_idle_o     (engines_idle),
       .globals_o          (globals),
+      .walk_start_i       (walk_start),
+      .walk_done_i        (walk_done),
+      .walk_crc_i         (walk_crc),
+      .walk_ue_i          (walk_ue),
+      .walk_done_o        (walk_all_done),
+      .walk_ok_o          (walk_ok),
+      .walk_ue_o          (walk_any_ue),
       .time_i             (time_now),
       .incr_o             (incr),
       .adjust_valid_o     (adjust_valid),

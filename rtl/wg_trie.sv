@@ -25,7 +25,13 @@ module wg_trie #(
     output wg_pkg::tbl_rsp_t rsp_o,
     output logic             init_done_o,
     output logic             ecc_corr_o,
-    output logic             ecc_uncorr_o
+    output logic             ecc_uncorr_o,
+
+    // Checksum walk
+    input  logic                    walk_start_i = 1'b0,
+    output logic                    walk_done_o,
+    output logic [wg_pkg::CrcW-1:0] walk_crc_o,
+    output logic                    walk_ue_o
 );
 
   import wg_pkg::*;
@@ -161,7 +167,11 @@ module wg_trie #(
       .result_wdata_o (result_wdata),
       .result_rdata_i (result_rdata),
       .result_single_i(result_single),
-      .result_double_i(result_double)
+      .result_double_i(result_double),
+      .walk_start_i   (walk_start_i),
+      .walk_done_o    (walk_done_o),
+      .walk_crc_o     (walk_crc_o),
+      .walk_ue_o      (walk_ue_o)
   );
 
   assign ecc_uncorr_o = maint_uncorr || walk_ue;

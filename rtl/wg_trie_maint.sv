@@ -1,4 +1,4 @@
-// Maintenance sequencer of the route trie: init, host commands, sync and scrub.
+// Maintenance sequencer of the route trie: init, host commands, sync, checksum walk and scrub.
 module wg_trie_maint #(
     parameter  wg_pkg::build_e Build = wg_pkg::BUILD_LARGE,
     localparam int unsigned    NodeIdxW = $clog2(wg_pkg::build_cfg(Build).trie_nodes),
@@ -59,7 +59,13 @@ module wg_trie_maint #(
     output logic [ResultWordW-1:0] result_wdata_o,
     input  logic [ResultWordW-1:0] result_rdata_i,
     input  logic                   result_single_i,
-    input  logic                   result_double_i
+    input  logic                   result_double_i,
+
+    // Checksum walk of the shadow view
+    input  logic                    walk_start_i,
+    output logic                    walk_done_o,
+    output logic [wg_pkg::CrcW-1:0] walk_crc_o,
+    output logic                    walk_ue_o
 );
 
   import wg_pkg::*;
@@ -94,11 +100,12 @@ module wg_trie_maint #(
     RAM_ROOT   = 2'd3
   } ram_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     OP_READ,
     OP_FILL,
     OP_SYNC,
-    OP_SCRUB
+    OP_SCRUB,
+    OP_WALK
   } op_e;
 
   typedef enum logic [2:0] {
@@ -108,7 +115,8 @@ module wg_trie_maint #(
     SEQ_READ,
     SEQ_WAIT,
     SEQ_DECIDE,
-    SEQ_WRITE
+    SEQ_WRITE,
+    SEQ_WALK
   } seq_e;
 
   // WORD HELPERS
@@ -234,6 +242,25 @@ module wg_trie_maint #(
   logic [NumFamilies*NumViews-1:0] root_valid_q;
   logic pending_q;
 
+  // WALK STATE
+
+  logic walk_run_q;  // items left to read
+  logic walk_busy_q;  // started and not done
+  logic walk_shadow_q;
+  logic walk_ue_q;
+  ram_e walk_sel_q;
+  logic [CmdIndexW-1:0] walk_idx_q;
+  logic walk_issue;
+  logic walk_in_flight;
+
+  typedef struct packed {
+    logic valid;
+    ram_e sel;
+  } walk_tag_t;
+
+  walk_tag_t [EccLat:1] walk_tag_q;
+  walk_tag_t walk_tag;
+
   // RAM ACCESS
 
   logic [NumRams-1:0] busy;
@@ -279,6 +306,11 @@ module wg_trie_maint #(
         ram_req[ram]  = !init_ram_done_q[ram] && !busy[ram];
         ram_we[ram]   = 1'b1;
         ram_addr[ram] = init_idx_q[ram];
+      end else if (state_q == SEQ_WALK) begin
+        if (ram == int'(walk_sel_q)) begin
+          ram_req[ram]  = walk_issue;
+          ram_addr[ram] = walk_idx_q;
+        end
       end else if (ram == int'(sel_q)) begin
         ram_addr[ram]  = idx_q;
         ram_wdata[ram] = wdata_q;
@@ -524,6 +556,10 @@ module wg_trie_maint #(
                 rsp_o.status <= ST_BAD_INDEX;
               end
             endcase
+          end else if (walk_run_q && !walk_start_i) begin
+            op_q <= OP_WALK;
+            shadow_q <= !epoch_i;
+            state_q <= SEQ_WALK;
           end else begin
             op_q <= OP_SCRUB;
             sel_q <= scrub_sel_q;
@@ -589,6 +625,13 @@ module wg_trie_maint #(
 
         SEQ_WRITE: ;  // left by the advance step below
 
+        // Reads already issued drain before the sequencer serves anything else
+        SEQ_WALK: begin
+          if ((!walk_run_q || cmd_valid_i) && !walk_in_flight) begin
+            state_q <= SEQ_IDLE;
+          end
+        end
+
         default: state_q <= SEQ_IDLE;
       endcase
 
@@ -621,12 +664,154 @@ module wg_trie_maint #(
   assign root_node_o  = root_node_q;
   assign root_valid_o = root_valid_q;
 
+  // CHECKSUM WALK
+  // Nodes, entries and results are read back to back in free cycles, then both roots of the
+  // shadow view are fed as one item. A command waiting at the port stops the burst.
+
+  localparam int unsigned NodeBytes = 35;
+  localparam int unsigned EntryBytes = 6;
+  localparam int unsigned ResultBytes = 7;
+  localparam int unsigned RootBytes = 3;
+  localparam int unsigned NodeContentBits = 8 * (NodeBytes - 1);
+  localparam int unsigned EntryContentBits = EntryMemberPos;
+  localparam int unsigned ResultContentBits = 8 * (ResultBytes - 1);
+  localparam logic [1:0] LengthNode = 2'd0;
+  localparam logic [1:0] LengthShort = 2'd1;  // entries and the roots
+  localparam logic [1:0] LengthResult = 2'd2;
+
+  logic walk_last_idx;
+  logic walk_roots;
+  logic walk_crc_busy;
+  logic walk_feed;
+  logic [1:0] walk_length;
+  logic [8*NodeBytes-1:0] walk_item;
+  logic [WordW-1:0] walk_word;
+  logic walk_word_ue;
+  logic [NodeContentBits-1:0] walk_layout;  // command image without membership bits
+
+  assign walk_tag = walk_tag_q[EccLat];
+  assign walk_in_flight = |{walk_tag_q[1].valid, walk_tag_q[EccLat].valid};
+  assign walk_last_idx = 32'(walk_idx_q) + 1 == ram_depth({2'b00, walk_sel_q});
+  assign walk_roots = state_q == SEQ_WALK && walk_run_q && walk_sel_q == RAM_ROOT &&
+      !walk_in_flight && !walk_start_i;
+  assign walk_issue = state_q == SEQ_WALK && walk_run_q && walk_sel_q != RAM_ROOT &&
+      !busy[walk_sel_q] && !cmd_valid_i && !walk_start_i;
+
+  always_comb begin
+    case (walk_tag.sel)
+      RAM_NODE: begin
+        walk_word = WordW'(node_rdata_i);
+        walk_word_ue = node_double_i;
+      end
+      RAM_ENTRY: begin
+        walk_word = WordW'(entry_rdata_i);
+        walk_word_ue = entry_double_i;
+      end
+      default: begin
+        walk_word = WordW'(result_rdata_i);
+        walk_word_ue = result_double_i;
+      end
+    endcase
+  end
+
+  // A membership byte and then the content bytes, all zero for an item outside the view
+  always_comb begin
+    walk_layout = NodeContentBits'(read_layout(walk_tag.sel, walk_word));
+    walk_item   = '0;
+    walk_length = LengthNode;
+    if (walk_roots) begin
+      walk_length = LengthShort;
+      walk_item[0+:8*RootBytes] = (8 * RootBytes)'({
+        root_valid_q[{1'b0, walk_shadow_q}], PtrW'(root_node_q[{1'b0, walk_shadow_q}])
+      });
+      walk_item[8*RootBytes+:8*RootBytes] = (8 * RootBytes)'({
+        root_valid_q[{1'b1, walk_shadow_q}], PtrW'(root_node_q[{1'b1, walk_shadow_q}])
+      });
+    end else if (word_member(walk_tag.sel, walk_word) [walk_shadow_q]) begin
+      walk_item[7:0] = 8'd1;
+      case (walk_tag.sel)
+        RAM_NODE:  walk_item[8+:NodeContentBits] = walk_layout[NodeContentBits-1:0];
+        RAM_ENTRY: walk_item[8+:EntryContentBits] = walk_layout[EntryContentBits-1:0];
+        default:   walk_item[8+:ResultContentBits] = walk_layout[ResultContentBits-1:0];
+      endcase
+    end
+    if (!walk_roots) begin
+      case (walk_tag.sel)
+        RAM_NODE:  walk_length = LengthNode;
+        RAM_ENTRY: walk_length = LengthShort;
+        default:   walk_length = LengthResult;
+      endcase
+    end
+  end
+
+  assign walk_feed = walk_roots || (walk_tag.valid && !walk_start_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_run_q <= 1'b0;
+      walk_busy_q <= 1'b0;
+      walk_shadow_q <= 1'b0;
+      walk_ue_q <= 1'b0;
+      walk_sel_q <= RAM_NODE;
+      walk_idx_q <= '0;
+      walk_tag_q <= '0;
+    end else if (walk_start_i) begin
+      walk_run_q <= 1'b1;
+      walk_busy_q <= 1'b1;
+      walk_shadow_q <= !epoch_i;
+      walk_ue_q <= 1'b0;
+      walk_sel_q <= RAM_NODE;
+      walk_idx_q <= '0;
+      walk_tag_q <= '0;
+    end else begin
+      walk_tag_q[1] <= '{valid: walk_issue, sel: walk_sel_q};
+      for (int stage = 2; stage <= EccLat; stage++) begin
+        walk_tag_q[stage] <= walk_tag_q[stage-1];
+      end
+      if (walk_issue) begin
+        walk_idx_q <= walk_idx_q + CmdIndexW'(1);
+        if (walk_last_idx) begin
+          walk_idx_q <= '0;
+          walk_sel_q <= ram_e'(walk_sel_q + 2'd1);
+        end
+      end
+      if (walk_roots) begin
+        walk_run_q <= 1'b0;
+      end
+      if (walk_tag.valid && walk_word_ue) begin
+        walk_ue_q <= 1'b1;
+      end
+      if (walk_busy_q && !walk_run_q && !walk_in_flight && !walk_crc_busy) begin
+        walk_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  wg_crc_walk #(
+      .MaxBytes  (NodeBytes),
+      .NumLengths(3),
+      .Lengths   ({8'(ResultBytes), 8'(EntryBytes), 8'(NodeBytes)}),
+      .Sum       (1'b0)
+  ) u_walk_crc (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (walk_start_i),
+      .valid_i (walk_feed),
+      .length_i(walk_length),
+      .data_i  (walk_item),
+      .busy_o  (walk_crc_busy),
+      .crc_o   (walk_crc_o)
+  );
+
+  assign walk_done_o = !walk_busy_q;
+  assign walk_ue_o   = walk_ue_q;
+
   // ASSERTIONS
 
   logic command_busy;
 
   assign command_busy = (state_q != SEQ_INIT) && (state_q != SEQ_IDLE) &&
-      (op_q != OP_SCRUB) && (op_q != OP_READ);
+      (op_q != OP_SCRUB) && (op_q != OP_READ) && (op_q != OP_WALK);
 
   `WG_ASSERT(a_node_free, node_req_o |-> !node_busy_i)
   `WG_ASSERT(a_entry_free, entry_req_o |-> !entry_busy_i)
@@ -636,5 +821,7 @@ module wg_trie_maint #(
   `WG_ASSERT(a_init_sticky, init_done_o |=> init_done_o)
   `WG_ASSERT(a_ready_after_init, cmd_ready_o |-> init_done_o)
   `WG_ASSERT(a_epoch_held, command_busy |-> (epoch_i == !shadow_q))
+  `WG_ASSERT(a_walk_reads_only, state_q == SEQ_WALK |-> ram_we == '0)
+  `WG_ASSERT(a_walk_one_source, !(walk_roots && walk_tag.valid))
 
 endmodule

@@ -7,6 +7,8 @@ rtl/wg_fakeram_tile.sv
 rtl/wg_ram_1p.sv
 rtl/wg_ecc_ram.sv
 rtl/wg_hash_pkg.sv
+rtl/wg_crc32.sv
+rtl/wg_crc_walk.sv
 rtl/wg_hash_func.sv
 rtl/wg_hash_lookup.sv
 rtl/wg_hash_cuckoo.sv

@@ -16,6 +16,7 @@ rtl/wg_can_keygen.sv
 rtl/wg_calendar.sv
 rtl/wg_epoch_ctrl.sv
 rtl/wg_lookup_ctl.sv
+rtl/wg_crc_walk.sv
 rtl/wg_hash_func.sv
 rtl/wg_hash_lookup.sv
 rtl/wg_hash_cuckoo.sv
@@ -36,6 +37,7 @@ rtl/wg_host_cmd.sv
 rtl/wg_host_test.sv
 rtl/wg_host_counters.sv
 rtl/wg_host_globals.sv
+rtl/wg_host_walk.sv
 rtl/wg_host_regs.sv
 rtl/wg_top.sv
 dv/unit/top_smoke/tb_top_smoke.sv

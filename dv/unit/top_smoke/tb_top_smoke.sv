@@ -31,6 +31,9 @@ module tb_top_smoke;
   localparam logic [15:0] RegMaxFrame = 16'h0050;
   localparam logic [15:0] RegActLow = 16'h0100;
   localparam logic [15:0] RegActHigh = 16'h0104;
+  localparam logic [15:0] RegExpCrc = 16'h0140;
+  localparam string CrcFile = "dv/tests/cases/walk_smoke.txt";
+  localparam int unsigned NumCrc = 9;
   localparam logic [15:0] RegEpochCmd = 16'h0108;
   localparam logic [15:0] RegEpochState = 16'h010C;
   localparam logic [15:0] RegEpochResult = 16'h0110;
@@ -747,6 +750,41 @@ module tb_top_smoke;
     policy_view[view] = 1'b1;
   endtask
 
+  // Expected arm-walk checksums of the policy, from zlib
+  task automatic write_expected_crc();
+    int file;
+    int line_number;
+    string line;
+    string set;
+    int unsigned slot;
+    logic [31:0] value;
+    logic [NumCrc-1:0] seen;
+    logic ended;
+    file = $fopen(CrcFile, "r");
+    if (file == 0) fatal($sformatf("cannot open %s", CrcFile));
+    seen = '0;
+    ended = 1'b0;
+    line_number = 0;
+    while (!$feof(
+        file
+    ) && !ended) begin
+      line = "";
+      void'($fgets(line, file));
+      line_number++;
+      if (line.len() == 0 || line[0] == "#" || line == "\n") continue;
+      if (line.substr(0, 2) == "end") begin
+        ended = 1'b1;
+      end else if ($sscanf(line, "exp %s %d %h", set, slot, value) == 3 && slot < NumCrc) begin
+        write_ok(RegExpCrc + 16'(4 * slot), value);
+        seen[slot] = 1'b1;
+      end else begin
+        fatal($sformatf("%s:%0d: unknown line %s", CrcFile, line_number, line));
+      end
+    end
+    $fclose(file);
+    if (!ended || seen != '1) fatal($sformatf("%s: incomplete", CrcFile));
+  endtask
+
   // SEQUENCE
 
   longint unsigned open_cycle;
@@ -860,10 +898,11 @@ module tb_top_smoke;
     test_lookup(routed_req(RoutedPort), 1'b1);
     test_lookup(bridged_req(BridgedPort), 1'b0);
 
-    // Arm 3 us ahead
+    // Arm 60 us ahead, which leaves time for the checksum walk
+    write_expected_crc();
     read_ok(RegTimeLow, word);
     read_ok(RegTimeHigh, high);
-    act_time = {high, word} + 64'd3000;
+    act_time = {high, word} + 64'd60000;
     write_ok(RegActLow, act_time[31:0]);
     write_ok(RegActHigh, act_time[63:32]);
     write_ok(RegEpochCmd, 32'd1);
@@ -871,7 +910,7 @@ module tb_top_smoke;
     do begin
       read_ok(RegEpochState, word);
       polls++;
-    end while (word[2:0] != 3'(EPOCH_ARMED) && polls < 50);
+    end while (word[2:0] inside {EPOCH_HELD, EPOCH_WALK} && polls < 10000);
     if (word[2:0] != 3'(EPOCH_ARMED)) fail($sformatf("EPOCH_STATE 0x%08h after arm", word));
 
     // Locked shadow
@@ -886,7 +925,7 @@ module tb_top_smoke;
     do begin
       read_ok(RegEpochState, word);
       polls++;
-    end while (word[2:0] != 3'(EPOCH_IDLE) && polls < 2000);
+    end while (word[2:0] != 3'(EPOCH_IDLE) && polls < 20000);
     if (word != 32'h10) fail($sformatf("EPOCH_STATE 0x%08h after the activation", word));
     expect_read(RegEpochResult, 32'h1);
     read_ok(RegFlipLow, word);

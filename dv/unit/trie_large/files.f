@@ -6,6 +6,8 @@ rtl/wg_secded_dec.sv
 rtl/wg_fakeram_tile.sv
 rtl/wg_ram_1p.sv
 rtl/wg_ecc_ram.sv
+rtl/wg_crc32.sv
+rtl/wg_crc_walk.sv
 rtl/wg_trie_walk.sv
 rtl/wg_trie_maint.sv
 rtl/wg_trie.sv

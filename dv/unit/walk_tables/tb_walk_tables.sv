@@ -1,0 +1,259 @@
+// Arm-walk checksums of the ACL, the IPv4 label table and the trie at unit level.
+module tb_walk_tables;
+  import wg_pkg::*;
+
+  localparam build_e Build = BUILD_SMALL;
+  localparam string CaseFile = "dv/tests/cases/walk_small.txt";
+  localparam longint unsigned Watchdog = 200000;
+  localparam int unsigned NumUnits = 3;
+  localparam int unsigned UnitAcl = 0;
+  localparam int unsigned UnitLabel = 1;
+  localparam int unsigned UnitTrie = 2;
+  localparam int unsigned TableOf[NumUnits] = '{0, 2, 6};
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint unsigned cycle = 0;
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > Watchdog) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      $finish;
+    end
+  end
+
+  // UNITS
+
+  logic [NumUnits-1:0] cmd_valid;
+  logic [NumUnits-1:0] cmd_ready;
+  tbl_cmd_t cmd;
+  logic [NumUnits-1:0] rsp_valid;
+  tbl_rsp_t [NumUnits-1:0] rsp;
+  logic walk_start;
+  logic [NumUnits-1:0] walk_done;
+  logic [NumUnits-1:0][CrcW-1:0] walk_crc;
+  logic [NumUnits-1:0] walk_ue;
+  logic [NumUnits-1:0] init_done;
+
+  wg_acl_scan #(
+      .Build(Build)
+  ) u_acl (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .epoch_i      (1'b0),
+      .start_i      (1'b0),
+      .key_i        ('0),
+      .start_epoch_i(1'b0),
+      .res_valid_o  (),
+      .res_o        (),
+      .cmd_valid_i  (cmd_valid[UnitAcl]),
+      .cmd_ready_o  (cmd_ready[UnitAcl]),
+      .cmd_i        (cmd),
+      .rsp_valid_o  (rsp_valid[UnitAcl]),
+      .rsp_o        (rsp[UnitAcl]),
+      .walk_start_i (walk_start),
+      .walk_done_o  (walk_done[UnitAcl]),
+      .walk_crc_o   (walk_crc[UnitAcl]),
+      .walk_ue_o    (walk_ue[UnitAcl]),
+      .init_done_o  (init_done[UnitAcl]),
+      .ecc_corr_o   (),
+      .ecc_uncorr_o ()
+  );
+
+  wg_hash_table #(
+      .Build  (Build),
+      .KeyW   (Ipv4KeyW),
+      .ResW   (LabelW),
+      .Buckets(build_cfg(Build).label_buckets)
+  ) u_label (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .epoch_i     (1'b0),
+      .lkp_valid_i (1'b0),
+      .lkp_key_i   ('0),
+      .lkp_epoch_i (1'b0),
+      .res_valid_o (),
+      .res_o       (),
+      .cmd_valid_i (cmd_valid[UnitLabel]),
+      .cmd_ready_o (cmd_ready[UnitLabel]),
+      .cmd_i       (cmd),
+      .rsp_valid_o (rsp_valid[UnitLabel]),
+      .rsp_o       (rsp[UnitLabel]),
+      .walk_start_i(walk_start),
+      .walk_done_o (walk_done[UnitLabel]),
+      .walk_crc_o  (walk_crc[UnitLabel]),
+      .walk_ue_o   (walk_ue[UnitLabel]),
+      .init_done_o (init_done[UnitLabel]),
+      .ecc_corr_o  (),
+      .ecc_uncorr_o()
+  );
+
+  wg_trie #(
+      .Build(Build)
+  ) u_trie (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .epoch_i      (1'b0),
+      .start_i      (1'b0),
+      .family_i     (1'b0),
+      .addr_i       ('0),
+      .start_epoch_i(1'b0),
+      .res_valid_o  (),
+      .res_o        (),
+      .cmd_valid_i  (cmd_valid[UnitTrie]),
+      .cmd_ready_o  (cmd_ready[UnitTrie]),
+      .cmd_i        (cmd),
+      .rsp_valid_o  (rsp_valid[UnitTrie]),
+      .rsp_o        (rsp[UnitTrie]),
+      .init_done_o  (init_done[UnitTrie]),
+      .ecc_corr_o   (),
+      .ecc_uncorr_o (),
+      .walk_start_i (walk_start),
+      .walk_done_o  (walk_done[UnitTrie]),
+      .walk_crc_o   (walk_crc[UnitTrie]),
+      .walk_ue_o    (walk_ue[UnitTrie])
+  );
+
+  int unsigned errors = 0;
+
+  task automatic fail(string what);
+    errors++;
+    $display("TEST FAILED: %s (cycle %0d)", what, cycle);
+  endtask
+
+  task automatic fatal(string what);
+    fail(what);
+    $finish;
+  endtask
+
+  task automatic send(input int unsigned unit, input tbl_cmd_t command, output tbl_status_e status);
+    cmd = command;
+    cmd_valid[unit] = 1'b1;
+    do @(negedge clk); while (!cmd_ready[unit]);
+    @(negedge clk);
+    cmd_valid[unit] = 1'b0;
+    while (!rsp_valid[unit]) @(negedge clk);
+    status = rsp[unit].status;
+    @(negedge clk);
+  endtask
+
+  // Start a walk and wait until every unit is done
+  task automatic walk(output longint unsigned cycles);
+    longint unsigned start;
+    start = cycle;
+    walk_start = 1'b1;
+    @(negedge clk);
+    walk_start = 1'b0;
+    while (walk_done != '1) @(negedge clk);
+    cycles = cycle - start;
+  endtask
+
+  // SEQUENCE
+
+  initial begin
+    int file;
+    int line_number;
+    string line;
+    string word;
+    string set;
+    int unsigned table_id;
+    int unsigned op;
+    int unsigned target;
+    int unsigned index;
+    int unsigned slot;
+    logic [CmdDataW-1:0] data;
+    logic [31:0] value;
+    logic [31:0] expected[NumUnits];
+    logic [NumUnits-1:0] have;
+    logic ended;
+    tbl_cmd_t command;
+    tbl_status_e status;
+    longint unsigned cycles;
+
+    cmd_valid = '0;
+    cmd = '0;
+    walk_start = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    while (init_done != '1) @(negedge clk);
+
+    file = $fopen(CaseFile, "r");
+    if (file == 0) fatal($sformatf("cannot open %s", CaseFile));
+    have = '0;
+    ended = 1'b0;
+    line_number = 0;
+    while (!$feof(
+        file
+    ) && !ended) begin
+      line = "";
+      void'($fgets(line, file));
+      line_number++;
+      if (line.len() == 0 || line[0] == "#" || line == "\n") continue;
+      void'($sscanf(line, "%s", word));
+      if (word == "cmd") begin
+        if ($sscanf(line, "cmd %d %d %d %d %h", table_id, op, target, index, data) != 5) begin
+          fatal($sformatf("%s:%0d: bad cmd line", CaseFile, line_number));
+        end
+        for (int unit = 0; unit < NumUnits; unit++) begin
+          if (TableOf[unit] == table_id) begin
+            command = '0;
+            command.op = tbl_op_e'(op);
+            command.target = 4'(target);
+            command.view = 1'b1;
+            command.index = CmdIndexW'(index);
+            command.data = data;
+            send(unit, command, status);
+            if (status != ST_OK) fail($sformatf("%s:%0d: status %0d", CaseFile, line_number, status));
+          end
+        end
+      end else if (word == "exp") begin
+        if ($sscanf(line, "exp %s %d %h", set, slot, value) != 3) begin
+          fatal($sformatf("%s:%0d: bad exp line", CaseFile, line_number));
+        end
+        for (int unit = 0; unit < NumUnits; unit++) begin
+          if (set == "match" && TableOf[unit] == slot) begin
+            expected[unit] = value;
+            have[unit] = 1'b1;
+          end
+        end
+      end else if (word == "end") begin
+        ended = 1'b1;
+      end else if (word != "glob" && word != "mask") begin
+        fatal($sformatf("%s:%0d: unknown line %s", CaseFile, line_number, line));
+      end
+    end
+    $fclose(file);
+    if (!ended || have != '1) fatal($sformatf("%s: incomplete", CaseFile));
+
+    // Two walks in a row give the same checksums
+    for (int pass = 0; pass < 2; pass++) begin
+      walk(cycles);
+      $display("walk %0d took %0d cycles", pass, cycles);
+      for (int unit = 0; unit < NumUnits; unit++) begin
+        if (walk_crc[unit] != expected[unit] || walk_ue[unit]) begin
+          fail($sformatf("table %0d: walk checksum 0x%08h ue %0b, zlib gives 0x%08h",
+                         TableOf[unit], walk_crc[unit], walk_ue[unit], expected[unit]));
+        end
+      end
+    end
+
+    // A double error in a shadow trie node is reported
+    u_trie.u_node_ram.u_ram.mem[3][1] = !u_trie.u_node_ram.u_ram.mem[3][1];
+    u_trie.u_node_ram.u_ram.mem[3][9] = !u_trie.u_node_ram.u_ram.mem[3][9];
+    walk(cycles);
+    if (!walk_ue[UnitTrie] || walk_ue[UnitAcl] || walk_ue[UnitLabel]) begin
+      fail($sformatf("uncorrectable trie node: walk_ue %b", walk_ue));
+    end
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
