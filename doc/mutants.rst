@@ -55,6 +55,33 @@ checked at the top level name the planned top-level test. A survivor gets a
 new test or is shown equivalent with eqy. At most two rows may be waived, each
 with its reason below.
 
+``tools/mutants.py --prove`` proves the named survivors with eqy, gold being
+the unit as copied and gate the same unit with the mutant, both read with the
+sources and defines of the row's test at their default parameters. A row
+whose result is ``equivalent`` or ``waived`` still runs its test in ``make
+mutants``, and its proof is run again only with ``--prove``. As a check that
+the proof can fail, eqy reports a difference for the killed fault M09.
+
+Survivors
+---------
+
+* M07 is equivalent. ``walk_ok`` is given its default at the top of the
+  block, but every branch that reads it assigns it first, so the default is
+  never used. eqy proves the finishing stages equal.
+* M23 is equivalent. ``<`` and ``<=`` differ only when two macros cost the
+  same, and then only the macro chosen changes, not the behavior. eqy proves
+  the wrapper equal at its default size (32 bits by 256 words, built from
+  macros). An evaluation of the cost function over every width from 1 to
+  1024 bits and every depth up to 65,536 words found no two macros of equal
+  cost.
+* M22 survived ``top_smoke``, which never injects an uncorrectable error
+  into the forwarding table. The unit test ``lookup_ctl`` injects one on
+  every table and kills it.
+* M20 survived ``top_smoke`` because nothing checked for a read response
+  that no read asked for. The host register file now carries an assertion
+  that every read response is owed to an accepted read address, and the
+  mutant fails it.
+
 Removed rows
 ------------
 
@@ -63,7 +90,17 @@ None.
 Waivers
 -------
 
-None.
+Both waived rows change only a reset value, and the register is always
+written before it is read, so no test can kill them. The difference is in
+the reset state, and eqy matches registers one to one and proves the logic
+between them, so it cannot show that the reset value is never seen.
+
+* M14: ``find_view_q`` is read only by ``view_match``, which matters only
+  for a hashed job. A hashed job starts with an accepted command, and the
+  same accept loads ``find_view_q`` from the command.
+* M29: ``issued_all_q`` is read only in ``SEQ_CHECK``. After reset the
+  sequencer passes through ``SEQ_IDLE``, which clears the flag in every
+  cycle, and ``SEQ_CHECK`` is entered only from ``SEQ_IDLE``.
 
 Table
 -----
@@ -81,36 +118,36 @@ Table
      - result
    * - M01
      - ``wg_acl_maint.sv``
-     - 120
+     - 125
      - control
      - ``end else if (quiet_q != '0) begin``
      - ``end else if (quiet_q == '0) begin``
      - ``acl_scan``
-     - not run
+     - killed
    * - M02
      - ``wg_acl_maint.sv``
-     - 246
+     - 365
      - control
      - ``init_done_d = 1'b1;``
      - ``init_done_d = 1'b0;``
      - ``acl_scan``
-     - not run
+     - killed
    * - M03
      - ``wg_acl_maint.sv``
-     - 338
+     - 455
      - control
      - ``issue_read = 1'b1;``
      - ``issue_read = 1'b0;``
      - ``acl_scan``
-     - not run
+     - killed
    * - M04
      - ``wg_acl_scan.sv``
-     - 256
+     - 261
      - data
      - ``result_d.safe = 1'b1;``
      - ``result_d.safe = 1'b0;``
      - ``acl_scan``
-     - not run
+     - killed
    * - M05
      - ``wg_calendar.sv``
      - 59
@@ -118,7 +155,7 @@ Table
      - ``mask[s] = (slot_map(Build, s).kind == kind);``
      - ``mask[s] = (slot_map(Build, s).kind != kind);``
      - ``calendar``
-     - not run
+     - killed
    * - M06
      - ``wg_eth_parser.sv``
      - 67
@@ -126,7 +163,7 @@ Table
      - ``assign hdr_done_o = accept && s_tlast_i;``
      - ``assign hdr_done_o = accept || s_tlast_i;``
      - ``eth_parser``
-     - not run
+     - killed
    * - M07
      - ``wg_eth_parser_finish.sv``
      - 377
@@ -134,7 +171,7 @@ Table
      - ``walk_ok = 1'b0;``
      - ``walk_ok = 1'b1;``
      - ``eth_parser``
-     - not run
+     - equivalent
    * - M08
      - ``wg_eth_parser_finish.sv``
      - 438
@@ -142,7 +179,7 @@ Table
      - ``s4_d.l4_given = walk_ok && !ext1_cut && !ext2_cut && !s3_q.ext3_present &&``
      - ``s4_d.l4_given = walk_ok && ext1_cut && !ext2_cut && !s3_q.ext3_present &&``
      - ``eth_parser``
-     - not run
+     - killed
    * - M09
      - ``wg_fifo.sv``
      - 50
@@ -150,7 +187,7 @@ Table
      - ``level_q <= level_q + 1'b1;``
      - ``level_q <= level_q - 1'b1;``
      - ``fifo``
-     - not run
+     - killed
    * - M10
      - ``wg_hash_lookup.sv``
      - 145
@@ -158,7 +195,7 @@ Table
      - ``res_d.result = RouteResW'((|ram_match4) ? ram_result4 : stash_result4_q);``
      - ``res_d.result = RouteResW'((|ram_match4) ? stash_result4_q : ram_result4);``
      - ``hash_table``
-     - not run
+     - killed
    * - M11
      - ``wg_hash_lookup.sv``
      - 146
@@ -166,103 +203,103 @@ Table
      - ``if (!res_d.hit) begin``
      - ``if (res_d.hit) begin``
      - ``hash_table``
-     - not run
+     - killed
    * - M12
      - ``wg_hash_maint.sv``
-     - 440
+     - 594
      - control
      - ``end else if (job_q == JOB_HASHED) begin``
      - ``end else if (job_q != JOB_HASHED) begin``
      - ``hash_table``
-     - not run
+     - killed
    * - M13
      - ``wg_hash_maint.sv``
-     - 479
+     - 656
      - control
      - ``addr_d   = {NumWays{bucket_q + 1'b1}};``
      - ``addr_d   = {NumWays{bucket_q + 1'b0}};``
      - ``hash_table``
-     - not run
+     - killed
    * - M14
      - ``wg_hash_maint.sv``
-     - 509
+     - 687
      - data
      - ``find_view_q <= 1'b0;``
      - ``find_view_q <= 1'b1;``
      - ``hash_table``
-     - not run
+     - waived
    * - M15
      - ``wg_hash_maint.sv``
-     - 562
+     - 741
      - control
      - ``if (state_q == MNT_MATCH) begin``
      - ``if (state_q != MNT_MATCH) begin``
      - ``hash_table``
-     - not run
+     - killed
    * - M16
      - ``wg_host_regs.sv``
-     - 342
+     - 357
      - control
      - ``assign w_take = s_axil_wvalid_i && s_axil_wready_o;``
      - ``assign w_take = s_axil_wvalid_i || s_axil_wready_o;``
-     - ``top_regs``
-     - pending
+     - ``top_smoke``
+     - killed
    * - M17
      - ``wg_host_regs.sv``
-     - 345
+     - 360
      - data
      - ``assign wr_data = w_held_q ? w_data_q : s_axil_wdata_i;``
      - ``assign wr_data = w_held_q ? s_axil_wdata_i : w_data_q;``
-     - ``top_regs``
-     - pending
+     - ``top_smoke``
+     - killed
    * - M18
      - ``wg_host_regs.sv``
-     - 363
+     - 378
      - data
      - ``wr_error = wr_data[1:0] inside {EPOCH_CMD_ARM, EPOCH_CMD_SYNC} && epoch_state_i != EPOCH_IDLE;``
      - ``wr_error = wr_data[1:0] inside {EPOCH_CMD_ARM, EPOCH_CMD_SYNC} && epoch_state_i == EPOCH_IDLE;``
-     - ``top_regs``
-     - pending
+     - ``top_smoke``
+     - killed
    * - M19
      - ``wg_host_regs.sv``
-     - 672
+     - 718
      - data
      - ``AddrEpochState: rd_local = {27'd0, epoch_i, 1'b0, epoch_state_i};``
      - ``AddrEpochState: rd_local = {27'd0, epoch_i, 1'b1, epoch_state_i};``
-     - ``top_regs``
-     - pending
+     - ``top_smoke``
+     - killed
    * - M20
      - ``wg_host_regs.sv``
-     - 710
+     - 758
      - data
      - ``rvalid_q <= 1'b0;``
      - ``rvalid_q <= 1'b1;``
-     - ``top_regs``
-     - pending
+     - ``top_smoke``
+     - killed
    * - M21
      - ``wg_host_test.sv``
-     - 94
+     - 97
      - control
      - ``waiting_take_q <= 1'b1;``
      - ``waiting_take_q <= 1'b0;``
-     - ``top_test_lookup``
-     - pending
+     - ``top_smoke``
+     - killed
    * - M22
      - ``wg_lookup_ctl.sv``
-     - 263
+     - 266
      - data
      - ``ctx_d[0].ue = ctx_d[0].ue || fdb_res_i.ue;``
      - ``ctx_d[0].ue = ctx_d[0].ue && fdb_res_i.ue;``
-     - ``top_smoke``
-     - pending
+     - ``lookup_ctl``
+     - killed
    * - M23
      - ``wg_ram_1p.sv``
-     - 70
+     - 69
      - control
      - ``if (macro_cost(macro) < macro_cost(best)) begin``
      - ``if (macro_cost(macro) <= macro_cost(best)) begin``
      - ``ram_1p``
-     - not run
+     - equivalent
    * - M24
      - ``wg_ram_1p.sv``
      - 170
@@ -270,7 +307,7 @@ Table
      - ``read_q <= req_i && !we_i;``
      - ``read_q <= req_i && we_i;``
      - ``ram_1p``
-     - not run
+     - killed
    * - M25
      - ``wg_release_queue.sv``
      - 87
@@ -278,7 +315,7 @@ Table
      - ``fire_at_q[tail] <= cycle_i + FireOffset;``
      - ``fire_at_q[tail] <= cycle_i - FireOffset;``
      - ``release``
-     - not run
+     - killed
    * - M26
      - ``wg_release_queue.sv``
      - 145
@@ -286,7 +323,7 @@ Table
      - ``assign spacing = fire_at_q[younger] - fire_at_q[older];``
      - ``assign spacing = fire_at_q[younger] + fire_at_q[older];``
      - ``release``
-     - not run
+     - killed
    * - M27
      - ``wg_secded_enc.sv``
      - 34
@@ -294,28 +331,28 @@ Table
      - ``assign check[row] = ^(data_i & ParityRows[row]);``
      - ``assign check[row] = |(data_i & ParityRows[row]);``
      - ``secded``
-     - not run
+     - killed
    * - M28
      - ``wg_trie_maint.sv``
-     - 280
+     - 305
      - control
      - ``if (state_q == SEQ_INIT) begin``
      - ``if (state_q != SEQ_INIT) begin``
      - ``trie``
-     - not run
+     - killed
    * - M29
      - ``wg_trie_maint.sv``
-     - 418
+     - 441
      - data
      - ``issued_all_q <= 1'b0;``
      - ``issued_all_q <= 1'b1;``
      - ``trie``
-     - not run
+     - waived
    * - M30
      - ``wg_trie_maint.sv``
-     - 602
+     - 620
      - control
      - ``if (op_q == OP_SCRUB) begin``
      - ``if (op_q != OP_SCRUB) begin``
      - ``trie``
-     - not run
+     - killed
