@@ -218,8 +218,9 @@ FCS, cut after 128 bytes (16 beats). Every beat without ``tlast`` must carry
 is ``8 * (beats - 1) + popcount(tkeep)`` of the last beat. Beats after the
 16th and before ``tlast`` are accepted and ignored. A snoop shorter than 128
 bytes is the whole frame. A snoop of exactly 128 bytes counts as cut, even
-when the frame ended there. Beats offered before the open
-cycle are not accepted and belong to no header.
+when the frame ended there. A beat is accepted only from the open cycle
+on, so a beat held valid through initialization is accepted in the open
+cycle and starts a header there, as the stream protocol requires.
 
 Frame ends
 ~~~~~~~~~~
@@ -787,7 +788,8 @@ The AXI4-Lite slave decodes a 16-bit byte address space of 32-bit registers.
 The address must be a multiple of 4 and a write must have ``wstrb`` = 0xF.
 The slave serves one read and one write at a time, independently. Register
 writes take effect in the cycle after the write is accepted (``AW`` and
-``W`` both taken).
+``W`` both taken). A read returns the register's value in the cycle its
+address is accepted.
 
 Responses:
 
@@ -1656,7 +1658,11 @@ The epoch register names the active view. The other view is the shadow.
 #. WALK. Every table computes the checksum of its shadow view in its free
    cycles. When all are done, all nine checksums are compared with
    ``EXP_CRC``. A match enters ARMED. A mismatch, or an uncorrectable word
-   read by the walk, rejects the arm.
+   read by the walk, rejects the arm. A walk reads one word in each free
+   maintenance cycle of its table. The trie is the longest, with about
+   10,800 words in the small build and 43,000 in the large one, and lookups
+   take some of its cycles, so the host should place ``ACT_TIME`` at least
+   100 us (small) or 300 us (large) after the arm.
 #. ARMED. In every cycle ``c`` at phase 15 (the cycle before boundary
    ``b = c + 1``) the controller compares ``time_next(c)`` with
    ``ACT_TIME``. If ``time_next(c) >= ACT_TIME``, the epoch register
