@@ -52,13 +52,13 @@ include tools/tools.mk
 include tools/mutants.mk
 include tools/synth.mk
 
-.PHONY: ci check-tools lint lint-verilator lint-slang test vtest elab model check-rtl clean FORCE
+.PHONY: ci check-tools lint lint-verilator lint-slang test vtest elab formal model check-rtl clean FORCE
 
-# Lint and elaboration run in parallel, then the tests and the mutants, which
-# use every core.
+# Lint, elaboration and the proofs run in parallel, then the tests and the
+# mutants, which use every core.
 ci:
 	@status=0; \
-	$(MAKE) --no-print-directory -k -j$(NPROC) -O lint elab || status=1; \
+	$(MAKE) --no-print-directory -k -j$(NPROC) -O lint elab formal || status=1; \
 	$(MAKE) --no-print-directory test || status=1; \
 	$(MAKE) --no-print-directory mutants || status=1; \
 	if [ $$status -ne 0 ]; then echo "ci: FAILED"; else echo "ci: passed"; fi; \
@@ -159,6 +159,26 @@ test:
 vtest:
 	@command -v verilator >/dev/null || { echo "vtest: verilator not found"; exit 1; }
 	$(SIM_TEST_RUNNER) --simulator verilator --jobs $(NPROC) --timeout $(TEST_TIMEOUT)
+
+# FORMAL
+# Each proof runs in its own folder, and sby exits 0 only when every task of
+# the file passes, so an undecided or failed proof fails the target.
+
+FORMAL_DIR := $(BUILD_DIR)/formal
+FORMAL_RUNS := $(patsubst formal/%.sby,$(FORMAL_DIR)/%.status,$(wildcard formal/*.sby))
+
+formal: $(FORMAL_RUNS)
+	@echo "formal: $(words $(FORMAL_RUNS)) proofs passed"
+
+$(FORMAL_DIR)/%.status: formal/%.sby FORCE
+	@command -v sby >/dev/null || { echo "formal: sby not found"; exit 1; }
+	@mkdir -p $(@D); rm -rf $(FORMAL_DIR)/$*_*
+	@start=$$(date +%s); \
+	if (cd $(FORMAL_DIR) && sby -f --prefix $* ../../$< > $*.log 2>&1); then \
+	  echo "formal $*: PASS in $$(( $$(date +%s) - start )) s" | tee $@; \
+	else \
+	  echo "formal $*: FAILED, see $(FORMAL_DIR)/$*.log"; rm -f $@; exit 1; \
+	fi
 
 # PROTOCOL MODELS
 # Each model must pass as written. Each switch turns one decision of the
