@@ -167,14 +167,14 @@ module wg_trie_maint #(
     endcase
   endfunction
 
-  // Shadow bit of a write, the first membership bit of the image
+  // Shadow bit of a write, taken at the shadow view's position
   // verilator lint_off UNUSEDSIGNAL
   // Each target reads its own fields of the data.
-  function automatic logic cmd_shadow(ram_e ram, logic [CmdDataW-1:0] data);
+  function automatic logic cmd_shadow(ram_e ram, logic [CmdDataW-1:0] data, logic view);
     case (ram)
-      RAM_NODE:  return data[NodeMemberPos];
-      RAM_ENTRY: return data[EntryMemberPos];
-      default:   return data[ResultMemberPos];
+      RAM_NODE:  return data[NodeMemberPos+int'(view)];
+      RAM_ENTRY: return data[EntryMemberPos+int'(view)];
+      default:   return data[ResultMemberPos+int'(view)];
     endcase
   endfunction
 
@@ -501,7 +501,7 @@ module wg_trie_maint #(
             first_q <= cmd_i.index;
             last_q <= cmd_i.index;
             new_content_q <= cmd_content(cmd_ram, cmd_i.data);
-            new_shadow_q <= cmd_shadow(cmd_ram, cmd_i.data);
+            new_shadow_q <= cmd_shadow(cmd_ram, cmd_i.data, !epoch_i);
             rsp_o <= '0;
             case (cmd_i.op)
               TBL_NOP: rsp_valid_o <= 1'b1;

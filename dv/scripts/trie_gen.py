@@ -4,6 +4,9 @@
 Every script line is one host command or lookup with its expected outcome.
 Statuses come from a plain model of the two membership bits, and lookup
 results from the linear search in trie_lpm, never from the compiler.
+A write line gives both membership bits of the image. The shadow bit is
+placed at the shadow view's position and the active position holds a random
+bit, which the hardware must ignore.
 """
 
 import ipaddress
@@ -26,8 +29,9 @@ TARGET = {"node": 0, "entry": 1, "result": 2}
 class Script:
     """Emits script lines and keeps the expected state of every word."""
 
-    def __init__(self, build):
+    def __init__(self, build, seed):
         self.build = build
+        self.image_rng = random.Random(seed)  # active bits of write images
         self.depth = dict(zip(("node", "entry", "result"), POOLS[build]))
         self.words = {kind: {} for kind in self.depth}
         self.roots = {(family, view): (0, 0) for family in (4, 6) for view in (0, 1)}
@@ -38,6 +42,12 @@ class Script:
     @property
     def shadow(self):
         return 1 - self.epoch
+
+    def image_bits(self, shadow_bit):
+        bits = [0, 0]
+        bits[self.shadow] = shadow_bit
+        bits[self.epoch] = self.image_rng.getrandbits(1)
+        return bits
 
     def word(self, kind, index):
         return self.words[kind].get(index, [ZERO[kind], 0, 0])
@@ -61,6 +71,7 @@ class Script:
         return True
 
     def write(self, kind, index, content, shadow_bit=1):
+        image = self.image_bits(shadow_bit)
         if index >= self.depth[kind] or not self.pointers_ok(kind, content):
             status = ST_BAD_INDEX
         else:
@@ -69,12 +80,13 @@ class Script:
                 status = ST_PROTECT
             else:
                 status = ST_OK
-                member[self.shadow] = shadow_bit
+                member[self.shadow] = image[self.shadow]
                 self.words[kind][index] = [content] + member
-        self.emit(*self.content_line(kind, index, content), shadow_bit, status)
+        self.emit(*self.content_line(kind, index, content), *image, status)
         return status
 
     def fill(self, index, count, content, shadow_bit=1):
+        image = self.image_bits(shadow_bit)
         status = ST_OK
         if count and (index + count > self.depth["entry"] or not self.pointers_ok("entry", content)):
             status = ST_BAD_INDEX
@@ -86,9 +98,9 @@ class Script:
             if status == ST_OK:
                 for i in range(index, index + count):
                     member = self.word("entry", i)[1:]
-                    member[self.shadow] = shadow_bit
+                    member[self.shadow] = image[self.shadow]
                     self.words["entry"][i] = [content] + member
-        self.emit("fill", index, count, *content, shadow_bit, status)
+        self.emit("fill", index, count, *content, *image, status)
 
     def root(self, family, node, valid, index=None):
         index = (0 if family == 4 else 1) if index is None else index
@@ -295,7 +307,7 @@ def fresh_pools(script, view_in_use):
 def case_random(build, seed):
     rng = random.Random(seed)
     routes = route_maker(rng)
-    script = Script(build)
+    script = Script(build, seed)
 
     # Empty roots miss without a fault
     for family in (4, 6):
@@ -401,7 +413,7 @@ def fault_steps(script, rng, prefixes, image):
 def case_capacity(build, seed, count4, count6):
     rng = random.Random(seed)
     routes = route_maker(rng)
-    script = Script(build)
+    script = Script(build, seed)
     first = spread_set(rng, routes, count4, count6)
     image = compile_view(first, fresh_pools(script, script.epoch))
     script.views[script.shadow] = first
@@ -428,7 +440,7 @@ def case_capacity(build, seed, count4, count6):
 def case_vehicle(build, seed):
     rng = random.Random(seed)
     routes = route_maker(rng)
-    script = Script(build)
+    script = Script(build, seed)
     prefixes = vehicle_set(routes)
     image = compile_view(prefixes, fresh_pools(script, script.epoch))
     script.views[script.shadow] = prefixes

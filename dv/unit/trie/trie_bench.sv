@@ -308,7 +308,8 @@ module trie_bench #(
     int unsigned b;
     int unsigned c;
     int unsigned d;
-    int unsigned shadow;
+    int unsigned member0;
+    int unsigned member1;
     logic [255:0] bitmap;
     logic [31:0] egress;
     logic [CmdDataW-1:0] data;
@@ -341,43 +342,57 @@ module trie_bench #(
           end
         end
         "node": begin
-          fields = $sscanf(line, "node %d %h %d %d %d", index, bitmap, a, shadow, status);
-          if (fields != 5) fail($sformatf("%s:%0d: bad node line", path, lines));
+          fields =
+              $sscanf(line, "node %d %h %d %d %d %d", index, bitmap, a, member0, member1, status);
+          if (fields != 6) fail($sformatf("%s:%0d: bad node line", path, lines));
           data[255:0] = bitmap;
           data[256+:PtrW] = PtrW'(a);
-          data[NodeMemberPos] = shadow[0];
+          data[NodeMemberPos+:2] = {member1[0], member0[0]};
           expect_status(make_cmd(TBL_WRITE, TargetNode, index, data), status, $sformatf(
                         "%s:%0d node write", path, lines));
         end
         "entry": begin
-          fields = $sscanf(line, "entry %d %d %d %d %d %d %d", index, a, b, c, d, shadow, status);
-          if (fields != 7) fail($sformatf("%s:%0d: bad entry line", path, lines));
+          fields = $sscanf(line, "entry %d %d %d %d %d %d %d %d", index, a, b, c, d, member0,
+                           member1, status);
+          if (fields != 8) fail($sformatf("%s:%0d: bad entry line", path, lines));
           data[0] = a[0];
           data[1+:PtrW] = PtrW'(b);
           data[17] = c[0];
           data[18+:PtrW] = PtrW'(d);
-          data[EntryMemberPos] = shadow[0];
+          data[EntryMemberPos+:2] = {member1[0], member0[0]};
           expect_status(make_cmd(TBL_WRITE, TargetEntry, index, data), status, $sformatf(
                         "%s:%0d entry write", path, lines));
         end
         "fill": begin
-          fields = $sscanf(line, "fill %d %d %d %d %d %d %d %d", index, count, a, b, c, d, shadow,
-                           status);
-          if (fields != 8) fail($sformatf("%s:%0d: bad fill line", path, lines));
+          fields = $sscanf(
+              line,
+              "fill %d %d %d %d %d %d %d %d %d",
+              index,
+              count,
+              a,
+              b,
+              c,
+              d,
+              member0,
+              member1,
+              status
+          );
+          if (fields != 9) fail($sformatf("%s:%0d: bad fill line", path, lines));
           data[0] = a[0];
           data[1+:PtrW] = PtrW'(b);
           data[17] = c[0];
           data[18+:PtrW] = PtrW'(d);
-          data[EntryMemberPos] = shadow[0];
+          data[EntryMemberPos+:2] = {member1[0], member0[0]};
           request = make_cmd(TBL_FILL, TargetEntry, index, data);
           request.count = CmdIndexW'(count);
           expect_status(request, status, $sformatf("%s:%0d fill", path, lines));
         end
         "result": begin
-          fields = $sscanf(line, "result %d %h %d %d %d %d", index, egress, a, b, shadow, status);
-          if (fields != 6) fail($sformatf("%s:%0d: bad result line", path, lines));
-          data[RouteResW-1:0]   = make_route(egress, a, b);
-          data[ResultMemberPos] = shadow[0];
+          fields = $sscanf(line, "result %d %h %d %d %d %d %d", index, egress, a, b, member0,
+                           member1, status);
+          if (fields != 7) fail($sformatf("%s:%0d: bad result line", path, lines));
+          data[RouteResW-1:0] = make_route(egress, a, b);
+          data[ResultMemberPos+:2] = {member1[0], member0[0]};
           if (status == 0) result_routes[index] = make_route(egress, a, b);
           expect_status(make_cmd(TBL_WRITE, TargetResult, index, data), status, $sformatf(
                         "%s:%0d result write", path, lines));
@@ -649,6 +664,104 @@ module trie_bench #(
     drain_lookups();
   endtask
 
+  // MEMBERSHIP BITS OF WRITE IMAGES
+
+  localparam int unsigned MemberNode = 1024;
+  localparam int unsigned MemberEntry = 100;
+  localparam int unsigned MemberResult = 7;
+  localparam logic [31:0] MemberAddr = 32'hC0A8_0101;
+
+  logic [CmdDataW-1:0] member_content[3];  // command image without the membership bits
+  logic [1:0] member_model[3];
+
+  function automatic int unsigned member_pos(input logic [3:0] target);
+    case (target)
+      TargetNode: return NodeMemberPos;
+      TargetEntry: return EntryMemberPos;
+      default: return ResultMemberPos;
+    endcase
+  endfunction
+
+  function automatic int unsigned member_index(input logic [3:0] target);
+    case (target)
+      TargetNode: return MemberNode;
+      TargetEntry: return MemberEntry;
+      default: return MemberResult;
+    endcase
+  endfunction
+
+  // Only the shadow view's own position counts, whatever the active position holds.
+  task automatic member_write(input logic [3:0] target, input bit shadow_bit, input bit active_bit);
+    logic [CmdDataW-1:0] data;
+    logic [CmdDataW-1:0] expected;
+    tbl_rsp_t response;
+    string what;
+
+    what = $sformatf("target %0d view %0d image shadow %0d active %0d", target, !epoch, shadow_bit,
+                     active_bit);
+    data = member_content[target];
+    data[member_pos(target)+int'(!epoch)] = shadow_bit;
+    data[member_pos(target)+int'(epoch)] = active_bit;
+    expect_status(make_cmd(TBL_WRITE, target, member_index(target), data), ST_OK, what);
+    member_model[target][!epoch] = shadow_bit;
+
+    expected = member_content[target];
+    expected[member_pos(target)+:2] = member_model[target];
+    read_word(target, member_index(target), response);
+    if (response.status != ST_OK || response.data != expected) begin
+      fail($sformatf("%s: read %h, expected %h", what, response.data, expected));
+    end
+  endtask
+
+  task automatic member_lookup(input bit active, input bit hit, input route_res_t route);
+    probe_t probe;
+    probe = '{default: '0};
+    probe.active = active;
+    probe.addr = 128'(MemberAddr);
+    probe.hit = hit;
+    probe.route = hit ? route : '0;
+    probes.push_back(probe);
+  endtask
+
+  task automatic membership_tests();
+    route_res_t route;
+    logic [CmdDataW-1:0] data;
+
+    route = make_route(32'h0000_5A5A, 3, 2);
+    member_model = '{default: '0};
+    member_content = '{default: '0};
+    member_content[TargetNode][0] = 1'b1;
+    member_content[TargetNode][256+:PtrW] = PtrW'(MemberEntry);
+    member_content[TargetEntry][17] = 1'b1;
+    member_content[TargetEntry][18+:PtrW] = PtrW'(MemberResult);
+    member_content[TargetResult][RouteResW-1:0] = route;
+
+    for (int round = 0; round < 2; round++) begin
+      for (int target = 0; target < 3; target++) begin
+        member_write(4'(target), 1'b1, 1'b0);
+        member_write(4'(target), 1'b0, 1'b1);
+        member_write(4'(target), 1'b1, 1'b1);
+      end
+
+      // Root of the shadow view
+      data = '0;
+      data[PtrW-1:0] = PtrW'(MemberNode);
+      data[RootValidPos] = 1'b1;
+      expect_status(make_cmd(TBL_WRITE, TargetRoot, 0, data), ST_OK, "membership root write");
+
+      // The active view holds the route only once the first round has been flipped in
+      member_lookup(1'b0, 1'b1, route);
+      member_lookup(1'b1, round == 1, route);
+      drain_lookups();
+
+      flip();
+      member_lookup(1'b1, 1'b1, route);
+      member_lookup(1'b0, round == 1, route);
+      drain_lookups();
+    end
+    $display("membership bits: both views checked");
+  endtask
+
   // MAIN
 
   initial begin
@@ -667,11 +780,10 @@ module trie_bench #(
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     wait (init_done);
+    membership_tests();
     for (int i = 0; i < NumCases; i++) begin
-      if (i != 0) begin
-        epoch <= 1'b0;
-        reset_block();
-      end
+      epoch <= 1'b0;
+      reset_block();
       run_case(Cases[i]);
       if (RunFaults && i == 0) begin
         fault_tests();
