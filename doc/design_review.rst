@@ -7,6 +7,11 @@ that fails on the unfixed plan. All were fixed in the architecture before the
 RTL started. The last six rows were found later, while the interface was
 being specified, and got the same treatment.
 
+The protocol models (``model/epoch.m`` and ``model/hash_move.m``) found
+rows E1 to E4 and H2 to H4 against the plan, each with one decision of the
+protocol turned off. Their first finding, a kick path that revisits a slot,
+is row L1.
+
 A covering test that does not exist yet is marked "not written yet". Its
 planned name is the one used in ``verification.rst``. A top-level test that
 exists but does not pass yet is marked "being written".
@@ -188,3 +193,62 @@ exists but does not pass yet is marked "being written".
      - The reservation count saturates at zero on every release.
      - ``top_ecc_rmw`` with a frame end after the repair; not written yet,
        and policers are not built
+   * - E1
+     - The shadow was locked only at WALK, and the arm did not wait for the
+       command engine. An insert taken in the cycle before the arm landed
+       after the walk had passed its bucket, so the flip activated an entry
+       that the checksum never covered.
+     - high
+     - The lock starts at the arm (HELD), and HELD lasts until no table
+       command is in flight.
+     - unit test ``epoch_ctrl`` (HELD holds while the engines are busy);
+       ``cex_arm_engine`` (insert and delete offered back to back with the
+       arm, the walk must cover them)
+   * - E2
+     - The arm did not wait for an abandoned walk. Arm, disarm in mid-walk
+       and arm again at once started a second walk while the first still
+       ran, and the first one's completion could arm with a checksum of
+       the shadow as it was before the disarm.
+     - high
+     - Each table restarts its walk from the beginning at every walk start
+       and drops the step in flight. A completion outside WALK is dropped.
+     - ``cex_rearm`` (re-arm after a disarm at 46 walk positions, with and
+       without a shadow change in between, and after a late reject)
+   * - E3
+     - Writes accepted in DRAIN were performed at once. A shadow write just
+       after the flip changed an item that the lookup dispatched one slot
+       earlier, still of the old epoch, had yet to read.
+     - high
+     - Writes to shadow state wait until DRAIN ends and take their shadow
+       view when they are performed.
+     - ``cex_drain_hold`` (default action written two cycles after the
+       flip, against a test lookup dispatched at ``b - 16``)
+   * - E4
+     - DRAIN one cycle shorter than the last old-epoch read. A held write
+       landed in the cycle of that read.
+     - high
+     - DRAIN lasts 53 cycles, at least the 36 that the last old-epoch lookup
+       needs.
+     - ``cex_drain_hold`` (write answered at ``b + 54``, state DRAIN
+       until then) and unit test ``epoch_ctrl``
+   * - H2
+     - A kick path executed from the new key's end overwrote each victim
+       before it had moved, so a lookup of that key missed.
+     - high
+     - The path is executed from its free end backward.
+     - unit test ``hash_cuckoo`` (lookups checked during every move)
+   * - H3
+     - A scrub read a bucket, an insert wrote it, and the scrub's write-back
+       restored the old word, so the inserted entry was lost.
+     - high
+     - The table's sequencer runs one job at a time. A scrub read and its
+       write-back are atomic, and nothing runs between a search and its
+       moves.
+     - unit tests ``hash_table`` and ``hash_cuckoo`` (inserts and kick
+       paths with scrub running, every entry found afterwards)
+   * - H4
+     - Moves ran during WALK. The walk counted a moved entry twice or
+       missed it, depending on the order of the move and the walk.
+     - high
+     - No insert is performed in HELD, WALK or ARMED.
+     - ``walk_top`` (insert refused while armed), ``cex_arm_engine``

@@ -1614,10 +1614,18 @@ belong to the path. A found path is executed from its free end backward.
 Each move writes the entry into its new place and frees the old place in
 one cycle. The two places lie in different ways, which a lookup reads in
 the same cycle, so a lookup finds the entry exactly once before and after
-the move. A moved entry keeps both bits. Once a home slot is free, the
+the move. A moved entry keeps both bits, and every entry stays in a slot
+that its own lookups read. Once a home slot is free, the
 insert is decided again as above. A move that finds a word gone
 uncorrectable since the search stops with ``ST_UE``. The moves already
 made stay, each of them whole, and the key is not inserted.
+
+A hashed table runs one job at a time: a host command, a SYNC walk, a
+checksum walk step or a scrub step. Nothing else writes the table between an
+insert's search and its last move, so the path that was found is still the
+path that is executed. A scrub reads a bucket and writes it back with no
+other write in between, because a write-back after a move or an insert
+would restore the old word and lose an entry.
 
 ``TBL_DELETE`` clears the shadow bit, which frees the slot when the active
 bit is clear too.
@@ -1652,9 +1660,11 @@ Epoch sequence
 The epoch register names the active view. The other view is the shadow.
 
 #. IDLE. Shadow writes and commands are accepted.
-#. ``EPOCH_CMD`` = ARM (only in IDLE) enters HELD and locks the shadow.
-   HELD lasts until no host table command is in flight. It does not wait
-   for scrub, which runs in every table all the time.
+#. ``EPOCH_CMD`` = ARM (only in IDLE) enters HELD and locks the shadow from
+   that cycle on, not from the start of the walk. HELD lasts until no host
+   table command is in flight, so a command taken before the arm has made
+   all its writes before the walk starts. It does not wait for scrub, which
+   runs in every table all the time.
 #. WALK. Every table computes the checksum of its shadow view in its free
    cycles. When all are done, all nine checksums are compared with
    ``EXP_CRC``. A match enters ARMED. A mismatch, or an uncorrectable word
@@ -1662,16 +1672,23 @@ The epoch register names the active view. The other view is the shadow.
    maintenance cycle of its table. The trie is the longest, with about
    10,800 words in the small build and 43,000 in the large one, and lookups
    take some of its cycles, so the host should place ``ACT_TIME`` at least
-   100 us (small) or 300 us (large) after the arm.
+   100 us (small) or 300 us (large) after the arm. Every walk starts from
+   the beginning of each table. A walk abandoned by a disarm or a late
+   reject is stopped, and its completion is dropped, even when a new arm
+   has already started the next walk. Only a walk that runs whole within
+   one WALK state can enter ARMED.
 #. ARMED. In every cycle ``c`` at phase 15 (the cycle before boundary
    ``b = c + 1``) the controller compares ``time_next(c)`` with
    ``ACT_TIME``. If ``time_next(c) >= ACT_TIME``, the epoch register
    toggles, so the lookup dispatched at ``b`` and every later one carry the
    new epoch. The flip therefore lands at the first boundary ``b`` with
    ``time(b) >= ACT_TIME``. ``FLIP_TIME`` records ``time(b)``.
-#. DRAIN lasts ``LookupLat + 1`` = 53 cycles (``b`` to ``b + 52``), which
-   covers the last table read of the final old-epoch lookup. Then the state returns to IDLE with outcome
-   activated, and ``IRQ_ACTIVATED`` is raised.
+#. DRAIN lasts ``LookupLat + 1`` = 53 cycles (``b`` to ``b + 52``). Then
+   the state returns to IDLE with outcome activated, and ``IRQ_ACTIVATED``
+   is raised. The final old-epoch lookup is dispatched at ``b - 16`` and
+   makes its last table read before ``b + 36``, so DRAIN must last at least
+   ``LookupLat - 16`` = 36 cycles. Until DRAIN ends, the view that the flip
+   has just made the shadow still serves lookups.
 
 Rejects and commands:
 
@@ -1716,6 +1733,12 @@ Shadow state is every table command that changes the shadow
      - locked: SLVERR (``ST_LOCKED`` for a command), nothing changes
    * - DRAIN
      - held until DRAIN ends, then performed
+
+A write held in DRAIN is performed in the first IDLE cycle (``b + 53``) and
+answered after it. Its shadow view is taken when it is performed, not when
+it is accepted, so it writes the view that the flip has just made the
+shadow. A write is never performed in WALK or ARMED, so no insert moves an
+entry while a walk runs or after it has checked the shadow.
 
 Reads, ``TBL_READ``, ``TBL_FIND``, test lookups and rule-counter commands
 are served in every state.

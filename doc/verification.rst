@@ -132,6 +132,57 @@ The planned tests of the design-review findings are listed in
 ``top_ecc_rmw``, ``top_walk_swap``, ``top_walk_trie``,
 ``top_policer_shared``, ``top_policer_rmw``, ``top_repair``).
 
+Protocol model counterexamples
+------------------------------
+
+``make model`` runs the two protocol models and then each model once with
+one decision turned off, which must give a counterexample. Each
+counterexample has a directed test through ``wg_top`` on the small build,
+or a unit test where the case lies within one unit. Expected checksums are
+computed in the testbench from the checksum rules, so the boot image and a
+few label entries need no case file.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - counterexample
+     - checks
+   * - ``cex_arm_engine``
+     - E1, H4
+     - an insert and a delete whose ``CMD_GO`` is taken just before the arm;
+       the arm waits for the response and the walk covers the final
+       content, or rejects with the label table's bit; an insert in WALK is
+       refused
+   * - ``cex_rearm``
+     - E2
+     - arm, disarm at 46 positions of the walk and arm again at once, with
+       the shadow kept, given a new default action or missing a label; the
+       new walk's ``WALK_CRC`` and verdict; an arm after a late reject
+   * - ``cex_drain_hold``
+     - E3, E4
+     - a default action written two cycles after the flip is answered at
+       ``b + 54`` with the state DRAIN until then, and the test lookup
+       dispatched at ``b - 16`` still decides with the old action
+   * - ``epoch_ctrl``, ``hash_cuckoo``, ``hash_table``, ``walk_top``
+     - E1, E4, H1, H2, H3, H4
+     - HELD waits for busy engines and DRAIN length against the model; the
+       revisit path and lookups during every move; inserts with scrub
+       running; an insert refused while armed
+
+Each of these tests was run on a copy of the RTL with one decision undone.
+``cex_drain_hold`` fails with writes not held in DRAIN and with DRAIN 52 or
+36 cycles long. ``hash_cuckoo`` fails when the search may reuse a slot of
+its own path. ``cex_rearm`` fails when
+a hashed table does not restart a running walk, and on seeds 1 and 3 when
+it feeds the step in flight of the abandoned walk into the new one.
+``epoch_ctrl`` fails when HELD does not wait for the engines, which
+``cex_arm_engine`` alone does not catch, because the host port answers
+``CMD_GO`` only after the table's response and the table finishes its
+command before it starts its walk. No such copy was made for H2 and H3. The
+moves check that their target is free, so a forward path stops with
+``ST_UE``, and a scrub step cannot be split without a second write port.
+
 Targets
 -------
 
