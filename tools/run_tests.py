@@ -66,6 +66,30 @@ def read_known_failing(path, names):
     return known, errors
 
 
+def read_random_state(test_dir):
+    """Module and seed form of a test that starts a part of the design in a random state.
+
+    The marker file dv/unit/<test>/random_state holds the module name and the seed form:
+    "seed" draws the state from the run's seed, a number fixes it.
+    """
+    path = test_dir / "random_state"
+    if not path.exists():
+        return None, None
+    words = path.read_text().split("#", 1)[0].split()
+    if len(words) != 2 or not (words[1] == "seed" or words[1].isdigit()):
+        return None, f"{path}: expected a module name and 'seed' or a number"
+    return (words[0], words[1]), None
+
+
+def random_state_options(state, seed):
+    """Poppy runs the module in two states, each bit drawn from the seed."""
+    if state is None:
+        return []
+    module, form = state
+    draw = seed if form == "seed" else int(form)
+    return [f"--two-state=random:{draw}", "--two-state-module", module]
+
+
 def run_logged(command, log, timeout, header=""):
     """Run one command with its own process group, output to log; returns (exit code, timed out)."""
     with open(log, "w") as out:
@@ -101,10 +125,10 @@ def judge(log, code, timed_out):
     return None
 
 
-def run_poppy(unit_dir, test, seed, timeout, log_dir):
+def run_poppy(unit_dir, test, seed, timeout, log_dir, state):
     log = log_dir / f"{test}.{seed}.log"
-    command = ["poppy", "sim", "-f", str(unit_dir / test / "files.f"),
-               "--top", f"tb_{test}", "--seed", str(seed)]
+    command = ["poppy", "sim", *random_state_options(state, seed), "-f",
+               str(unit_dir / test / "files.f"), "--top", f"tb_{test}", "--seed", str(seed)]
     started = time.monotonic()
     code, timed_out = run_logged(command, log, timeout)
     return judge(log, code, timed_out), log, time.monotonic() - started
@@ -124,9 +148,14 @@ def build_verilator(unit_dir, test, timeout, build_dir):
     return None, log
 
 
-def run_verilator(test, seed, timeout, build_dir):
+def run_verilator(test, seed, timeout, build_dir, state):
     log = build_dir / f"{test}.{seed}.log"
     command = [str(build_dir / test / f"Vtb_{test}"), f"+verilator+seed+{seed}"]
+
+    # Verilator draws every variable without an initializer from its own seed, the
+    # testbench's included; the module name and seed form do not apply.
+    if state is not None:
+        command.append("+verilator+rand+reset+2")
     started = time.monotonic()
     code, timed_out = run_logged(command, log, timeout)
     return judge(log, code, timed_out), log, time.monotonic() - started
@@ -145,6 +174,7 @@ def main():
     # DISCOVERY
     problems = []
     tests = {}
+    states = {}
     for test_dir in sorted(p for p in args.unit_dir.glob("*") if p.is_dir()):
         name = test_dir.name
         if args.tests and name not in args.tests:
@@ -159,7 +189,12 @@ def main():
         if error:
             problems.append((name, "-", error))
             continue
+        state, error = read_random_state(test_dir)
+        if error:
+            problems.append((name, "-", error))
+            continue
         tests[name] = seeds
+        states[name] = state
     for name in args.tests:
         if not (args.unit_dir / name).is_dir():
             problems.append((name, "-", "no such test"))
@@ -187,9 +222,11 @@ def main():
         for test, seeds in runnable.items():
             for seed in seeds:
                 if args.simulator == "poppy":
-                    future = pool.submit(run_poppy, args.unit_dir, test, seed, args.timeout, log_dir)
+                    future = pool.submit(run_poppy, args.unit_dir, test, seed, args.timeout, log_dir,
+                                         states[test])
                 else:
-                    future = pool.submit(run_verilator, test, seed, args.timeout, log_dir)
+                    future = pool.submit(run_verilator, test, seed, args.timeout, log_dir,
+                                         states[test])
                 futures[future] = (test, seed)
         for future in concurrent.futures.as_completed(futures):
             test, seed = futures[future]
