@@ -1,0 +1,259 @@
+// Frames, pending headers and policies shared by the top-level testbench.
+package wg_tb_pkg;
+  import wg_pkg::*;
+  import wg_ref_pkg::*;
+
+  // SCENARIOS
+
+  localparam int unsigned ScenE2e = 0;
+  localparam int unsigned ScenAllPorts = 1;
+  localparam int unsigned ScenFlipSweep = 2;
+  localparam int unsigned ScenProtect = 3;
+  localparam int unsigned ScenRandomInit = 4;
+  localparam int unsigned ScenReset = 5;
+  localparam int unsigned ScenOverrun = 6;
+  localparam int unsigned ScenHost = 7;
+  localparam int unsigned ScenEcc = 8;
+
+  // FRAMES
+
+  class Frame;
+    string name;
+    bit minimum;
+    int frame_bytes;  // with FCS
+    byte unsigned snoop[$];
+    lookup_req_t req;  // port and handle left zero
+  endclass
+
+  function automatic int hex_digit(byte c);
+    if (c >= "0" && c <= "9") return c - "0";
+    if (c >= "a" && c <= "f") return c - "a" + 10;
+    if (c >= "A" && c <= "F") return c - "A" + 10;
+    return -1;
+  endfunction
+
+  // Reads the scapy frame file and names the first fault in error
+  function automatic void load_frames(string path, ref Frame frames[$], output string error);
+    int fd;
+    int line_no = 0;
+    string line;
+    error = "";
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      error = $sformatf("cannot open %s", path);
+      return;
+    end
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      Frame  f;
+      string name;
+      string hex;
+      int minimum, frame_bytes, kind, malformed, truncated, beyond;
+      int vlan_count, pcp, fragment, non_first, l4_valid, length_exact;
+      logic [47:0] dst_mac, src_mac;
+      logic [11:0] vid;
+      logic [15:0] ethertype, l4_src, l4_dst, length_hint;
+      logic [127:0] src_ip, dst_ip;
+      logic [7:0] ip_proto, dscp, tcp_flags;
+      int count;
+      line_no++;
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      count = $sscanf(
+          line,
+          "%s %d %d %s %d %d %d %d %h %h %d %h %d %h %h %h %h %h %d %d %d %h %h %h %h %d",
+          name,
+          minimum,
+          frame_bytes,
+          hex,
+          kind,
+          malformed,
+          truncated,
+          beyond,
+          dst_mac,
+          src_mac,
+          vlan_count,
+          vid,
+          pcp,
+          ethertype,
+          src_ip,
+          dst_ip,
+          ip_proto,
+          dscp,
+          fragment,
+          non_first,
+          l4_valid,
+          l4_src,
+          l4_dst,
+          tcp_flags,
+          length_hint,
+          length_exact
+      );
+      if (count != 26 || hex.len() % 2 != 0 || hex.len() > 256) begin
+        error = $sformatf("%s line %0d does not parse (%0d fields)", path, line_no, count);
+        $fclose(fd);
+        return;
+      end
+      f = new();
+      f.name = name;
+      f.minimum = minimum != 0;
+      f.frame_bytes = frame_bytes;
+      for (int i = 0; i < hex.len(); i += 2) begin
+        int high = hex_digit(hex[i]);
+        int low = hex_digit(hex[i+1]);
+        if (high < 0 || low < 0) begin
+          error = $sformatf("%s line %0d has a bad hex byte", path, line_no);
+          $fclose(fd);
+          return;
+        end
+        f.snoop.push_back(byte'(high * 16 + low));
+      end
+      f.req = '0;
+      f.req.kind = frame_kind_e'(kind);
+      f.req.flags.malformed = malformed[0];
+      f.req.flags.truncated = truncated[0];
+      f.req.flags.beyond_window = beyond[0];
+      f.req.eth.dst_mac = dst_mac;
+      f.req.eth.src_mac = src_mac;
+      f.req.eth.vlan_count = 2'(vlan_count);
+      f.req.eth.vid = vid;
+      f.req.eth.pcp = 3'(pcp);
+      f.req.eth.ethertype = ethertype;
+      f.req.eth.src_ip = src_ip;
+      f.req.eth.dst_ip = dst_ip;
+      f.req.eth.ip_proto = ip_proto;
+      f.req.eth.dscp = dscp[5:0];
+      f.req.eth.fragment = fragment[0];
+      f.req.eth.non_first_fragment = non_first[0];
+      f.req.eth.l4_valid = l4_valid[0];
+      f.req.eth.l4_src = l4_src;
+      f.req.eth.l4_dst = l4_dst;
+      f.req.eth.tcp_flags = tcp_flags[5:0];
+      f.req.eth.length_hint = length_hint;
+      f.req.eth.length_exact = length_exact[0];
+      frames.push_back(f);
+    end
+    $fclose(fd);
+    if (frames.size() == 0) error = $sformatf("%s holds no frame", path);
+  endfunction
+
+  // CAN RECORDS
+
+  // Small identifier pool, so routes and rules hit
+  function automatic can_fields_t random_can();
+    can_fields_t rec = '0;
+    int unsigned pick = $urandom_range(9);
+    rec.ide = $urandom_range(1);
+    rec.id = rec.ide ? 29'(32'h1800_0000 | (32'($urandom_range(5)) << 4)) :
+        29'(32'h100 + 32'($urandom_range(5)) * 7);
+    if (pick < 4) begin
+      rec.dlc = 11'($urandom_range(8));
+      rec.rtr = ($urandom_range(7) == 0);
+    end else if (pick < 7) begin
+      rec.fdf = 1;
+      rec.dlc = 11'($urandom_range(15));
+    end else begin
+      rec.fdf  = 1;
+      rec.xlf  = 1;
+      rec.dlc  = 11'($urandom_range(2047));
+      rec.sdt  = 8'($urandom_range(255));
+      rec.vcid = 8'($urandom_range(3));
+      rec.af   = $urandom();
+    end
+    rec.data = {$urandom(), $urandom()};
+    return rec;
+  endfunction
+
+  function automatic lookup_req_t can_request(can_fields_t rec, int port);
+    lookup_req_t req = '0;
+    req.port = PortW'(port);
+    req.can  = rec;
+    req.kind = rec.xlf ? KIND_CAN_XL : (rec.fdf ? KIND_CAN_FD : KIND_CAN_CC);
+    return req;
+  endfunction
+
+  // PENDING HEADERS
+
+  class Pending;
+    int port;
+    string name;
+    lookup_req_t req;
+    longint complete;  // completion cycle c
+    longint written;  // key-queue write cycle
+    longint dispatch;  // boundary, -1 until known
+    bit dropped;  // key queue full
+    bit late;  // result after the due cycle
+    bit evaluated;
+    desc_t predicted;
+  endclass
+
+  // POLICY
+
+  class Policy;
+    bit [7:0] mac_label[bit [59:0]];
+    bit [7:0] ipv4_label[bit [31:0]];
+    bit [7:0] ipv6_label[bit [127:0]];
+    route_res_t fdb[bit [59:0]];
+    route_res_t canrt[bit [34:0]];
+    prefix_t prefixes[$];
+    globals_t globals;
+    int rule_index[$];
+    bit [127:0] rule_value[$];
+    bit [127:0] rule_mask[$];
+    bit rule_valid[$];
+    bit [31:0] rule_action[$];
+  endclass
+
+  function automatic route_res_t random_route(int num_ports);
+    route_res_t route;
+    route.egress = 32'($urandom()) & ((32'h1 << num_ports) - 1);
+    route.tunnel = ($urandom_range(3) == 0) ? 8'($urandom_range(255)) : 8'h0;
+    route.queue  = 3'($urandom_range(7));
+    return route;
+  endfunction
+
+  function automatic action_t random_action();
+    action_t action = '0;
+    action.permit = $urandom_range(1);
+    action.log = ($urandom_range(3) == 0);
+    action.mirror = ($urandom_range(3) == 0);
+    action.police = ($urandom_range(7) == 0);
+    action.policer = 8'($urandom_range(255));
+    action.queue = ($urandom_range(1) == 0) ? 3'($urandom_range(7)) : 3'h0;
+    action.remark_en = $urandom_range(1);
+    action.remark_dscp = 6'($urandom_range(63));
+    action.tunnel = ($urandom_range(3) == 0) ? 8'($urandom_range(255)) : 8'h0;
+    return action;
+  endfunction
+
+  // Random field selection of an Ethernet or CAN rule mask
+  function automatic bit [127:0] random_mask(bit can);
+    acl_key_t mask;
+    mask.bits = '0;
+    if (can) begin
+      if ($urandom_range(1)) mask.can.id = '1;
+      if ($urandom_range(2) == 0) mask.can.ide = 1;
+      if ($urandom_range(2) == 0) mask.can.port = '1;
+      if ($urandom_range(2) == 0) mask.bits[90:88] = '1;
+      if ($urandom_range(3) == 0) mask.can.data[23:16] = '1;
+      if ($urandom_range(3) == 0) mask.can.dlc = '1;
+      return mask.bits;
+    end
+    if ($urandom_range(2) == 0) mask.eth.l2_dst_label = '1;
+    if ($urandom_range(2) == 0) mask.eth.l2_src_label = '1;
+    if ($urandom_range(2) == 0) mask.eth.ip_dst_label = '1;
+    if ($urandom_range(3) == 0) mask.eth.ip_src_label = '1;
+    if ($urandom_range(2) == 0) mask.eth.port = '1;
+    if ($urandom_range(2) == 0) mask.bits[90:88] = '1;
+    if ($urandom_range(3) == 0) mask.eth.flags = '1;
+    if ($urandom_range(3) == 0) mask.eth.vid = '1;
+    if ($urandom_range(3) == 0) mask.eth.ethertype = '1;
+    if ($urandom_range(3) == 0) mask.eth.ip_proto = '1;
+    if ($urandom_range(3) == 0) mask.eth.l4_dst = '1;
+    if ($urandom_range(4) == 0) mask.eth.tcp_flags = '1;
+    if ($urandom_range(3) == 0) mask.eth.l4_valid = 1;
+    if ($urandom_range(4) == 0) mask.eth.dscp = '1;
+    return mask.bits;
+  endfunction
+
+endpackage

@@ -1,0 +1,18 @@
+// Reset in mid-traffic and accesses in the open cycle.
+module tb_top_reset;
+  import wg_pkg::*;
+  import wg_tb_pkg::*;
+
+  wg_top_harness #(
+      .Build(BUILD_SMALL),
+      .Scenario(ScenReset),
+      .TrafficCycles(20000),
+      .CanGap(2000),
+      .EthPorts(32'hF),
+      .CanPorts(32'hFF),
+      .MinimumOnly(0),
+      .Watchdog(400000),
+      .ArmLead(42000)
+  ) u_harness ();
+
+endmodule
