@@ -13,8 +13,7 @@ protocol turned off. Their first finding, a kick path that revisits a slot,
 is row L1.
 
 A covering test that does not exist yet is marked "not written yet". Its
-planned name is the one used in ``verification.rst``. A top-level test that
-exists but does not pass yet is marked "being written".
+planned name is the one used in ``verification.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -36,7 +35,8 @@ exists but does not pass yet is marked "being written".
        first boundary ``b`` with ``time(b) >= T``.
      - ``top_flip_sweep`` (one activation at each cycle position of a
        slot, on the boundary included, with the never-early and
-       16-cycle checks), being written
+       16-cycle checks), unit test ``epoch_ctrl`` (this case at 40,000 and
+       39,998) and the proof ``epoch_flip``
    * - R2
      - A late arm was checked only at boundaries. With the time reached at
        cycle 16,004, a walk ending at 16,008 and the boundary at 16,016, the
@@ -44,8 +44,9 @@ exists but does not pass yet is marked "being written".
      - high
      - The same compare runs in every cycle and rejects the arm at once if
        the time is reached while the arm is held or walking.
-     - ``top_late_arm`` (time before, at and after the end of the walk);
-       not written yet, and the walk is not built
+     - unit test ``epoch_ctrl`` (time reached while held and while
+       walking), ``walk_top`` (activation time reached during the walk is
+       rejected as late) and ``cex_rearm``
    * - R3
      - Banked RAMs were not initialized after reset. After power-up, ACL
        rows, actions and policer configuration held random words, the first
@@ -56,8 +57,8 @@ exists but does not pass yet is marked "being written".
        RAM, roots and globals are reset to drop, and the ports open only
        afterwards.
      - ``top_random_init`` (random initial state, every decision before the
-       first activation checked), being written; the netlist reset check
-       from X is not run yet
+       first activation checked); the netlist reset check from X is not
+       run yet
    * - R4
      - An orphan frame end shifted every later charge. The header of a
        1,518-byte frame arrived during initialization (ready low), and its
@@ -90,8 +91,8 @@ exists but does not pass yet is marked "being written".
        the XORs are equal, the arm passed, and A's frames got B's label.
      - high
      - Sum modulo 2^32 of the per-entry CRC-32.
-     - ``top_walk_swap`` (results swapped between two keys must reject); not
-       written yet, and the walk is not built
+     - ``walk_top`` ({A->3, B->7} expected and {A->7, B->3} loaded is
+       rejected with the mismatch bit of that table)
    * - R7
      - 128 expanded trie nodes could not hold the rated prefixes.
        10.k.1.0/24 for k = 1 to 127 needs 129 nodes, and the worst case is
@@ -112,9 +113,8 @@ exists but does not pass yet is marked "being written".
        clear bit is a miss with ``lookup_fault``. No host write can set an
        active bit.
      - unit test ``trie`` (lookups check membership, faults on a clear
-       bit, writes to active items refused) and ``top_protect``, being
-       written; the formal property that host writes never alter the
-       active epoch is not run yet
+       bit, writes to active items refused) and ``top_protect`` (refused
+       writes change no decision)
    * - R9
      - A policer shared by several ports admitted one uncharged frame per
        port. Ten ports started 1,518-byte frames together into one 1 Mb/s
@@ -166,7 +166,11 @@ exists but does not pass yet is marked "being written".
      - A repair writes the shadow content and leaves the word poisoned for
        the active view, so active lookups keep the safe action until a
        checked activation replaces it.
-     - ``top_repair``; not written yet, and repair is not built
+     - unit tests ``acl_scan`` (a repair of the active bank is refused and
+       writes nothing, a shadow repair lands at the flip) and ``trie``
+       (repair refused); the host refuses every repair command. The
+       per-view poison flag is not built, and no top-level test sends a
+       repair yet
    * - L4
      - The checksums left out the trie's packed entries. A wrong child
        pointer or result index in the shadow passed the walk and
@@ -174,8 +178,9 @@ exists but does not pass yet is marked "being written".
      - high
      - The trie checksum covers nodes, packed entries, results and roots,
        each with its membership.
-     - ``top_walk_trie``; not written yet, and the checksum walk is not
-       built
+     - ``walk_tables`` and ``walk_top`` (the trie checksum over nodes,
+       entries, results and roots equals zlib's over the specification's
+       serialization); a walk with one wrong entry is not tested yet
    * - L5
      - A missing frame end on a port that then went quiet kept its
        reservation forever. A policer shared with other ports lost that

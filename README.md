@@ -1,10 +1,11 @@
 # Wight-ACL
 
 Wight-ACL classifies frames, looks up routes and applies access control for
-an automotive central gateway. Every frame of 26 ports gets its decision at a
-fixed delay after its header completes, and the policy switches between two
-epoch views at one timebase instant. The design is one 400 MHz clock domain
-in hand-written SystemVerilog, targeting ASAP7.
+an automotive central gateway. Every frame of 26 ports (eight 1000BASE-T1,
+two 2.5 Gb/s uplinks, sixteen CAN XL/FD) gets its decision at a fixed delay
+after its header completes, and the policy switches between two epoch views
+at one timebase instant. The design is one 400 MHz clock domain in
+hand-written SystemVerilog, targeting ASAP7.
 
 ```
  header snoops   CAN records
@@ -16,8 +17,8 @@ in hand-written SystemVerilog, targeting ASAP7.
       |               |                      |
       +-------+-------+             +--------v---------+
               |                     | epoch controller |
-       +------v-------+             +--------+---------+
-       |   calendar   |<--- epoch ----------+
+       +------v-------+             | and checksum walk|
+       |   calendar   |<--- epoch --+--------+---------+
        +------+-------+                      |
               | one lookup a slot   +--------v---------+
    +----------+-----------+         |    timebase      |
@@ -36,8 +37,52 @@ in hand-written SystemVerilog, targeting ASAP7.
 
 ## Features
 
-- Shared package with both builds (large and small) and the unit contract.
-- Memory wrappers: one-port RAM, SECDED encoder and decoder, ECC RAM.
+- Large (26 ports, 256 rules) and small (12 ports, 64 rules) builds from one
+  RTL, chosen by the `Build` parameter of `wg_top`.
+- Streaming Ethernet header parser: up to two VLAN tags, IPv4 with options,
+  IPv6 with up to two extension headers, TCP and UDP ports and flags;
+  malformed, truncated and beyond-window headers flagged in the key. CAN key
+  builder for classic, FD and XL records.
+- Lookup calendar of 16 slots (8 in the small build) with two-deep key
+  queues, strict CAN rotation and a spare slot for host test lookups.
+- Release line that emits every decision exactly at its port's fixed delay,
+  with the safe decision on an overrun.
+- Two-way cuckoo hash tables with a stash and a membership bit per view:
+  MAC+VLAN, IPv4 and IPv6 labels, L2 FDB and CAN route. The 8-kick
+  insertion never reuses a slot on its own path and moves entries without a
+  lookup ever missing them.
+- ACL scan of 16 ternary rules a cycle over 16 rows, lowest index first,
+  SECDED on every row, safe action on an uncorrectable row before the winner.
+- Compressed stride-8 trie for IPv4 and IPv6 (to /64) prefixes, with pools
+  for two disjoint worst-case views and a membership check on every read.
+- Epoch controller: arm, CRC-32 walk of every table's shadow view against
+  host-supplied checksums, flip at the first slot boundary at or after the
+  activation time, drain, SYNC, disarm and late-arm rejection.
+- Timebase of 64-bit nanoseconds with a 32.32 increment, adjust, step,
+  tear-free 32-bit access and a timer compare.
+- AXI4-Lite register file with indirect table commands, host test lookups,
+  event counters and one interrupt line per cause. Every table write goes
+  into the shadow view, and a write that would touch the active view gets an
+  error response.
+- SECDED on every table RAM, with continuous scrub. RAMs over 4,096 bits map
+  to ASAP7 fakeram macros.
+
+Policers, rule counters, frame-end charges, the log master and repair are
+not built yet. These and other open points are listed in
+[doc/known_issues.rst](doc/known_issues.rst).
+
+## Measured results
+
+| result | figure | requirement | measured by |
+|---|---|---|---|
+| fixed delay, large build | 1G 320, 2.5G 160, CAN 4,160 cycles, zero variation | 320, 160, 4,800 cycles at most | `make test` (top_all_ports) |
+| fixed delay, small build | 1G 192, CAN 1,088 cycles, zero variation | 320, 4,800 cycles at most | `make test` (top_e2e) |
+| decisions under minimum-size frames on all 26 ports | 5,920 of 5,920 headers | 100% | `make test` (top_all_ports, seed 1) |
+| policy flip | 16 activation times across a slot, each at the first boundary at or after the time | never early, at most 16 cycles late | `make test` (top_flip_sweep, epoch_ctrl), `make formal` (epoch_flip) |
+| synthesis, large build, slow corner | 378,796 cells and 410 macros, estimated slack +1.6 ps at 2.5 ns | 400 MHz | `make synth` (estimate before placement) |
+| mutants | 30 rows: 26 killed, 2 proved equivalent, 2 waived | every row killed, equivalent or waived (at most two) | `make mutants` |
+
+Layout (`make pnr`), coverage and the netlist checks have not been run.
 
 ## Checks
 
@@ -45,8 +90,10 @@ in hand-written SystemVerilog, targeting ASAP7.
 make ci
 ```
 
-runs lint on both builds, every unit test, and the elaboration check for
-latches, loops and undriven or multiply driven nets. `make vtest` runs the
-unit tests under Verilator and `make model` runs the protocol models, both
-outside CI. The tools behind each step and their versions are listed in
-[tools/README.rst](tools/README.rst).
+runs lint on both builds (Verilator and slang), the elaboration check for
+latches, loops and undriven or multiply driven nets, the formal proofs, every
+unit and top-level test, and the mutants. `make vtest` runs the tests under
+Verilator, `make model` runs the two protocol models, and `make synth`
+synthesizes the large build; these run outside CI. The specification is
+[doc/interface.rst](doc/interface.rst), and the tools behind each step and
+their versions are listed in [tools/README.rst](tools/README.rst).
