@@ -918,6 +918,10 @@ takes no access before the initialization ends. ``MAX_FRAME``,
 ``HDR_TIMEOUT`` and ``CTRL`` are not per epoch. They can be
 written in any state and apply from the cycle after the write.
 
+Each table scrubs its words in the background while ``SCRUB_EN`` is 1.
+When the bit is 0, no new scrub step is started, and a step already started
+completes. Host commands, walks, SYNC and lookups do not depend on the bit.
+
 Epoch control
 ~~~~~~~~~~~~~
 
@@ -1664,7 +1668,7 @@ The epoch register names the active view. The other view is the shadow.
    that cycle on, not from the start of the walk. HELD lasts until no host
    table command is in flight, so a command taken before the arm has made
    all its writes before the walk starts. It does not wait for scrub, which
-   runs in every table all the time.
+   runs in every table while ``CTRL.SCRUB_EN`` is 1.
 #. WALK. Every table computes the checksum of its shadow view in its free
    cycles. When all are done, all nine checksums are compared with
    ``EXP_CRC``. A match enters ARMED. A mismatch, or an uncorrectable word

@@ -28,9 +28,6 @@ Features not built yet
    * - repair
      - Repair with a per-view poison flag is not built; the host's repair
        command is refused
-   * - scrub enable
-     - ``CTRL.SCRUB_EN`` is stored only, and every table scrubs all the
-       time
 
 Departures from the specification or the requirements
 -----------------------------------------------------

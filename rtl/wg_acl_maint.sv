@@ -15,6 +15,7 @@ module wg_acl_maint
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
     input  logic                                  epoch_i,
+    input  logic                                  scrub_en_i,
     // Host commands
     input  logic                                  cmd_valid_i,
     output logic                                  cmd_ready_o,
@@ -431,7 +432,7 @@ module wg_acl_maint
           endcase
         end else if (quiet && walk_run_q) begin
           state_d = SEQ_WALK;
-        end else if (quiet && (scrub_target_q == TargetAction || !lane_busy_i)) begin
+        end else if (quiet && scrub_en_i && (scrub_target_q == TargetAction || !lane_busy_i)) begin
           // Scrub waits for an idle lane, so a host command never queues
           // behind a lane word that cannot be read before the next window.
           op_d = OP_SCRUB;
@@ -670,5 +671,7 @@ module wg_acl_maint
   `WG_ASSERT(a_flags_exclusive, !(ecc_corr_o && ecc_uncorr_o))
   `WG_ASSERT(a_walk_reads_only, walk_issue |-> !access)
   `WG_ASSERT(a_walk_reads_shadow, walk_issue |-> walk_bank_q != epoch_i)
+  `WG_ASSERT(a_scrub_enabled,
+             state_q == SEQ_IDLE && !scrub_en_i |=> !(state_q == SEQ_READ && op_q == OP_SCRUB))
 
 endmodule

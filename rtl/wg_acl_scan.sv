@@ -22,6 +22,8 @@ module wg_acl_scan
     input  tbl_cmd_t            cmd_i,
     output logic                rsp_valid_o,
     output tbl_rsp_t            rsp_o,
+    // Background scrub
+    input  logic                scrub_en_i = 1'b1,
     // Checksum walk
     input  logic                walk_start_i = 1'b0,
     output logic                walk_done_o,
@@ -290,6 +292,7 @@ module wg_acl_scan
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .epoch_i        (epoch_i),
+      .scrub_en_i     (scrub_en_i),
       .cmd_valid_i    (cmd_valid_i),
       .cmd_ready_o    (cmd_ready_o),
       .cmd_i          (cmd_i),

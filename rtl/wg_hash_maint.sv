@@ -12,6 +12,7 @@ module wg_hash_maint #(
     input logic clk_i,
     input logic rst_ni,
     input logic epoch_i,
+    input logic scrub_en_i,
 
     input  logic             cmd_valid_i,
     output logic             cmd_ready_o,
@@ -569,7 +570,7 @@ module wg_hash_maint #(
           job_d   = JOB_WALK;
           addr_d  = {NumWays{walk_bucket_q}};
           state_d = MNT_READ;
-        end else begin
+        end else if (scrub_en_i) begin
           job_d   = JOB_SCRUB;
           addr_d  = {NumWays{scrub_q}};
           state_d = MNT_READ;
@@ -837,5 +838,7 @@ module wg_hash_maint #(
   `WG_ASSERT(cuckoo_once_a, cuckoo_start |-> job_q == JOB_HASHED && op_q == TBL_INSERT)
   `WG_ASSERT(cuckoo_port_a, |cuckoo_req |-> state_q == MNT_CUCKOO)
   `WG_ASSERT(walk_reads_only_a, job_q == JOB_WALK |-> !ram_we_o)
+  `WG_ASSERT(scrub_enabled_a,
+             state_q == MNT_IDLE && !scrub_en_i |=> !(state_q == MNT_READ && job_q == JOB_SCRUB))
 
 endmodule

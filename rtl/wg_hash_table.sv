@@ -28,6 +28,8 @@ module wg_hash_table #(
     output logic             rsp_valid_o,
     output wg_pkg::tbl_rsp_t rsp_o,
 
+    input logic scrub_en_i = 1'b1,
+
     input  logic                    walk_start_i = 1'b0,
     output logic                    walk_done_o,
     output logic [wg_pkg::CrcW-1:0] walk_crc_o,
@@ -106,6 +108,7 @@ module wg_hash_table #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .epoch_i       (epoch_i),
+      .scrub_en_i    (scrub_en_i),
       .cmd_valid_i   (cmd_valid_i),
       .cmd_ready_o   (cmd_ready_o),
       .cmd_i         (cmd_i),

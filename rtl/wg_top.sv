@@ -281,6 +281,7 @@ module wg_top
   tbl_rsp_t [NumTables-1:0] rsp;
   logic [NumTables-1:0] ecc_corr;
   logic [NumTables-1:0] ecc_uncorr;
+  logic scrub_en;
   logic walk_start;
   logic [NumTables-1:0] walk_done;
   logic [NumTables-1:0][CrcW-1:0] walk_crc;
@@ -302,6 +303,7 @@ module wg_top
       .cmd_i        (cmd),
       .rsp_valid_o  (rsp_valid[TableAcl]),
       .rsp_o        (rsp[TableAcl]),
+      .scrub_en_i   (scrub_en),
       .walk_start_i (walk_start),
       .walk_done_o  (walk_done[TableAcl]),
       .walk_crc_o   (walk_crc[TableAcl]),
@@ -330,6 +332,7 @@ module wg_top
       .cmd_i       (cmd),
       .rsp_valid_o (rsp_valid[TableMacLabel]),
       .rsp_o       (rsp[TableMacLabel]),
+      .scrub_en_i  (scrub_en),
       .walk_start_i(walk_start),
       .walk_done_o (walk_done[TableMacLabel]),
       .walk_crc_o  (walk_crc[TableMacLabel]),
@@ -358,6 +361,7 @@ module wg_top
       .cmd_i       (cmd),
       .rsp_valid_o (rsp_valid[TableIpv4Label]),
       .rsp_o       (rsp[TableIpv4Label]),
+      .scrub_en_i  (scrub_en),
       .walk_start_i(walk_start),
       .walk_done_o (walk_done[TableIpv4Label]),
       .walk_crc_o  (walk_crc[TableIpv4Label]),
@@ -386,6 +390,7 @@ module wg_top
       .cmd_i       (cmd),
       .rsp_valid_o (rsp_valid[TableIpv6Label]),
       .rsp_o       (rsp[TableIpv6Label]),
+      .scrub_en_i  (scrub_en),
       .walk_start_i(walk_start),
       .walk_done_o (walk_done[TableIpv6Label]),
       .walk_crc_o  (walk_crc[TableIpv6Label]),
@@ -414,6 +419,7 @@ module wg_top
       .cmd_i       (cmd),
       .rsp_valid_o (rsp_valid[TableFdb]),
       .rsp_o       (rsp[TableFdb]),
+      .scrub_en_i  (scrub_en),
       .walk_start_i(walk_start),
       .walk_done_o (walk_done[TableFdb]),
       .walk_crc_o  (walk_crc[TableFdb]),
@@ -442,6 +448,7 @@ module wg_top
       .cmd_i       (cmd),
       .rsp_valid_o (rsp_valid[TableCanRoute]),
       .rsp_o       (rsp[TableCanRoute]),
+      .scrub_en_i  (scrub_en),
       .walk_start_i(walk_start),
       .walk_done_o (walk_done[TableCanRoute]),
       .walk_crc_o  (walk_crc[TableCanRoute]),
@@ -468,6 +475,7 @@ module wg_top
       .cmd_i        (cmd),
       .rsp_valid_o  (rsp_valid[TableTrie]),
       .rsp_o        (rsp[TableTrie]),
+      .scrub_en_i   (scrub_en),
       .walk_start_i (walk_start),
       .walk_done_o  (walk_done[TableTrie]),
       .walk_crc_o   (walk_crc[TableTrie]),
@@ -604,9 +612,8 @@ module wg_top
   logic [NumIrq-1:0] irq_enable;
   logic [NumIrq-1:0] irq_status;
 
-  // Scrub enable, frame size and header timeout feed units that are not built yet
+  // Frame size and header timeout feed units that are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
-  logic scrub_en;
   logic [15:0] max_frame;
   logic [31:0] hdr_timeout;
   /* verilator lint_on UNUSEDSIGNAL */

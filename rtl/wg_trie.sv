@@ -27,6 +27,9 @@ module wg_trie #(
     output logic             ecc_corr_o,
     output logic             ecc_uncorr_o,
 
+    // Background scrub
+    input logic scrub_en_i = 1'b1,
+
     // Checksum walk
     input  logic                    walk_start_i = 1'b0,
     output logic                    walk_done_o,
@@ -134,6 +137,7 @@ module wg_trie #(
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .epoch_i        (epoch_i),
+      .scrub_en_i     (scrub_en_i),
       .cmd_valid_i    (cmd_valid_i),
       .cmd_ready_o    (cmd_ready_o),
       .cmd_i          (cmd_i),

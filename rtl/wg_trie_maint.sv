@@ -14,6 +14,7 @@ module wg_trie_maint #(
     input logic clk_i,
     input logic rst_ni,
     input logic epoch_i,
+    input logic scrub_en_i,
 
     // Command port
     input  logic             cmd_valid_i,
@@ -560,7 +561,7 @@ module wg_trie_maint #(
             op_q <= OP_WALK;
             shadow_q <= !epoch_i;
             state_q <= SEQ_WALK;
-          end else begin
+          end else if (scrub_en_i) begin
             op_q <= OP_SCRUB;
             sel_q <= scrub_sel_q;
             idx_q <= scrub_idx_q;
@@ -823,5 +824,7 @@ module wg_trie_maint #(
   `WG_ASSERT(a_epoch_held, command_busy |-> (epoch_i == !shadow_q))
   `WG_ASSERT(a_walk_reads_only, state_q == SEQ_WALK |-> ram_we == '0)
   `WG_ASSERT(a_walk_one_source, !(walk_roots && walk_tag.valid))
+  `WG_ASSERT(a_scrub_enabled,
+             state_q == SEQ_IDLE && !scrub_en_i |=> !(state_q == SEQ_READ && op_q == OP_SCRUB))
 
 endmodule
