@@ -1235,7 +1235,9 @@ Host test lookup
 The lookup is dispatched at the next boundary of a spare slot and runs the
 whole pipeline in the named view, whatever the epoch register holds. Its
 ``epoch`` field is that view. It skips the policer check and changes no
-policer, counter, log or event counter. ``BUSY`` clears and ``DONE`` sets
+policer, rule counter, log or traffic counter (``KEYQ_OVF``, ``OVERRUN``,
+``LOST``). ECC events that its reads meet are counted like those of any
+lookup, because they describe the memory, not the traffic. ``BUSY`` clears and ``DONE`` sets
 when ``TEST_RESULT`` is written, and ``IRQ_CMD_DONE`` is raised. A
 ``TEST_GO`` written while ``BUSY`` is held until the running lookup ends.
 

@@ -26,8 +26,11 @@ Features not built yet
        rules, ``LOG_HEAD``, ``LOG_STATUS`` and ``LOG_OVF`` read 0, and the
        three log interrupts are never raised
    * - repair
-     - Repair with a per-view poison flag is not built; the host's repair
-       command is refused
+     - the per-view poison flag that a repair needs is not built, so the
+       host's repair command is refused. An uncorrectable ACL row is
+       replaced through the shadow bank and a flip. An uncorrectable word
+       of a hashed table or the trie stays until the next reset, and an
+       insert whose buckets hold one answers ``ST_UE``
 
 Departures from the specification or the requirements
 -----------------------------------------------------
@@ -43,15 +46,6 @@ Departures from the specification or the requirements
      - four entries are far below the size of a RAM, so the stash is kept
        in flops, which the SECDED wrappers do not cover. A stash upset is
        neither corrected nor reported
-   * - ECC events read by a host test lookup are counted in ``ECC_CORR``
-       and ``ECC_UNCORR`` and raise the ECC interrupts, although a test
-       lookup must change no counter
-     - the tables do not know which lookups are test lookups
-   * - ``length_hint`` of a 128-byte IPv4 or IPv6 snoop wraps modulo
-       65536 instead of saturating at 65535
-     - the parser adds the length field, the L2 header and the FCS in 16
-       bits without a saturation step. Only length fields near 65535 are
-       affected
    * - a cuckoo move writes the entry's new place and frees its old place
        in one cycle, where the requirements describe the new place being
        written before the old one is cleared
@@ -68,9 +62,40 @@ Verification not run yet
 
    * - item
      - reason
-   * - coverage
-     - the top-level tests that it measures are still being written
-   * - formal proofs in CI
-     - the properties need the top level in the formal build
-   * - layout
-     - waits for the full design to pass synthesis
+   * - line and branch coverage
+     - it is measured once every unit runs at the top level, and the
+       policers, counters and log are not built yet
+   * - formal proofs at the top level
+     - the proofs cover the calendar, the release line, the epoch
+       controller and the ACL scan as units. That every decision belongs to
+       exactly one epoch and that host writes never alter the active epoch
+       are not proved on the whole formal build yet
+   * - layout, routed-netlist equivalence and the netlist test from X
+     - they belong to a release, which also needs the missing features.
+       ``make synth`` was run and met 2.5 ns by its estimate before
+       placement only
+
+Design notes
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - reason
+   * - the sequencers ``wg_hash_maint``, ``wg_trie_maint`` and
+       ``wg_acl_maint`` and the register file ``wg_host_regs`` are 670 to
+       840 lines, past the team's split point of about 600 lines of logic
+     - the checksum walk and the kick engine's hook were added to them
+       last. A split into command, walk and scrub parts is planned
+   * - three paths had little slack in synthesis: the safe descriptor from
+       the epoch register through the release line to ``desc_o`` (about
+       1,600 loads), the host write decode from the AXI4-Lite inputs, and
+       the 26-way key-queue select of the calendar
+     - all met 2.5 ns before placement (``make synth-units``). They are
+       the first to check after placement, and registering the output of
+       each is the planned fix if one fails
+   * - SYNC and the write pass of a trie fill handle one word at a time,
+       about 3 cycles a word, so a SYNC of the large trie takes about
+       130,000 cycles
+     - the specification sets no limit. A row-wide copy would be faster
