@@ -118,7 +118,7 @@ Table
      - result
    * - M01
      - ``wg_acl_maint.sv``
-     - 125
+     - 126
      - control
      - ``end else if (quiet_q != '0) begin``
      - ``end else if (quiet_q == '0) begin``
@@ -126,7 +126,7 @@ Table
      - killed
    * - M02
      - ``wg_acl_maint.sv``
-     - 365
+     - 366
      - control
      - ``init_done_d = 1'b1;``
      - ``init_done_d = 1'b0;``
@@ -134,7 +134,7 @@ Table
      - killed
    * - M03
      - ``wg_acl_maint.sv``
-     - 455
+     - 456
      - control
      - ``issue_read = 1'b1;``
      - ``issue_read = 1'b0;``
@@ -142,7 +142,7 @@ Table
      - killed
    * - M04
      - ``wg_acl_scan.sv``
-     - 261
+     - 263
      - data
      - ``result_d.safe = 1'b1;``
      - ``result_d.safe = 1'b0;``
@@ -206,7 +206,7 @@ Table
      - killed
    * - M12
      - ``wg_hash_maint.sv``
-     - 594
+     - 595
      - control
      - ``end else if (job_q == JOB_HASHED) begin``
      - ``end else if (job_q != JOB_HASHED) begin``
@@ -214,7 +214,7 @@ Table
      - killed
    * - M13
      - ``wg_hash_maint.sv``
-     - 656
+     - 657
      - control
      - ``addr_d   = {NumWays{bucket_q + 1'b1}};``
      - ``addr_d   = {NumWays{bucket_q + 1'b0}};``
@@ -222,7 +222,7 @@ Table
      - killed
    * - M14
      - ``wg_hash_maint.sv``
-     - 687
+     - 688
      - data
      - ``find_view_q <= 1'b0;``
      - ``find_view_q <= 1'b1;``
@@ -230,7 +230,7 @@ Table
      - waived
    * - M15
      - ``wg_hash_maint.sv``
-     - 741
+     - 742
      - control
      - ``if (state_q == MNT_MATCH) begin``
      - ``if (state_q != MNT_MATCH) begin``
@@ -334,7 +334,7 @@ Table
      - killed
    * - M28
      - ``wg_trie_maint.sv``
-     - 305
+     - 306
      - control
      - ``if (state_q == SEQ_INIT) begin``
      - ``if (state_q != SEQ_INIT) begin``
@@ -342,7 +342,7 @@ Table
      - killed
    * - M29
      - ``wg_trie_maint.sv``
-     - 441
+     - 442
      - data
      - ``issued_all_q <= 1'b0;``
      - ``issued_all_q <= 1'b1;``
@@ -350,7 +350,7 @@ Table
      - waived
    * - M30
      - ``wg_trie_maint.sv``
-     - 620
+     - 621
      - control
      - ``if (op_q == OP_SCRUB) begin``
      - ``if (op_q != OP_SCRUB) begin``
