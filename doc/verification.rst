@@ -1,13 +1,14 @@
 Verification plan
 =================
 
-We verify Wight-ACL against one transaction-level reference model, written
-from ``interface.rst`` by someone who has not read the RTL. Where the model
-and the RTL disagree, the specification decides which one is fixed. Expected
-values always come from the model or from an independent implementation:
-scapy for parsed fields, ``zlib.crc32`` for checksums, and a plain Python
-longest-prefix match for the trie. Only the hardest units get a testbench of
-their own. Everything else is checked at the top level.
+We verify Wight-ACL against one transaction-level reference model
+(``dv/model``), written from ``interface.rst`` without reading the RTL.
+Where the model and the RTL disagree, the specification decides which one is
+fixed. Expected values always come from the model or from an independent
+implementation: scapy for parsed fields, ``zlib.crc32`` for checksums, and a
+plain Python longest-prefix match for the trie. Every unit except the host
+port (``wg_host_*``) has a testbench of its own, and everything is checked
+again through ``wg_top``.
 
 Every test is self-checking. It prints ``TEST PASSED`` only after all its
 checks ran, prints ``TEST FAILED`` with the reason on the first mismatch,
@@ -16,11 +17,13 @@ time-out is a failure. Randomness comes from ``$urandom`` seeded by the
 seed, and each test lists its fixed seeds. Every testbench is written for
 the simulator and for Verilator, which will measure coverage.
 
+Every test lives in ``dv/unit/<test>`` with its file list. A test that draws
+random numbers has a ``seeds`` file (seeds 1, 2 and 3, or 1 and 2 for the
+simulation runs of the proof harnesses), and the others run on seed 1.
+``make test`` runs them all.
+
 Unit tests
 ----------
-
-Every unit test lives in ``dv/unit/<test>`` with its file list and, where it
-draws random numbers, a ``seeds`` file (seeds 1, 2 and 3).
 
 .. list-table::
    :header-rows: 1
@@ -51,6 +54,10 @@ draws random numbers, a ``seeds`` file (seeds 1, 2 and 3).
        and fragments, IPv6 extension headers, cuts at many lengths, runts,
        length hint), back to back and with random gaps and junk outside
        ``tkeep``
+   * - ``eth_parser_hint``
+     - ``wg_eth_parser``
+     - the length hint for every IP length field around the point where it
+       saturates at 65535, in snoops of up to 128 bytes
    * - ``can_keygen``
      - ``wg_can_keygen``
      - random records on every CAN port against a model of the request
@@ -59,6 +66,25 @@ draws random numbers, a ``seeds`` file (seeds 1, 2 and 3).
      - slot map of each build, CAN rotation, the boundary-cycle rule, the
        wait bound, full queues with the head leaving in the same cycle,
        test lookups in spare slots
+   * - ``epoch_ctrl``
+     - ``wg_epoch_ctrl``
+     - every cycle against a model of the epoch sequence and of the
+       timebase: the flip at each cycle position of a slot (case R1 of the
+       design review included), late arm, time reached in HELD or WALK,
+       checksum mismatch and uncorrectable word in the walk, disarm in every
+       state and at the flip decision, SYNC, steps and adjusts while armed,
+       HELD waiting for busy engines, DRAIN length
+   * - ``lookup_ctl``
+     - ``wg_lookup_ctl``
+     - large and small builds side by side against table models: the key,
+       epoch and start of every label, route, trie and ACL read, and the
+       context handed to resolve, with an uncorrectable word injected at
+       each of the eight table reads; FDB, CAN, trie and test lookups
+   * - ``resolve``
+     - ``wg_resolve``
+     - 20,000 lookups against a model of the merge rules: safe action, no
+       match, default route, trie fault, own and route tunnel, test lookups,
+       globals changed between lookups
    * - ``release``
      - ``wg_release``
      - exact due cycle, results before and at due, overrun descriptor of
@@ -86,51 +112,111 @@ draws random numbers, a ``seeds`` file (seeds 1, 2 and 3).
        worst-case capacity sets, faults on a clear bit, write protection,
        uncorrectable words in lookups and commands, repair refused
        (``trie_large`` runs the capacity set of the large build)
-
-The epoch controller, resolve, lookup control and host port have no
-testbench of their own and are checked at the top level.
+   * - ``walk_tables``
+     - ``wg_acl_scan``, ``wg_hash_table``, ``wg_trie``
+     - arm-walk checksums of the ACL, the IPv4 label table and the trie
+       against zlib values from a case file, two walks in a row equal, a
+       double error in a shadow trie node reported
+   * - ``fv_calendar``, ``fv_release``, ``fv_epoch_ctrl``
+     - proof harnesses in ``formal/``
+     - random stimulus within each harness's environment, with the
+       harness's properties run as concurrent assertions, and a run fails
+       if one of the harness's cover events never occurs (``fv_release``
+       watches one Ethernet and one CAN port)
 
 Top-level tests
 ---------------
 
-The top-level harness (``dv/top``) holds Ethernet MAC models that replay
-scapy frames at minimum gap, CAN models, a host model that runs the real
-update sequence over AXI4-Lite, and a queue-manager model that checks every
-descriptor's content and cycle against the reference model
-(``dv/model``). These tests are being written:
+Most top-level tests share one harness (``dv/top``) on ``wg_top``. It holds
+Ethernet MAC models that replay scapy frames at minimum gap, CAN models, a
+host model that runs the real update sequence over AXI4-Lite, and a
+queue-manager model. That model checks the content and cycle of every
+descriptor against the reference model under the epoch active at the
+header's dispatch boundary, and fails on a header without a descriptor. At
+the end, most scenarios read ``KEYQ_OVF``, ``OVERRUN`` and ``LOST`` of every
+port and compare them with the counts the harness expects. ``top_smoke``,
+``walk_top`` and the three counterexample tests below have testbenches of
+their own.
 
 .. list-table::
    :header-rows: 1
 
    * - test
-     - purpose
+     - build
+     - checks
    * - ``top_smoke``
-     - directed: program, arm, flip, then every descriptor field and cycle
+     - small
+     - directed: an ID read and a write taken in the open cycle, refused
+       accesses, the boot drop, test lookups in both views, arm and flip, the locked shadow, a refused
+       write to an active trie node, then every descriptor field and cycle
+       in the new view and a SYNC
    * - ``top_e2e``
-     - one 1G port and one CAN port end to end on the small build
+     - small
+     - one 1G port and one CAN port end to end
    * - ``top_all_ports``
-     - minimum-size frames on every port of the large build with shadow
-       writes running
+     - large
+     - minimum-size frames on every port with random shadow writes running
    * - ``top_flip_sweep``
-     - sixteen activations, one at each cycle position of a slot, under
-       traffic; never early and at most 16 cycles late
+     - small
+     - sixteen activations under traffic, one at each cycle position of a
+       slot, never early and at most 16 cycles late
    * - ``top_protect``
+     - small
      - writes that would touch the active view or the locked shadow are
-       refused
+       refused and leave the tables unchanged; SLVERR on an unmapped
+       address, a read-only register and a policer state write
    * - ``top_random_init``
-     - decisions from a random initial state before the first activation
+     - small
+     - ``wg_top`` started in a random state, and every decision before the
+       first activation is the boot drop
    * - ``top_reset``
-     - reset in mid-traffic and accesses in the open cycle
+     - small
+     - reset in mid-traffic with a CAN record and a snoop beat held through
+       it, accesses taken in the open cycle, a new policy after reset
+   * - ``top_overrun``
+     - small
+     - bursts on one port that overflow its key queue and release queue;
+       overrun descriptors with the safe action, dropped keys and lost
+       headers all seen and counted
+   * - ``top_host``
+     - small
+     - 40 host test lookups in both views, then ``ADJUST`` and ``INCR``
+       writes with ``TIME`` read back to back around each, and a flip at
+       the new time
+   * - ``top_ecc``
+     - small
+     - a single-bit error in a label word with scrub off, read by one test
+       lookup: the decision keeps the stored label, ``ECC_CORR`` counts
+       once and ``ECC_UNCORR`` stays 0
+   * - ``walk_top``
+     - small
+     - arms through the host port with two label results swapped, one ACL
+       bit wrong, the activation time reached during the walk and an
+       uncorrectable ACL word, each rejected with its reason; a matching
+       image armed with ``WALK_CRC`` equal to zlib, refused writes while
+       armed, then the flip
 
-Still planned: ``top_regs`` (reset values, access types, SLVERR, tear-free
-access), ``top_test_lookup``, ``top_step`` (timebase steps across a pending
-activation), ``top_cuckoo_flip``, ``top_ecc_winner``, ``top_log`` and
-``top_policer_accuracy``. The last two wait for their units.
+Other cases are checked as follows, or are planned:
 
-The planned tests of the design-review findings are listed in
-``design_review.rst`` (``top_late_arm``, ``top_frame_end``,
-``top_ecc_rmw``, ``top_walk_swap``, ``top_walk_trie``,
-``top_policer_shared``, ``top_policer_rmw``, ``top_repair``).
+* A late arm is checked in ``epoch_ctrl`` and ``walk_top``, a walk over
+  swapped label results in ``walk_top``, and the trie checksum in
+  ``walk_tables`` and ``walk_top``. A walk with one wrong trie entry is not
+  tested yet.
+* Host test lookups are checked in ``top_host``, ``top_smoke`` and
+  ``cex_drain_hold``. SLVERR is checked in ``top_protect`` and
+  ``top_smoke``.
+* ``top_regs`` is planned for reset values, access types and tear-free
+  access of every register.
+* ``top_step`` is planned for timebase steps across a pending activation.
+  ``epoch_ctrl`` checks steps and adjusts while armed at unit level.
+* ``top_cuckoo_flip`` and ``top_ecc_winner`` are planned. At unit level,
+  ``hash_cuckoo`` checks lookups during every move and ``acl_scan``
+  uncorrectable rows before, at and after the winner.
+* ``top_frame_end``, ``top_ecc_rmw`` and ``top_repair`` are planned for the
+  design-review findings listed in ``design_review.rst``.
+* ``top_log``, ``top_policer_accuracy``, ``top_policer_shared`` and
+  ``top_policer_rmw`` wait for the log and policer units, which are not
+  built.
 
 Protocol model counterexamples
 ------------------------------
@@ -173,15 +259,15 @@ few label entries need no case file.
 Each of these tests was run on a copy of the RTL with one decision undone.
 ``cex_drain_hold`` fails with writes not held in DRAIN and with DRAIN 52 or
 36 cycles long. ``hash_cuckoo`` fails when the search may reuse a slot of
-its own path. ``cex_rearm`` fails when
-a hashed table does not restart a running walk, and on seeds 1 and 3 when
-it feeds the step in flight of the abandoned walk into the new one.
-``epoch_ctrl`` fails when HELD does not wait for the engines, which
-``cex_arm_engine`` alone does not catch, because the host port answers
-``CMD_GO`` only after the table's response and the table finishes its
-command before it starts its walk. No such copy was made for H2 and H3. The
-moves check that their target is free, so a forward path stops with
-``ST_UE``, and a scrub step cannot be split without a second write port.
+its own path. ``cex_rearm`` fails when a hashed table does not restart a
+running walk, and on seeds 1 and 3 when it feeds the step in flight of the
+abandoned walk into the new one. ``epoch_ctrl`` fails when HELD does not
+wait for the engines, which ``cex_arm_engine`` alone does not catch, because
+the host port answers ``CMD_GO`` only after the table's response and the
+table finishes its command before it starts its walk. No such copy was made
+for H2 and H3. The moves check that their target is free, so a forward path
+stops with ``ST_UE``, and a scrub step cannot be split without a second
+write port.
 
 Targets
 -------
@@ -195,26 +281,33 @@ Targets
        completes (large 320, 160, 4160; small 192, 1088), with zero
        variation
      - the queue-manager model records the completion and descriptor
-       cycles of every frame and fails on any difference from ``D``
+       cycles of every frame and fails on any difference from ``D``, in
+       every harness test; ``release_once`` proves it for the release line
+       of the formal build
    * - 100% of frames get a decision
-     - one descriptor per header, and ``KEYQ_OVF``, ``OVERRUN`` and
-       ``LOST`` read 0 at the end of ``top_traffic``
+     - one descriptor per header, the harness's count of decisions, lost
+       headers and headers cut by reset against the headers sent, and
+       ``KEYQ_OVF``, ``OVERRUN`` and ``LOST`` against their expected counts
+       (0 except in ``top_overrun``)
    * - the flip lands at the first boundary ``b`` with
        ``time(b) >= T``, never early and at most 16 cycles late, and no
        decision mixes epochs
-     - an assertion on the epoch register and timebase, ``FLIP_TIME``
-       against the model, and every descriptor compared with the model
-       under the epoch active at its dispatch boundary
+     - an assertion on ``FLIP_TIME`` and the time model in the harness,
+       ``EPOCH_STATE`` read around the flip, every descriptor compared with
+       the model under the epoch active at its dispatch boundary, and
+       ``epoch_flip`` for the controller alone
    * - each policer admits within 0.1% of rate times time plus burst, or
        within one maximum frame, whichever is larger
      - admitted bytes summed over 1 ms windows for rates of 1, 10, 100 and
-       1,000 Mb/s, with the increment trimmed by +100 and -100 ppm
+       1,000 Mb/s, with the increment trimmed by +100 and -100 ppm; not
+       measured, because the policers are not built
 
 Cover points
 ------------
 
-Coverage counts 90% of the RTL's lines and branches under Verilator, every
-exclusion with a reason, and these cover points:
+Coverage will count 90% of the RTL's lines and branches under Verilator,
+every exclusion with a reason, and these cover points. It is not measured
+yet, so the list below is the plan.
 
 * activation time on a boundary and at each phase of a slot;
 * step forward and step backward across a pending activation;
@@ -233,27 +326,87 @@ exclusion with a reason, and these cover points:
   headers, each CAN kind;
 * a test lookup across a flip.
 
-Formal and mutants
-------------------
+Formal
+------
 
-The formal build (4 ports, 8 rules) proves the lowest-index-match rule of
-the scan, the calendar's wait bound, one decision per header, that host
-writes never alter the active epoch, and that every decision belongs to
-exactly one epoch. A bounded proof states its depth. Each property is also
-written as concurrent SVA and runs in the simulator. Thirty one-line RTL
-mutants, drawn once across the units and half in control logic, are kept in
-one table with the test that catches each.
+``make formal`` runs every ``formal/*.sby`` with SymbiYosys on the formal
+build (two 1G ports, two CAN ports, four slots, eight rules). Each proof is
+a k-induction over one unit in a harness that holds a model of the unit's
+environment, so a pass holds for unbounded time. The depth in the table is
+the induction depth. Each file also has a cover task that must reach every
+cover point of its harness, and the same properties run in simulation in
+the ``fv_*`` tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - unit
+     - proves
+     - engine, depth
+   * - ``calendar_wait``
+     - ``wg_calendar``
+     - dispatch only at a boundary, of the head key of the slot's owner
+       (port, handle, kind and flags compared) or of a test lookup in a
+       spare slot; the dispatch epoch; overflow; the CAN rotation; a head
+       key leaves within one round (Ethernet) or one round per CAN port
+     - smtbmc with yices, 4 (cover 100)
+   * - ``epoch_flip``
+     - ``wg_epoch_ctrl``
+     - the epoch changes only at a boundary, from ARMED, with the time
+       reached in the cycle before; once armed and due it flips within one
+       slot unless disarmed; the shadow is locked in HELD, WALK and ARMED
+     - smtbmc with yices, 4 (cover 40)
+   * - ``release_once``
+     - ``wg_release``
+     - for an Ethernet port and a CAN port, every allocation gives exactly
+       one descriptor exactly ``D`` cycles later and none comes otherwise;
+       it carries the written result, or the overrun descriptor with the
+       safe action of the current epoch; ``LOST`` pulses exactly when a
+       header finds the queue full
+     - smtbmc with bitwuzla, 2 (cover 140 with yices, Ethernet port)
+
+The environment of each harness is assumed, not proved. 
+
+Not proved yet:
+
+* every decision belongs to exactly one epoch, at the top level;
+* host writes never alter the active epoch, at the top level;
+* the lowest-index rule of the ACL scan and its unchanged active bank; a
+  harness for it was written, but its induction did not finish within the
+  time a CI run allows, so it is not part of ``make formal``;
+* one decision per header through the whole pipeline (``release_once``
+  proves it for the release line alone).
+
+Mutants
+-------
+
+Thirty one-line RTL mutants, drawn once across the units and half in
+control logic, are kept with the test that catches each in the table of
+``mutants.rst``. ``make mutants`` applies each row to its own copy of the
+tree and runs the row's test. The table records 26 rows killed, two shown
+equivalent with eqy and two waived, each with its reason.
 
 What was run
 ------------
 
-The unit tests above were run in the simulator on their seeds. All passed
-except ``hash_table``, which did not build in that run because its file
-list lacked the kick-path engine that the hashed table now instantiates.
-Of the top-level tests, ``top_smoke`` and ``top_random_init`` passed, and
-``top_flip_sweep``, ``top_protect`` and ``top_reset`` passed on some seeds
-and failed on others. ``top_e2e`` failed on every seed at a trie node
-read-back, and ``top_all_ports`` was not run. These failures are open.
+These runs were made on the current tree with eight cores.
 
-Not run yet: coverage, the formal proofs in CI, the mutant runs, the
-netlist checks and layout.
+.. list-table::
+   :header-rows: 1
+
+   * - make target
+     - result
+   * - ``ci`` in a fresh clone (through ``.ci/run``)
+     - lint clean on 33 top and build pairs with Verilator and slang, the
+       elaboration check clean on the same 33, the three proofs passed
+       (``calendar_wait`` 248 s, ``release_once`` 50 s, ``epoch_flip``
+       7 s, each with its cover task), 87 test runs passed and none failed,
+       and the 30 mutant rows passed (26 killed, 2 equivalent, 2 waived).
+       The whole run took 423 s on 8 cores
+
+``make model`` passed outside CI (epoch model 147,776 states, hash-move
+model 2,421,432 states). ``make synth-units`` and ``make synth`` were run
+once, and every unit and the whole large build met 2.5 ns by the estimate
+before placement. Not run: ``vtest`` over every test, coverage, the netlist
+checks and layout.
