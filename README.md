@@ -77,7 +77,7 @@ not built yet. These and other open points are listed in
 |---|---|---|---|
 | fixed delay, large build | 1G 320, 2.5G 160, CAN 4,160 cycles, zero variation | 320, 160, 4,800 cycles at most | `make test` (top_all_ports) |
 | fixed delay, small build | 1G 192, CAN 1,088 cycles, zero variation | 320, 4,800 cycles at most | `make test` (top_e2e) |
-| decisions under minimum-size frames on all 26 ports | 5,920 of 5,920 headers | 100% | `make test` (top_all_ports, seed 1) |
+| decisions under minimum-size frames on all 26 ports | 9,294 of 9,294 headers (5,312 1G, 3,326 2.5G, 656 CAN) | 100% | `make test` (top_all_ports, seed 1) |
 | policy flip | 16 activation times across a slot, each at the first boundary at or after the time | never early, at most 16 cycles late | `make test` (top_flip_sweep, epoch_ctrl), `make formal` (epoch_flip) |
 | synthesis, large build, slow corner | 378,796 cells and 410 macros, estimated slack +1.6 ps at 2.5 ns | 400 MHz | `make synth` (estimate before placement) |
 | mutants | 30 rows: 26 killed, 2 proved equivalent, 2 waived | every row killed, equivalent or waived (at most two) | `make mutants` |
