@@ -52,7 +52,7 @@ include tools/tools.mk
 include tools/mutants.mk
 include tools/synth.mk
 
-.PHONY: ci check-tools lint lint-verilator lint-slang test vtest elab formal model check-rtl clean FORCE
+.PHONY: ci check-tools lint lint-verilator lint-slang test vtest elab formal formal-slow model check-rtl clean FORCE
 
 # Lint, elaboration and the proofs run in parallel, then the tests and the
 # mutants, which use every core.
@@ -169,6 +169,24 @@ FORMAL_RUNS := $(patsubst formal/%.sby,$(FORMAL_DIR)/%.status,$(wildcard formal/
 
 formal: $(FORMAL_RUNS)
 	@echo "formal: $(words $(FORMAL_RUNS)) proofs passed"
+
+# Proofs under formal/slow take longer than a CI run allows and run only
+# with formal-slow.
+
+FORMAL_SLOW_RUNS := $(patsubst formal/slow/%.sby,$(FORMAL_DIR)/%.status,$(wildcard formal/slow/*.sby))
+
+formal-slow: $(FORMAL_SLOW_RUNS)
+	@echo "formal-slow: $(words $(FORMAL_SLOW_RUNS)) proofs passed"
+
+$(FORMAL_DIR)/%.status: formal/slow/%.sby FORCE
+	@command -v sby >/dev/null || { echo "formal: sby not found"; exit 1; }
+	@mkdir -p $(@D); rm -rf $(FORMAL_DIR)/$*_*
+	@start=$$(date +%s); \
+	if (cd $(FORMAL_DIR) && sby -f --prefix $* ../../$< > $*.log 2>&1); then \
+	  echo "formal $*: PASS in $$(( $$(date +%s) - start )) s" | tee $@; \
+	else \
+	  echo "formal $*: FAILED, see $(FORMAL_DIR)/$*.log"; rm -f $@; exit 1; \
+	fi
 
 $(FORMAL_DIR)/%.status: formal/%.sby FORCE
 	@command -v sby >/dev/null || { echo "formal: sby not found"; exit 1; }

@@ -66,11 +66,13 @@ Verification not run yet
      - it is measured once every unit runs at the top level, and the
        policers, counters and log are not built yet
    * - formal proofs at the top level
-     - the proofs cover the calendar, the release line and the epoch
-       controller as units. The lowest-index rule of the ACL scan, that
-       every decision belongs to exactly one epoch and that host writes
-       never alter the active epoch are not proved yet. The ACL harness
-       did not finish its induction within the time a CI run allows
+     - the proofs cover the calendar, the release line, the epoch
+       controller and the ACL scan as units. That every decision belongs
+       to exactly one epoch and that host writes never alter the active
+       epoch are not proved on the whole formal build yet. The ACL proof
+       takes about 9 minutes, so it runs with ``make formal-slow`` outside
+       CI, and its cover of a hit among several matching rules is
+       undecided
    * - layout, routed-netlist equivalence and the netlist test from X
      - they belong to a release, which also needs the missing features.
        ``make synth`` was run and met 2.5 ns by its estimate before

@@ -117,7 +117,7 @@ Unit tests
      - arm-walk checksums of the ACL, the IPv4 label table and the trie
        against zlib values from a case file, two walks in a row equal, a
        double error in a shadow trie node reported
-   * - ``fv_calendar``, ``fv_release``, ``fv_epoch_ctrl``
+   * - ``fv_calendar``, ``fv_release``, ``fv_epoch_ctrl``, ``fv_acl_scan``
      - proof harnesses in ``formal/``
      - random stimulus within each harness's environment, with the
        harness's properties run as concurrent assertions, and a run fails
@@ -344,6 +344,19 @@ the ``fv_*`` tests.
      - unit
      - proves
      - engine, depth
+   * - ``acl_lowest`` (``formal/slow``, run by ``make formal-slow``)
+     - ``wg_acl_scan``
+     - a lookup of any key returns, exactly ``AclLat`` cycles after its
+       start, the lowest valid matching rule of the bank it was tagged
+       with; one symbolic word of the active bank never changes between
+       flips, whatever host commands do. Every word read is assumed to
+       decode without error, lookups come at most one a slot after
+       initialization, and flips are at least a drain apart with no
+       command or walk running
+     - smtbmc with boolector, 1 (about 9 minutes, so it is kept out of
+       CI). Its cover of a refused active-bank repair passes at depth 45.
+       The cover of a hit among several matching rules did not finish and
+       has no task, so that trigger is shown only in ``fv_acl_scan``
    * - ``calendar_wait``
      - ``wg_calendar``
      - dispatch only at a boundary, of the head key of the slot's owner
@@ -372,9 +385,8 @@ Not proved yet:
 
 * every decision belongs to exactly one epoch, at the top level;
 * host writes never alter the active epoch, at the top level;
-* the lowest-index rule of the ACL scan and its unchanged active bank; a
-  harness for it was written, but its induction did not finish within the
-  time a CI run allows, so it is not part of ``make formal``;
+* the ACL scan's rules under uncorrectable words (``acl_lowest`` assumes
+  every word decodes without error);
 * one decision per header through the whole pipeline (``release_once``
   proves it for the release line alone).
 

@@ -1,0 +1,15 @@
++incdir+rtl
+rtl/wg_pkg.sv
+rtl/wg_secded_pkg.sv
+rtl/wg_secded_enc.sv
+rtl/wg_secded_dec.sv
+rtl/wg_fakeram_tile.sv
+rtl/wg_ram_1p.sv
+rtl/wg_ecc_ram.sv
+rtl/wg_crc32.sv
+rtl/wg_crc_walk.sv
+rtl/wg_acl_best.sv
+rtl/wg_acl_maint.sv
+rtl/wg_acl_scan.sv
+formal/wg_acl_scan_fv.sv
+dv/unit/fv_acl_scan/tb_fv_acl_scan.sv

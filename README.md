@@ -93,7 +93,8 @@ make ci
 runs lint on both builds (Verilator and slang), the elaboration check for
 latches, loops and undriven or multiply driven nets, the formal proofs, every
 unit and top-level test, and the mutants. `make vtest` runs the tests under
-Verilator, `make model` runs the two protocol models, and `make synth`
-synthesizes the large build; these run outside CI. The specification is
+Verilator, `make model` runs the two protocol models, `make formal-slow`
+runs the ACL scan's proof (about 9 minutes), and `make synth` synthesizes
+the large build; these run outside CI. The specification is
 [doc/interface.rst](doc/interface.rst), and the tools behind each step and
 their versions are listed in [tools/README.rst](tools/README.rst).
