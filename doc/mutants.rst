@@ -286,7 +286,7 @@ Table
      - killed
    * - M22
      - ``wg_lookup_ctl.sv``
-     - 266
+     - 267
      - data
      - ``ctx_d[0].ue = ctx_d[0].ue || fdb_res_i.ue;``
      - ``ctx_d[0].ue = ctx_d[0].ue && fdb_res_i.ue;``

@@ -126,8 +126,7 @@ module wg_lookup_ctl
 
   // The context is passed whole, only its request fields and labels are read
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic acl_key_t build_key(lookup_ctx_t ctx, logic [LabelW-1:0] l2_dst_label,
-                                         logic [LabelW-1:0] ip_dst_label);
+  function automatic acl_key_t build_key(lookup_ctx_t ctx);
     acl_key_t key;
     key = '0;
     if (is_can(ctx.req.kind)) begin
@@ -143,9 +142,9 @@ module wg_lookup_ctl
       key.can.af = ctx.req.can.af;
       key.can.data = ctx.req.can.data[63:40];
     end else begin
-      key.eth.l2_dst_label = l2_dst_label;
+      key.eth.l2_dst_label = ctx.l2_dst_label;
       key.eth.l2_src_label = ctx.l2_src_label;
-      key.eth.ip_dst_label = ip_dst_label;
+      key.eth.ip_dst_label = ctx.ip_dst_label;
       key.eth.ip_src_label = ctx.ip_src_label;
       key.eth.port = ctx.req.port;
       key.eth.kind = ctx.req.kind;
@@ -169,6 +168,7 @@ module wg_lookup_ctl
 
   logic issue_src;
   logic issue_dst;
+  route_sel_e disp_route_sel;
   // Handle and parse flags of the request are not keys
   /* verilator lint_off UNUSEDSIGNAL */
   lookup_req_t dst_req;
@@ -230,9 +230,10 @@ module wg_lookup_ctl
   assign canrt_key_o = {dst_req.port, dst_req.can.ide, dst_req.can.id};
   assign canrt_epoch_o = ctx_q[0].epoch;
 
-  assign trie_start_o = disp_valid_i && (route_select(
+  assign disp_route_sel = route_select(
       disp_req_i.kind, disp_req_i.eth.dst_mac, globals_i[disp_epoch_i].router_mac
-  ) == ROUTE_TRIE);
+  );
+  assign trie_start_o = disp_valid_i && (disp_route_sel == ROUTE_TRIE);
   assign trie_family_o = disp_req_i.kind == KIND_IPV6;
   assign trie_addr_o = disp_req_i.eth.dst_ip;
   assign trie_epoch_o = disp_epoch_i;
@@ -275,7 +276,7 @@ module wg_lookup_ctl
     end
 
     if (phase_i == PhaseAclKey && ctx_q[0].valid) begin
-      acl_key_d = build_key(ctx_d[0], ctx_d[0].l2_dst_label, ctx_d[0].ip_dst_label);
+      acl_key_d = build_key(ctx_d[0]);
     end
 
     if (phase_i == PhaseAclRes && ctx_q[SlotsBeforeAcl].valid) begin
@@ -292,8 +293,7 @@ module wg_lookup_ctl
       ctx_d[0].test = disp_test_i;
       ctx_d[0].epoch = disp_epoch_i;
       ctx_d[0].req = disp_req_i;
-      ctx_d[0].route_sel =
-          route_select(disp_req_i.kind, disp_req_i.eth.dst_mac, globals_i[disp_epoch_i].router_mac);
+      ctx_d[0].route_sel = disp_route_sel;
     end
   end
 
