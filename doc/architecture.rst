@@ -97,8 +97,14 @@ exactly, whatever the data. The constants are in ``wg_pkg``.
      - ACL result registered (``AclLat`` = 28)
    * - t0+44
      - trie result registered (``TrieLat`` = 44)
+   * - t0+36
+     - policer check presented (``OfsPolCheck``)
+   * - t0+45
+     - policer check confirmed or cancelled by resolve (``OfsPolCommit``)
+   * - t0+50
+     - policer outcome registered (``OfsPolResult``)
    * - t0+52
-     - release entry written by resolve (``LookupLat`` = 52)
+     - release entry and decision written by resolve (``LookupLat`` = 52)
 
 A unit that reads a RAM for one lookup does so at offsets that are distinct
 modulo 16, so lookups 16 cycles apart never meet on a RAM, and the cycles left
@@ -534,6 +540,113 @@ Host port
      - saturating event counters per port and per table
    * - ``wg_irq``
      - interrupt status, enable and the level lines
+
+Policers, frame ends and rule counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A policer check rides the lookup pipeline. Lookup control presents it in
+t0 + ``OfsPolCheck`` (36), the cycle after the ACL result, for a traffic
+lookup whose action permits and polices and that has met no uncorrectable
+word so far. The trie's result comes later, so resolve confirms or cancels
+the check in t0 + ``OfsPolCommit`` (45). The policer registers its outcome
+in t0 + ``OfsPolResult`` (50), and resolve merges it into the release write
+of t0 + 52. A decision that turns safe is never policed.
+
+``wg_policer`` holds the configuration of both views in one banked SECDED
+RAM and the shared state (tokens, reserved bytes, last update) in another.
+One read-modify-write pipeline serves checks, frame-end charges, closes,
+the background sweep, host state reads and repairs, with forwarding between
+operations on one policer, so no operation is dropped or waits on another.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``epoch_i``, ``time_i[63:0]``
+     - in
+     - active epoch and timebase (integer ns)
+   * - ``chk_valid_i``, ``chk_i`` (``pol_check_t``)
+     - in
+     - check in t0 + 36, at most one per slot
+   * - ``chk_commit_i``
+     - in
+     - t0 + 45 of a check: 1 applies it, 0 cancels it (refill only)
+   * - ``res_valid_o``, ``res_o`` (``pol_result_t``)
+     - out
+     - t0 + 50 of every check; ``cfg_ue`` makes the decision safe and the
+       check changes nothing
+   * - ``chg_valid_i``, ``chg_ready_o``, ``chg_i`` (``pol_charge_t``)
+     - in/out
+     - frame-end charge or close, taken when both are high
+   * - command port, table 7
+     - in/out
+     - as every table, with ``scrub_en_i``, the walk ports (checksum 7),
+       ``init_done_o``, ``ecc_corr_o``, ``ecc_uncorr_o`` and
+       ``ue_evt_valid_o``, ``ue_evt_o`` (``ue_loc_t``)
+
+``wg_frame_end`` keeps the open-header flag of every Ethernet port and one
+record per release entry. A record learns its outcome from the decision
+(``decision_t``) written beside its release entry, or learns that it has
+none from an overrun, and its end from a frame end, the next header or the
+timeout. Once both are known it sends one charge or close to the policer
+and one update to the rule counters, each through a round-robin arbiter
+over the ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``open_i``, ``hdr_timeout_i[31:0]``
+     - in
+     - ports open; open-header timeout in cycles
+   * - ``hdr_done_i[NumEth]``, ``lost_i[NumEth]``, ``alloc_handle_i[NumEth]``
+     - in
+     - header completion, lost header, and the release handle of the
+       completion cycle
+   * - ``fe_valid_i[NumEth]``, ``fe_bytes_i[NumEth]``
+     - in
+     - frame-end sideband
+   * - ``dec_valid_i``, ``dec_i`` (``decision_t``)
+     - in
+     - outcome of a traffic lookup in t0 + 52
+   * - ``overrun_i[NumEth]``
+     - in
+     - the entry's due cycle passed without a result
+   * - ``chg_valid_o``, ``chg_ready_i``, ``chg_o`` (``pol_charge_t``)
+     - out
+     - to the policer
+   * - ``cnt_valid_o``, ``cnt_ready_i``, ``cnt_o`` (``cnt_update_t``)
+     - out
+     - to the rule counters
+   * - ``fe_orphan_o[NumEth]``, ``fe_missing_o[NumEth]``
+     - out
+     - event counter pulses
+
+``wg_rule_counters`` holds the packet and byte counts in SECDED RAM behind
+one read-modify-write pipeline with forwarding. CAN updates come from the
+decision in t0 + 52 (at most one a slot) and are always taken. Ethernet
+updates come from ``wg_frame_end`` through ``cnt_valid_i``, ``cnt_ready_o``
+and ``cnt_i``. Host commands use the command port of table 8.
+
+Lookup control takes ``max_frame_i`` for the reservation of a frame without
+a length hint and drives ``pol_chk_valid_o`` and ``pol_chk_o``. Resolve takes
+``pol_res_valid_i`` and ``pol_res_i``, drives ``pol_commit_o`` and, beside
+its release write, ``dec_valid_o`` and ``dec_o``.
+
+Log
+~~~
+
+The log turns decisions, overruns, lost headers and uncorrectable words
+found outside lookups into 32-byte records (``log_record_t``), queues them
+in a FIFO of 16 and writes them to the host ring through the AXI4 master.
+Every table reports an uncorrectable word found by scrub, a walk or a
+command on ``ue_evt_valid_o`` and ``ue_evt_o`` (``ue_loc_t``). Several
+ports can report an overrun or a lost header in one cycle, so each port
+holds its own pending event until the record builder takes it.
 
 Top level
 ---------

@@ -1807,12 +1807,9 @@ and late wins over both. The walk's reads of a hashed table count in its
 Policers
 --------
 
-The policers are not built yet (see ``known_issues.rst``). Until they are,
-the ``police`` bit has no effect and ``policer_exceed`` is never set. Each
-policer has a configuration per view (rate ``R``
-in 2^-32 bytes per ns and burst ``B`` in bytes) and one shared state
-(tokens ``T`` in 2^-32 bytes, signed; reserved bytes ``V``; last update
-``U``).
+Each policer has a configuration per view (rate ``R`` in 2^-32 bytes per ns
+and burst ``B`` in bytes) and one shared state (tokens ``T`` in 2^-32
+bytes, signed; reserved bytes ``V``; last update ``U``).
 
 * Refill at time ``t`` (integer ns): ``e = t - U`` if ``t >= U``, else 0,
   capped at 2^24. ``T = min(T + R * e, B * 2^32)`` and ``U = t``. The active
@@ -1831,21 +1828,29 @@ in 2^-32 bytes per ns and burst ``B`` in bytes) and one shared state
   the frame's reservation from ``V``. A frame closed without a frame end
   only subtracts its reservation. ``V`` saturates at 0 on every release.
 * An uncorrectable state word is repaired to an empty bucket before use, so
-  that check exceeds. An uncorrectable configuration word makes the
-  decision safe.
+  that check exceeds. An uncorrectable configuration word read by a check
+  makes the decision safe, and that check changes no state.
 
-The check uses the timebase of a cycle at a fixed offset from the lookup's
-dispatch. A check and a charge of one policer less than 64 cycles apart may
-be applied in either order. Each policer admits within 0.1% of rate times
-time plus burst, or within one maximum frame, whichever is larger.
+A decision with ``reason.safe`` is never policed, whatever the police bit
+of ``SAFE_ACTION``. The check of a lookup dispatched in cycle ``t0`` refills
+with ``time(t0 + 36)``. A charge or close is applied with the time of a
+cycle no earlier than the frame end (or the close) and no earlier than the
+cycle in which the frame's decision is written (``t0 + 52``), and less than
+64 cycles after the later of the two. A check and a charge of one policer
+less than 64 cycles apart may be applied in either order, and refills by
+the sweep may fall anywhere in between. Each policer admits
+within 0.1% of rate times time plus burst, or within one maximum frame,
+whichever is larger.
 
 Rule counters
 -------------
 
 Rule counter ``i`` holds 64-bit packet and byte counts for rule index ``i``.
 An Ethernet frame whose descriptor has ``rule_hit`` adds one packet and its
-frame-end byte count at its frame end. A CAN frame with ``rule_hit`` adds one
-packet and its payload bytes at its decision. Test lookups, overruns, lost
+frame-end byte count at its frame end (applied under the timing rule of a
+charge, see `Policers`_). A CAN frame with ``rule_hit`` adds one packet and
+its payload bytes when its decision is written, ``t0 + 52``, which is before
+its descriptor leaves. Test lookups, overruns, lost
 headers and frames closed without a frame end count nothing. An
 uncorrectable counter word is zeroed, flagged ``invalid`` and then updated.
 Host access to a counter and an update of it are serialized in either order.

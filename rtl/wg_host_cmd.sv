@@ -55,10 +55,8 @@ module wg_host_cmd
   localparam logic [15:0] AddrRsp = 16'h0480;
   localparam logic [15:0] WordMask = 16'hFFC0;
   localparam int unsigned LastShadowTable = 7;  // rule counters are not shadow state
-  localparam int unsigned TableAcl = 0;
   localparam int unsigned TableFirstHash = 1;
   localparam int unsigned TableLastHash = 5;
-  localparam int unsigned TableTrie = 6;
 
   typedef enum logic [2:0] {
     CMD_IDLE   = 3'd0,

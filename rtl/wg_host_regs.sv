@@ -113,7 +113,6 @@ module wg_host_regs
 
   localparam build_cfg_t Cfg = build_cfg(Build);
   localparam int unsigned NumCan = Cfg.num_can;
-  localparam int unsigned NumTableIds = 9;
   localparam int unsigned NumCrc = 9;
   localparam int unsigned CanIdxW = PortW;
   localparam logic [1:0] RespOkay = 2'b00;

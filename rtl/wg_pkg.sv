@@ -536,6 +536,99 @@ package wg_pkg;
     logic [CmdDataW-1:0] data;
   } tbl_rsp_t;
 
+  // POLICERS, FRAME ENDS AND RULE COUNTERS
+  // Offsets from the dispatch cycle t0, like the lookup offsets above.
+
+  localparam int unsigned OfsPolCheck = 36;     // check presented; its refill uses time of this cycle
+  localparam int unsigned OfsPolCommit = 45;    // resolve confirms or cancels the check
+  localparam int unsigned OfsPolResult = 50;    // outcome registered, merged into the release write
+  localparam int unsigned ChargeWindow = 64;    // a check and a charge closer than this apply in either order
+  localparam int unsigned BytesW = 16;
+  localparam int unsigned TokenW = 64;          // signed, 2^-32 bytes
+  localparam int unsigned RateW = 32;           // 2^-32 bytes per ns
+  localparam int unsigned BurstW = 32;          // bytes
+  localparam int unsigned ElapsedCapW = 24;     // refill interval capped at 2^24 ns
+  localparam int unsigned SweepNs = 2 ** 20;    // every policer refilled at least this often
+  localparam int unsigned CounterW = 64;
+  localparam int unsigned NumTableIds = 9;      // ids 0-8, rule counters last
+
+  localparam int unsigned TableAcl = 0;
+  localparam int unsigned TableMacLabel = 1;
+  localparam int unsigned TableIpv4Label = 2;
+  localparam int unsigned TableIpv6Label = 3;
+  localparam int unsigned TableFdb = 4;
+  localparam int unsigned TableCanRoute = 5;
+  localparam int unsigned TableTrie = 6;
+  localparam int unsigned TablePolicer = 7;
+  localparam int unsigned TableCounter = 8;
+
+  // Check of one lookup, from lookup control in t0 + OfsPolCheck
+  typedef struct packed {
+    logic [PolicerW-1:0] policer;
+    logic view;                       // epoch tag, selects the configuration bank
+    logic can;                        // tokens take the payload at once
+    logic [BytesW-1:0] bytes;         // CAN payload, or the Ethernet reservation
+  } pol_check_t;
+
+  typedef struct packed {
+    logic admit;
+    logic cfg_ue;                     // configuration word uncorrectable, decision safe
+  } pol_result_t;
+
+  // Frame-end charge or close of an admitted Ethernet frame
+  typedef struct packed {
+    logic [PolicerW-1:0] policer;
+    logic with_bytes;                 // frame end seen, tokens take the byte count
+    logic [BytesW-1:0] bytes;         // frame-end byte count
+    logic [BytesW-1:0] reserve;       // reservation released
+  } pol_charge_t;
+
+  typedef struct packed {
+    logic [RuleW-1:0] rule;
+    logic [BytesW-1:0] bytes;
+  } cnt_update_t;
+
+  // Outcome of one traffic lookup, beside its release write in t0 + LookupLat
+  typedef struct packed {
+    logic [PortW-1:0] port;
+    logic [HandleW-1:0] handle;
+    desc_t desc;
+    acl_key_t key;
+    action_t action;                  // action applied, safe action included
+    logic charged;                    // admitted by a committed check, holds a reservation
+    logic [PolicerW-1:0] policer;
+    logic [BytesW-1:0] reserve;
+    logic [BytesW-1:0] can_bytes;     // payload of a CAN frame
+  } decision_t;
+
+  // LOG
+
+  typedef enum logic [7:0] {
+    LOG_DENY    = 8'd1,
+    LOG_EXCEED  = 8'd2,
+    LOG_SAFE    = 8'd3,
+    LOG_OVERRUN = 8'd4,
+    LOG_LOST    = 8'd5,
+    LOG_UE      = 8'd6
+  } log_cause_e;
+
+  // 32-byte record, byte 0 in [7:0]
+  typedef struct packed {
+    logic [31:0] action;
+    logic [7:0] flags;                // [5] no_match [4] policer_exceed [3] safe [2] rule_hit [1] permit [0] epoch
+    log_cause_e cause;
+    logic [7:0] rule;
+    logic [7:0] port;
+    logic [KeyW-1:0] key;             // uncorrectable word: [31:16] index, [15:8] target, [7:0] table
+    logic [TimeW-1:0] time_ns;
+  } log_record_t;
+
+  // Uncorrectable word found by scrub, a walk or a command, never by a lookup
+  typedef struct packed {
+    logic [3:0] target;
+    logic [CmdIndexW-1:0] index;
+  } ue_loc_t;
+
   // INTERRUPT CAUSES
 
   typedef enum int unsigned {

@@ -78,13 +78,6 @@ module wg_top
 
   localparam build_cfg_t Cfg = build_cfg(Build);
   localparam int unsigned NumTables = 7;
-  localparam int unsigned TableAcl = 0;
-  localparam int unsigned TableMacLabel = 1;
-  localparam int unsigned TableIpv4Label = 2;
-  localparam int unsigned TableIpv6Label = 3;
-  localparam int unsigned TableFdb = 4;
-  localparam int unsigned TableCanRoute = 5;
-  localparam int unsigned TableTrie = 6;
 
   // RESET AND OPEN
 
