@@ -212,7 +212,8 @@ MODEL_SWITCHES := \
   hash_move:PathMayRevisit \
   hash_move:ExecuteForward \
   hash_move:ScrubAtomic \
-  hash_move:MovesDuringWalk
+  hash_move:MovesDuringWalk \
+  hash_move:ClearBeforeWrite
 MODEL_TIMEOUT ?= 300
 
 model:

@@ -240,8 +240,11 @@ planned name is the one used in ``verification.rst``.
      - A kick path executed from the new key's end overwrote each victim
        before it had moved, so a lookup of that key missed.
      - high
-     - The path is executed from its free end backward.
-     - unit test ``hash_cuckoo`` (lookups checked during every move)
+     - The path is executed from its free end backward, and each move
+       writes the new place before it frees the old one.
+     - unit test ``hash_cuckoo`` (lookups of the moved key in every state
+       of a move, two copies seen between its two writes); ``make model``
+       with ``ExecuteForward`` or ``ClearBeforeWrite``
    * - H3
      - A scrub read a bucket, an insert wrote it, and the scrub's write-back
        restored the old word, so the inserted entry was lost.

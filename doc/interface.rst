@@ -1617,11 +1617,12 @@ and holds at most 8 kicks. When the walk from one home bucket fails, it is
 tried once from the other. A search that meets an uncorrectable word in a
 bucket without a free slot ends with ``ST_UE``, because that word could
 belong to the path. A found path is executed from its free end backward.
-Each move writes the entry into its new place and frees the old place in
-one cycle. The two places lie in different ways, which a lookup reads in
-the same cycle, so a lookup finds the entry exactly once before and after
-the move. A moved entry keeps both bits, and every entry stays in a slot
-that its own lookups read. Once a home slot is free, the
+Each move writes the entry into its new place and frees the old place in a
+later cycle. A lookup that reads the RAMs between the two writes finds two
+identical copies of the entry and returns it once, as a hit without
+``ue``. A lookup before or after the move finds it once. A moved entry
+keeps both bits, and every entry stays in a slot that its own lookups
+read. Once a home slot is free, the
 insert is decided again as above. A move that finds a word gone
 uncorrectable since the search stops with ``ST_UE``. The moves already
 made stay, each of them whole, and the key is not inserted.

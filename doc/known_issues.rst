@@ -46,13 +46,6 @@ Departures from the specification or the requirements
      - four entries are far below the size of a RAM, so the stash is kept
        in flops, which the SECDED wrappers do not cover. A stash upset is
        neither corrected nor reported
-   * - a cuckoo move writes the entry's new place and frees its old place
-       in one cycle, where the requirements describe the new place being
-       written before the old one is cleared
-     - the two places are in different ways, which a lookup reads in one
-       cycle, so a lookup still finds the entry exactly once. This
-       departs from the wording only, and the requirement that no lookup
-       misses a present entry is kept
 
 Verification not run yet
 ------------------------

@@ -100,7 +100,10 @@ Unit tests
      - ``wg_hash_table`` kick paths
      - inserts that need kicks, a path that revisits a slot, an
        uncorrectable word on a path, reset during moves, a full table;
-       lookups checked during every move
+       lookups checked during every move, with lookups of the moved key
+       read in each state of a move (both copies stored between the
+       write of the new place and the clear of the old one) and lookups
+       of stash keys beside moves
    * - ``acl_scan``, ``acl_scan_large``
      - ``wg_acl_scan``
      - lowest-index match, boot image, uncorrectable rows before, at and
@@ -418,7 +421,8 @@ These runs were made on the current tree with eight cores.
        The whole run took 423 s on 8 cores
 
 ``make model`` passed outside CI (epoch model 147,776 states, hash-move
-model 2,421,432 states). ``make synth-units`` and ``make synth`` were run
+model 2,821,320 states, each switch of the hash-move model with its
+counterexample; the epoch model was last run before the two-step moves). ``make synth-units`` and ``make synth`` were run
 once, and every unit and the whole large build met 2.5 ns by the estimate
 before placement. Not run: ``vtest`` over every test, coverage, the netlist
 checks and layout.

@@ -4,7 +4,9 @@
 -- Each rule is one cycle of the table's maintenance sequencer or of the
 -- epoch controller. Lookups read both ways and the stash in one cycle, so a
 -- lookup is the invariant "every key of a view is found with its result",
--- checked in every state for both views.
+-- checked in every state for both views. A move writes the new place in one
+-- cycle and clears the old place in a later one, so a lookup in between
+-- finds two copies of one entry and must take them as one.
 --
 -- Size: 2 ways of 2 buckets of 1 slot and a 1-entry stash. With a single
 -- bucket a way every key has the same two homes, so a free slot is always
@@ -30,6 +32,7 @@ const
   ExecuteForward: false;        -- path executed from the new key's end
   ScrubAtomic: true;            -- no write between a scrub read and its write-back
   MovesDuringWalk: false;       -- moves run in WALK and ARMED
+  ClearBeforeWrite: false;      -- a move frees the old place before writing the new one
 
 type
   key_t: 0..NumKeys-1;
@@ -69,6 +72,7 @@ var
   path_entry: array [0..MaxKicks] of entry_rec;         -- as read by the search
   plen: plen_t;
   step: plen_t;
+  half_done: boolean;           -- first of the two writes of the current move made
 
   -- scrub
   scrub_busy: boolean;
@@ -157,6 +161,7 @@ begin
   undefine path_entry;
   undefine plen;
   undefine step;
+  undefine half_done;
 end;
 
 -- HOST COMMANDS
@@ -228,11 +233,16 @@ end;
 rule "search finds free end"
   engine = E_SEARCH & !path_entry[plen - 1].full
 ==>
-  engine := E_EXEC;
-  if ExecuteForward then
-    step := 1;
+  if plen = 1 then
+    engine := E_COMMIT;
   else
-    step := plen - 1;
+    engine := E_EXEC;
+    half_done := false;
+    if ExecuteForward then
+      step := 1;
+    else
+      step := plen - 1;
+    endif;
   endif;
 end;
 
@@ -242,29 +252,53 @@ rule "search fails, table full"
   clear_engine();
 end;
 
--- Backward: the entry read at path[i-1] is written to path[i], newest
--- place first, so each moved entry is written before its old place is
--- overwritten. A moved entry keeps both bits.
-rule "move writes one place"
-  engine = E_EXEC & may_write() & moves_allowed()
+-- Backward: the entry read at path[step-1] is written to path[step],
+-- newest place first, and its old place is freed in a later cycle, so each
+-- moved entry is written before its old place is overwritten or freed. A
+-- moved entry keeps both bits.
+procedure write_new_place();
+begin
+  table[path[step]] := path_entry[step - 1];
+end;
+
+procedure free_old_place();
+begin
+  make_empty(table[path[step - 1]]);
+end;
+
+rule "move makes its first write"
+  engine = E_EXEC & may_write() & moves_allowed() & !half_done
 ==>
+  if ClearBeforeWrite then
+    free_old_place();
+  else
+    write_new_place();
+  endif;
+  half_done := true;
+end;
+
+rule "move makes its second write"
+  engine = E_EXEC & may_write() & moves_allowed() & half_done
+==>
+  if ClearBeforeWrite then
+    write_new_place();
+  else
+    free_old_place();
+  endif;
+  half_done := false;
   if ExecuteForward then
-    if step < plen then
-      table[path[step]] := path_entry[step - 1];
-      step := step + 1;
-    endif;
+    step := step + 1;
     if step = plen then
       engine := E_COMMIT;
       undefine step;
+      undefine half_done;
     endif;
   else
-    if step > 0 then
-      table[path[step]] := path_entry[step - 1];
-      step := step - 1;
-    endif;
+    step := step - 1;
     if step = 0 then
       engine := E_COMMIT;
       undefine step;
+      undefine half_done;
     endif;
   endif;
 end;
@@ -404,6 +438,11 @@ invariant "lookup finds no entry its view does not hold"
   forall p: place_t do forall v: view_t do
     table[p].full -> (table[p].member[v] ->
       (ghost[table[p].key][v].present & table[p].result = ghost[table[p].key][v].result))
+  endforall endforall;
+
+invariant "two places a key and view at most, during a move"
+  forall k: key_t do forall v: view_t do
+    copies(k, v) <= 2
   endforall endforall;
 
 invariant "one place a key and view once the engine is idle"

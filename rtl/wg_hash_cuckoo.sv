@@ -61,7 +61,8 @@ module wg_hash_cuckoo #(
     CKO_MOVE_WAIT  = 4'd5,
     CKO_MOVE_CHECK = 4'd6,
     CKO_MOVE_WRITE = 4'd7,
-    CKO_DONE       = 4'd8
+    CKO_MOVE_CLEAR = 4'd8,
+    CKO_DONE       = 4'd9
   } cko_state_e;
 
   // STATE
@@ -116,9 +117,11 @@ module wg_hash_cuckoo #(
 
   logic capture;
   logic write_grant;
+  logic clear_grant;
 
   assign capture = (wait_q == '0) && ((state_q == CKO_WAIT) || (state_q == CKO_MOVE_WAIT));
   assign write_grant = (state_q == CKO_MOVE_WRITE) && grant_i;
+  assign clear_grant = (state_q == CKO_MOVE_CLEAR) && grant_i;
 
   // VICTIM HASH
 
@@ -286,6 +289,12 @@ module wg_hash_cuckoo #(
 
       CKO_MOVE_WRITE: begin
         if (grant_i) begin
+          state_d = CKO_MOVE_CLEAR;
+        end
+      end
+
+      CKO_MOVE_CLEAR: begin
+        if (grant_i) begin
           if (step_q == '0) begin
             status_d = ST_OK;
             state_d  = CKO_DONE;
@@ -369,9 +378,9 @@ module wg_hash_cuckoo #(
   end
 
   // RAM PORT
-  // A move writes the entry into its new place and frees the old one in the
-  // same cycle. The two places are in different ways, and a lookup reads both
-  // ways in one cycle, so it meets the entry exactly once before and after.
+  // A move writes the entry into its new place first and frees the old place
+  // in a later cycle. A lookup in between reads two identical copies, and one
+  // read before or after meets exactly one.
 
   always_comb begin
     ram_req_o = '0;
@@ -390,13 +399,17 @@ module wg_hash_cuckoo #(
         ram_addr_o[target_q.way] = target_q.bucket;
       end
       CKO_MOVE_WRITE: begin
-        ram_req_o = {NumWays{grant_i}};
+        ram_req_o[target_q.way] = grant_i;
         ram_we_o = 1'b1;
-        ram_addr_o[source_q.way] = source_q.bucket;
         ram_addr_o[target_q.way] = target_q.bucket;
-        ram_entry_we_o[source_q.way][source_q.slot] = 1'b1;
         ram_entry_we_o[target_q.way][target_q.slot] = 1'b1;
         ram_wdata_o[target_q.way][target_q.slot] = moved_q;
+      end
+      CKO_MOVE_CLEAR: begin
+        ram_req_o[source_q.way] = grant_i;
+        ram_we_o = 1'b1;
+        ram_addr_o[source_q.way] = source_q.bucket;
+        ram_entry_we_o[source_q.way][source_q.slot] = 1'b1;
       end
       default: begin
       end
@@ -421,6 +434,8 @@ module wg_hash_cuckoo #(
   `WG_ASSERT(move_into_free_slot_a, (state_q == CKO_MOVE_CHECK) |-> target_free_q || target_ue_q)
   `WG_ASSERT(move_to_alternate_a,
              (state_q == CKO_MOVE_WRITE) |-> victim_index[target_q.way] == target_q.bucket)
-  `WG_ASSERT(move_whole_a, write_grant |-> $countones(ram_entry_we_o) == 2)
+  `WG_ASSERT(move_one_place_a, write_grant || clear_grant |-> $countones(ram_entry_we_o) == 1)
+  `WG_ASSERT(clear_after_write_a, clear_grant |-> $past(state_q)
+                                  inside {CKO_MOVE_WRITE, CKO_MOVE_CLEAR})
 
 endmodule

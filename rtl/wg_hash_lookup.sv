@@ -173,9 +173,24 @@ module wg_hash_lookup #(
   assign res_o = res_q;
 
   // ASSERTIONS
-  // A key sits in a view at most once, so a lookup matches one entry at most.
+  // A key sits in a view at most once, except between the two writes of a
+  // move, when both places hold the same entry. The AND-OR then still gives
+  // that entry's result.
 
-  `WG_ASSERT(one_match_a, valid4_q |-> $onehot0({ram_match4, stash_hit4_q}))
+  logic [RamEntries-1:0] ram_agree4;
+
+  always_comb begin
+    for (int unsigned way = 0; way < NumWays; way++) begin
+      for (int unsigned slot = 0; slot < BucketEntries; slot++) begin
+        ram_agree4[way*BucketEntries+slot] = !ram_match4[way*BucketEntries+slot] ||
+            (ram_rdata_i[way][slot][KeyW+:ResW] == ram_result4);
+      end
+    end
+  end
+
+  `WG_ASSERT(two_copies_at_most_a, valid4_q |-> $countones({ram_match4, stash_hit4_q}) <= 2)
+  `WG_ASSERT(copies_agree_a, valid4_q |-> &ram_agree4)
+  `WG_ASSERT(stash_only_alone_a, valid4_q && stash_hit4_q |-> !(|ram_match4))
   `WG_ASSERT(one_stash_match_a, valid2_q |-> $onehot0(stash_match2))
   `WG_ASSERT(exact_latency_a, lkp_valid_i |-> ##(HashLat) res_valid_o)
   `WG_ASSERT(result_has_lookup_a, res_valid_o |-> $past(lkp_valid_i, HashLat))

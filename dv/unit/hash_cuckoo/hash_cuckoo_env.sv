@@ -306,9 +306,13 @@ module hash_cuckoo_env #(
               issue_lookup(pick_key(), 1'($urandom));
             end
           end
-          // Three cycles in four, so maintenance runs on what is left
+          // Three cycles in four, so maintenance runs on what is left. During
+          // a move half of them look for the entry being moved.
           LKP_DENSE: begin
-            if ($urandom_range(3, 0) != 0) issue_lookup(pick_key(), 1'($urandom));
+            if ($urandom_range(3, 0) != 0) begin
+              if (in_move() && $urandom_range(1, 0) == 0) issue_lookup(move_key(), 1'($urandom));
+              else issue_lookup(pick_key(), 1'($urandom));
+            end
           end
           default: begin
           end
@@ -390,7 +394,8 @@ module hash_cuckoo_env #(
 
   // PRESENCE CHECK
   // After every clock edge each hot key of the model sits exactly once among
-  // its two buckets and the stash, as stored.
+  // its two buckets and the stash, as stored, or twice while its move clears
+  // the old place.
 
   bit   presence_on = 1'b0;
   key_t presence_skip;  // poisoned entry
@@ -417,12 +422,66 @@ module hash_cuckoo_env #(
     if (rst_n && presence_on) begin
       foreach (hot[index]) begin
         if (model_has(hot[index]) && !(poison_on && hot[index] == presence_skip)) begin
-          if (stored_count(hot[index]) != 1) begin
+          if (stored_count(hot[index]) != 1 && !(int'(dut.u_maint.u_cuckoo.state_q) == MoveClear &&
+                                                  hot[index] == move_key() &&
+                                                  stored_count(hot[index]) == 2)) begin
             fail($sformatf("key %0h stored %0d times", hot[index], stored_count(hot[index])));
           end
           presence_checks++;
         end
       end
+    end
+  end
+
+  // MOVE MONITOR
+  // A move reads both places, writes the new one and clears the old one in a
+  // later cycle. Lookups of the moved key must read the RAMs in every state
+  // of a move, the two-copy state included, and lookups of stash keys must
+  // run beside moves too.
+
+  localparam int unsigned MoveRead = 4;
+  localparam int unsigned MoveClear = 8;
+
+  int unsigned move_cover[MoveRead:MoveClear];
+  int unsigned stash_beside_move = 0;
+  int unsigned copies_seen = 0;
+
+  function automatic bit in_move();
+    int unsigned state;
+    state = int'(dut.u_maint.u_cuckoo.state_q);
+    return state >= MoveRead && state <= MoveClear;
+  endfunction
+
+  function automatic key_t move_key();
+    if (int'(dut.u_maint.u_cuckoo.state_q) >= MoveRead + 2) return dut.u_maint.u_cuckoo.moved_q.key;
+    return get_word(
+        dut.u_maint.u_cuckoo.source_q.way,
+        dut.u_maint.u_cuckoo.source_q.slot,
+        dut.u_maint.u_cuckoo.source_q.bucket
+    ) [KeyW-1:0];
+  endfunction
+
+  function automatic bit in_stash(key_t key);
+    for (int unsigned entry = 0; entry < 4; entry++) begin
+      logic [WordW-1:0] word;
+      word = stash_word(entry);
+      if (word[WordW-1-:2] != 2'b00 && word[KeyW-1:0] == key) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  initial foreach (move_cover[state]) move_cover[state] = 0;
+
+  always @(negedge clk) begin
+    if (rst_n && dut.u_lookup.valid2_q && in_move()) begin
+      if (dut.u_lookup.key2_q == move_key()) begin
+        move_cover[int'(dut.u_maint.u_cuckoo.state_q)]++;
+        if (int'(dut.u_maint.u_cuckoo.state_q) == MoveClear) begin
+          if (stored_count(move_key()) != 2) fail("no second copy while a move clears");
+          copies_seen++;
+        end
+      end
+      if (in_stash(dut.u_lookup.key2_q)) stash_beside_move++;
     end
   end
 
@@ -1076,6 +1135,12 @@ module hash_cuckoo_env #(
     fill_case();
     wait_cycles(2 * HashLat);
     if (pending.size() != 0) fail("lookups left without result");
+    foreach (move_cover[state]) begin
+      if (move_cover[state] == 0) fail($sformatf("no lookup of a moved key in move state %0d", state));
+    end
+    if (stash_beside_move == 0) fail("no lookup of a stash key beside a move");
+    $display("%s: moved-key lookups by move state %p, %0d saw two copies, %0d stash keys beside moves",
+             Name, move_cover, copies_seen, stash_beside_move);
     $display("%s: %0d lookups checked, %0d presence checks, %0d searches, %0d moves", Name,
              checked_lookups, presence_checks, searches, moves);
     done = 1'b1;
