@@ -242,7 +242,10 @@ mapping of the large build is:
      - 8
 
 The large build holds 410 macro tiles. The hashed stash, the trie roots and
-the globals are flops.
+the globals are flops. Each stash entry is stored with its SECDED check
+bits. A lookup samples the stash code words in its RAM read cycle, decodes
+them in the next cycle and compares them beside the RAM words, so the stash
+path has the depth of a RAM read and the lookup latency stays the same.
 
 Units and their signals
 -----------------------

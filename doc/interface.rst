@@ -1404,9 +1404,9 @@ Each table counts its ECC events as follows.
 
 * ACL: scrub alone counts, once per word and pass. A corrected word is
   written back. Lookups and commands count nothing.
-* Hashed tables: every read of a bucket pair (lookup, command or scrub)
-  counts one event of each kind that any of its eight words showed. The
-  stash has no code and counts nothing.
+* Hashed tables: every read of a bucket pair (lookup, command, walk or
+  scrub) also reads the four stash entries, and it counts one event of each
+  kind that any of its eight words or four stash entries showed.
 * Trie: ``ECC_CORR`` counts the words that scrub writes back corrected.
   ``ECC_UNCORR`` counts the uncorrectable words read by scrub and by
   lookups.
@@ -1577,8 +1577,11 @@ Status:
   uncorrectable.
 
 Hashed tables hold two ways of 4-entry buckets and a 4-entry stash. Each
-bucket entry is one SECDED word. The stash is held in flops without a
-code. Slot
+bucket entry and each stash entry is one SECDED word. A single-bit error is
+corrected on every read and written back by scrub, which writes back the
+stash with every bucket pair. A stash entry with a double-bit error is an
+uncorrectable word like a bucket word, and every lookup and every command
+reads the whole stash. Slot
 ``s`` is way 0 for ``s < 4B``, way 1 for ``4B <= s < 8B`` and the stash for
 ``8B <= s < 8B + 4``, with ``B`` buckets per way and four slots a bucket.
 The bucket of a key in way ``w`` is an H3 hash: index bit ``r`` is the

@@ -35,17 +35,7 @@ Features not built yet
 Departures from the specification or the requirements
 -----------------------------------------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - issue
-     - reason
-   * - the stash of each hashed table is four entries of flops without
-       SECDED, although the requirements ask for SECDED on all table
-       memories
-     - four entries are far below the size of a RAM, so the stash is kept
-       in flops, which the SECDED wrappers do not cover. A stash upset is
-       neither corrected nor reported
+None are known.
 
 Verification not run yet
 ------------------------

@@ -94,8 +94,11 @@ Unit tests
      - ``wg_hash_table``
      - lookups in both views against a view model, the insert cases,
        delete, find, SYNC, slot reads, ``ST_FULL``, ECC events of lookups
-       and scrub, uncorrectable words kept through scrub and SYNC, small
-       and large builds
+       and scrub, uncorrectable words kept through scrub and SYNC, stash
+       bits flipped through a force on its flops (a single-bit error
+       corrected, counted and written back by scrub, a double-bit error
+       seen by lookups, reads, inserts and finds and kept through scrub and
+       SYNC), small and large builds
    * - ``hash_cuckoo``
      - ``wg_hash_table`` kick paths
      - inserts that need kicks, a path that revisits a slot, an

@@ -6,7 +6,8 @@ module wg_hash_lookup #(
     parameter  int unsigned NumWays       = 2,
     parameter  int unsigned BucketEntries = 4,
     parameter  int unsigned StashEntries  = 4,
-    localparam int unsigned EntryW        = KeyW + ResW + 2
+    localparam int unsigned EntryW        = KeyW + ResW + 2,
+    localparam int unsigned StashCodeW    = wg_secded_pkg::secded_code_bits(EntryW)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -15,7 +16,9 @@ module wg_hash_lookup #(
     input logic [KeyW-1:0] lkp_key_i,
     input logic            lkp_epoch_i,
 
-    input logic [StashEntries-1:0][EntryW-1:0] stash_i,
+    input  logic [StashEntries-1:0][StashCodeW-1:0] stash_i,
+    output logic                                    stash_single_o,
+    output logic                                    stash_double_o,
 
     output logic                                              ram_req_o,
     output logic [NumWays-1:0][       IndexW-1:0]             ram_addr_o,
@@ -59,13 +62,16 @@ module wg_hash_lookup #(
   logic [KeyW-1:0] key4_q;
   logic epoch3_q;
   logic epoch4_q;
-  logic stash_hit2;
-  logic stash_hit3_q;
-  logic stash_hit4_q;
-  logic [ResW-1:0] stash_result2;
-  logic [ResW-1:0] stash_result3_q;
-  logic [ResW-1:0] stash_result4_q;
-  logic [StashEntries-1:0] stash_match2;
+  logic [StashEntries-1:0][StashCodeW-1:0] stash3_q;
+  entry_t [StashEntries-1:0] stash3;
+  entry_t [StashEntries-1:0] stash4_q;
+  logic [StashEntries-1:0] stash_single3;
+  logic [StashEntries-1:0] stash_double3;
+  logic [StashEntries-1:0] stash_single4_q;
+  logic [StashEntries-1:0] stash_double4_q;
+  logic [StashEntries-1:0] stash_match4;
+  logic stash_hit4;
+  logic [ResW-1:0] stash_result4;
 
   // STAGE 5: RESULT
 
@@ -106,21 +112,34 @@ module wg_hash_lookup #(
     );
   end
 
+  // STASH DECODE
+  // The stash code words are sampled in the RAM read cycle, so a lookup sees
+  // the stash and both ways as they stood in one cycle. They are decoded in
+  // the next cycle and compared beside the RAM words, like a third way.
+
+  for (genvar slot = 0; slot < StashEntries; slot++) begin : gen_stash_dec
+    wg_secded_dec #(
+        .DataW(EntryW)
+    ) u_dec (
+        .code_i  (stash3_q[slot]),
+        .data_o  (stash3[slot]),
+        .single_o(stash_single3[slot]),
+        .double_o(stash_double3[slot])
+    );
+  end
+
   // STASH COMPARE
-  // The stash is sampled in the RAM read cycle, so a lookup sees the stash and
-  // both ways as they stood in one cycle.
 
   always_comb begin
-    stash_result2 = '0;
+    stash_result4 = '0;
     for (int unsigned slot = 0; slot < StashEntries; slot++) begin
-      entry_t entry;
-      entry = entry_t'(stash_i[slot]);
-      stash_match2[slot] = entry.view[epoch2_q] && (entry.key == key2_q);
-      stash_result2 |= stash_match2[slot] ? entry.result : '0;
+      stash_match4[slot] = !stash_double4_q[slot] && stash4_q[slot].view[epoch4_q] &&
+          (stash4_q[slot].key == key4_q);
+      stash_result4 |= stash_match4[slot] ? stash4_q[slot].result : '0;
     end
   end
 
-  assign stash_hit2 = |stash_match2;
+  assign stash_hit4 = |stash_match4;
 
   // BUCKET COMPARE
 
@@ -140,9 +159,9 @@ module wg_hash_lookup #(
 
   always_comb begin
     res_d = '0;
-    res_d.ue = |ram_double_i;
-    res_d.hit = !res_d.ue && ((|ram_match4) || stash_hit4_q);
-    res_d.result = RouteResW'((|ram_match4) ? ram_result4 : stash_result4_q);
+    res_d.ue = (|ram_double_i) || (|stash_double4_q);
+    res_d.hit = !res_d.ue && ((|ram_match4) || stash_hit4);
+    res_d.result = RouteResW'((|ram_match4) ? ram_result4 : stash_result4);
     if (!res_d.hit) begin
       res_d.result = '0;
     end
@@ -158,14 +177,25 @@ module wg_hash_lookup #(
     addr2_q <= addr1;
     key3_q <= key2_q;
     epoch3_q <= epoch2_q;
-    stash_hit3_q <= stash_hit2;
-    stash_result3_q <= stash_result2;
+    stash3_q <= stash_i;
     key4_q <= key3_q;
     epoch4_q <= epoch3_q;
-    stash_hit4_q <= stash_hit3_q;
-    stash_result4_q <= stash_result3_q;
+    stash4_q <= stash3;
     res_q <= res_d;
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stash_single4_q <= '0;
+      stash_double4_q <= '0;
+    end else begin
+      stash_single4_q <= valid3_q ? stash_single3 : '0;
+      stash_double4_q <= valid3_q ? stash_double3 : '0;
+    end
+  end
+
+  assign stash_single_o = |stash_single4_q;
+  assign stash_double_o = |stash_double4_q;
 
   assign ram_req_o = valid2_q;
   assign ram_addr_o = addr2_q;
@@ -188,10 +218,11 @@ module wg_hash_lookup #(
     end
   end
 
-  `WG_ASSERT(two_copies_at_most_a, valid4_q |-> $countones({ram_match4, stash_hit4_q}) <= 2)
+  `WG_ASSERT(two_copies_at_most_a, valid4_q |-> $countones({ram_match4, stash_hit4}) <= 2)
   `WG_ASSERT(copies_agree_a, valid4_q |-> &ram_agree4)
-  `WG_ASSERT(stash_only_alone_a, valid4_q && stash_hit4_q |-> !(|ram_match4))
-  `WG_ASSERT(one_stash_match_a, valid2_q |-> $onehot0(stash_match2))
+  `WG_ASSERT(stash_only_alone_a, valid4_q && stash_hit4 |-> !(|ram_match4))
+  `WG_ASSERT(one_stash_match_a, valid4_q |-> $onehot0(stash_match4))
+  `WG_ASSERT(stash_flags_with_lookup_a, stash_single_o || stash_double_o |-> valid4_q)
   `WG_ASSERT(exact_latency_a, lkp_valid_i |-> ##(HashLat) res_valid_o)
   `WG_ASSERT(result_has_lookup_a, res_valid_o |-> $past(lkp_valid_i, HashLat))
 

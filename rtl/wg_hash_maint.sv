@@ -7,7 +7,8 @@ module wg_hash_maint #(
     parameter  int unsigned BucketEntries = 4,
     parameter  int unsigned StashEntries  = 4,
     localparam int unsigned IndexW        = $clog2(Buckets),
-    localparam int unsigned EntryW        = KeyW + ResW + 2
+    localparam int unsigned EntryW        = KeyW + ResW + 2,
+    localparam int unsigned StashCodeW    = wg_secded_pkg::secded_code_bits(EntryW)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,7 +33,10 @@ module wg_hash_maint #(
     input  logic [NumWays-1:0][BucketEntries-1:0]             ram_double_i,
     input  logic [NumWays-1:0][BucketEntries-1:0][EntryW-1:0] ram_rdata_i,
 
-    output logic [StashEntries-1:0][EntryW-1:0] stash_o,
+    // Stash code words, and the stash's ECC flags of a maintenance read
+    output logic [StashEntries-1:0][StashCodeW-1:0] stash_o,
+    output logic                                    stash_single_o,
+    output logic                                    stash_double_o,
 
     // Checksum walk of the shadow view
     input  logic                    walk_start_i,
@@ -109,7 +113,7 @@ module wg_hash_maint #(
   logic sync_adding_d;
   logic moved_q;  // insert already made room once
   logic moved_d;
-  logic [StashEntries-1:0][EntryW-1:0] stash_q;
+  logic [StashEntries-1:0][StashCodeW-1:0] stash_q;
   logic walk_run_q;  // buckets left
   logic walk_busy_q;  // started and not done
   logic walk_stale_q;  // a bucket step of an abandoned walk is still running
@@ -133,13 +137,13 @@ module wg_hash_maint #(
 
   entry_t [NumCand-1:0] cand_q;
   logic [NumCand-1:0][1:0] orig_view_q;
-  logic [RamEntries-1:0] single_q;
-  logic [RamEntries-1:0] double_q;
+  logic [NumCand-1:0] single_q;
+  logic [NumCand-1:0] double_q;
   logic [NumCand-1:0] key_eq_q;
   logic [NumCand-1:0] result_eq_q;
   logic [NumCand-1:0] free_q;
   logic [NumCand-1:0] write_q;
-  logic [NumCand-1:0] word_good;  // stash flops carry no code
+  logic [NumCand-1:0] word_good;
 
   // PLAN
 
@@ -162,7 +166,34 @@ module wg_hash_maint #(
   assign write_grant = (state_q == MNT_WRITE) && grant_i;
   assign capture = (state_q == MNT_WAIT) && (wait_q == '0);
   assign last_bucket = bucket_q == LastBucket;
-  assign word_good = {{StashEntries{1'b1}}, ~double_q};
+  assign word_good = ~double_q;
+
+  // STASH CODE
+  // Each stash entry is stored with its SECDED check bits, decoded on every
+  // read and encoded again on every write.
+
+  entry_t [StashEntries-1:0] stash_data;
+  logic [StashEntries-1:0] stash_single;
+  logic [StashEntries-1:0] stash_double;
+  logic [StashEntries-1:0][StashCodeW-1:0] stash_wcode;
+
+  for (genvar slot = 0; slot < StashEntries; slot++) begin : gen_stash
+    wg_secded_dec #(
+        .DataW(EntryW)
+    ) u_dec (
+        .code_i  (stash_q[slot]),
+        .data_o  (stash_data[slot]),
+        .single_o(stash_single[slot]),
+        .double_o(stash_double[slot])
+    );
+
+    wg_secded_enc #(
+        .DataW(EntryW)
+    ) u_enc (
+        .data_i(cand_q[RamEntries+slot]),
+        .code_o(stash_wcode[slot])
+    );
+  end
 
   // KICK PATHS
   // An insert that finds its buckets and the stash full hands over to the
@@ -225,15 +256,14 @@ module wg_hash_maint #(
   logic [IndexW-1:0] index_bucket;
   logic [CandW-1:0] index_cand;
   logic [StashW-1:0] index_stash_slot;
-  entry_t index_stash_entry;
 
   assign cmd_index = cmd_i.index;
   assign index_bad = cmd_index >= CmdIndexW'(TotalSlots);
   assign index_stash = cmd_index >= CmdIndexW'(RamSlots);
   assign index_bucket = cmd_index[EntrySelW+:IndexW];
   assign index_stash_slot = cmd_index[StashW-1:0];
-  assign index_cand = CandW'({cmd_index[EntrySelW+IndexW], cmd_index[EntrySelW-1:0]});
-  assign index_stash_entry = entry_t'(stash_q[index_stash_slot]);
+  assign index_cand = index_stash ? CandW'(RamEntries + int'(index_stash_slot)) :
+      CandW'({cmd_index[EntrySelW+IndexW], cmd_index[EntrySelW-1:0]});
 
   function automatic logic [CmdDataW-1:0] entry_data(entry_t entry);
     logic [CmdDataW-1:0] data;
@@ -379,7 +409,7 @@ module wg_hash_maint #(
       end
 
       JOB_INDEX: begin
-        if (double_q[sel_q[$clog2(RamEntries)-1:0]]) begin
+        if (double_q[sel_q]) begin
           plan_status = ST_UE;
         end else begin
           plan_data = entry_data(cand_q[sel_q]);
@@ -406,8 +436,9 @@ module wg_hash_maint #(
 
       JOB_WALK: ;
 
+      // Scrub writes back every corrected word, the stash's included
       default: begin
-        plan_write[RamEntries-1:0] = single_q & ~double_q;
+        plan_write = single_q & ~double_q;
       end
     endcase
   end
@@ -432,11 +463,15 @@ module wg_hash_maint #(
   assign walk_pick = first_set(walk_mask_q);
   assign walk_feed = (state_q == MNT_FEED) && (|walk_mask_q) && !walk_stale_q && !walk_start_i;
 
+  logic [NumCand-1:0] walk_scope;
+  logic walk_any_ue;
+
   always_comb begin
     for (int unsigned cand = 0; cand < NumCand; cand++) begin
-      walk_members[cand] = word_good[cand] && ((cand < RamEntries) || walk_last_bucket) &&
-          cand_q[cand].view[walk_shadow_q];
+      walk_scope[cand]   = (cand < RamEntries) || walk_last_bucket;
+      walk_members[cand] = word_good[cand] && walk_scope[cand] && cand_q[cand].view[walk_shadow_q];
     end
+    walk_any_ue = |(double_q & walk_scope);
     walk_item = '0;
     walk_item[8*KeyBytes-1:0] = (8 * KeyBytes)'(cand_q[walk_pick].key);
     walk_item[8*KeyBytes+:8*ResBytes] = (8 * ResBytes)'(cand_q[walk_pick].result);
@@ -462,7 +497,7 @@ module wg_hash_maint #(
     end else begin
       if (state_q == MNT_DECIDE && job_q == JOB_WALK) begin
         walk_mask_q <= walk_members;
-        if (any_ue && !walk_stale_q) begin
+        if (walk_any_ue && !walk_stale_q) begin
           walk_ue_q <= 1'b1;
         end
       end else if (walk_feed) begin
@@ -542,9 +577,6 @@ module wg_hash_maint #(
               addr_d = {NumWays{index_bucket}};
               if (index_bad) begin
                 rsp_d.status = ST_BAD_INDEX;
-                state_d = MNT_RESPOND;
-              end else if (index_stash) begin
-                rsp_d.data = entry_data(index_stash_entry);
                 state_d = MNT_RESPOND;
               end else begin
                 state_d = MNT_READ;
@@ -711,7 +743,7 @@ module wg_hash_maint #(
       if (write_grant) begin
         for (int unsigned slot = 0; slot < StashEntries; slot++) begin
           if (write_q[RamEntries+slot]) begin
-            stash_q[slot] <= cand_q[RamEntries+slot];
+            stash_q[slot] <= stash_wcode[slot];
           end
         end
       end
@@ -735,8 +767,10 @@ module wg_hash_maint #(
         end
       end
       for (int unsigned slot = 0; slot < StashEntries; slot++) begin
-        cand_q[RamEntries+slot] <= entry_t'(stash_q[slot]);
-        orig_view_q[RamEntries+slot] <= stash_q[slot][EntryW-1-:2];
+        cand_q[RamEntries+slot] <= stash_data[slot];
+        orig_view_q[RamEntries+slot] <= stash_data[slot].view;
+        single_q[RamEntries+slot] <= stash_single[slot];
+        double_q[RamEntries+slot] <= stash_double[slot];
       end
     end
     if (state_q == MNT_MATCH) begin
@@ -797,6 +831,8 @@ module wg_hash_maint #(
   assign rsp_o = rsp_q;
   assign init_done_o = init_done_q;
   assign stash_o = stash_q;
+  assign stash_single_o = capture && (|stash_single);
+  assign stash_double_o = capture && (|stash_double);
 
   // UNUSED COMMAND FIELDS
 

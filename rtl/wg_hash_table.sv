@@ -48,6 +48,7 @@ module wg_hash_table #(
   localparam int unsigned StashEntries = 4;
   localparam int unsigned IndexW = $clog2(Buckets);
   localparam int unsigned WordW = KeyW + ResW + 2;  // one entry: {view bits, result, key}
+  localparam int unsigned StashCodeW = wg_secded_pkg::secded_code_bits(WordW);
 
   localparam int unsigned CmdKeyW = 128;
 
@@ -67,7 +68,11 @@ module wg_hash_table #(
   logic [NumWays-1:0][BucketEntries-1:0][WordW-1:0] ram_rdata;
   logic [NumWays-1:0][BucketEntries-1:0] ram_single;
   logic [NumWays-1:0][BucketEntries-1:0] ram_double;
-  logic [StashEntries-1:0][WordW-1:0] stash;
+  logic [StashEntries-1:0][StashCodeW-1:0] stash;
+  logic lkp_stash_single;
+  logic lkp_stash_double;
+  logic mnt_stash_single;
+  logic mnt_stash_double;
 
   // LOOKUP
 
@@ -79,18 +84,20 @@ module wg_hash_table #(
       .BucketEntries(BucketEntries),
       .StashEntries (StashEntries)
   ) u_lookup (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .lkp_valid_i (lkp_valid_i),
-      .lkp_key_i   (lkp_key_i),
-      .lkp_epoch_i (lkp_epoch_i),
-      .stash_i     (stash),
-      .ram_req_o   (lkp_ram_req),
-      .ram_addr_o  (lkp_ram_addr),
-      .ram_double_i(ram_double),
-      .ram_rdata_i (ram_rdata),
-      .res_valid_o (res_valid_o),
-      .res_o       (res_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .lkp_valid_i   (lkp_valid_i),
+      .lkp_key_i     (lkp_key_i),
+      .lkp_epoch_i   (lkp_epoch_i),
+      .stash_i       (stash),
+      .stash_single_o(lkp_stash_single),
+      .stash_double_o(lkp_stash_double),
+      .ram_req_o     (lkp_ram_req),
+      .ram_addr_o    (lkp_ram_addr),
+      .ram_double_i  (ram_double),
+      .ram_rdata_i   (ram_rdata),
+      .res_valid_o   (res_valid_o),
+      .res_o         (res_o)
   );
 
   // MAINTENANCE
@@ -125,6 +132,8 @@ module wg_hash_table #(
       .ram_double_i  (ram_double),
       .ram_rdata_i   (ram_rdata),
       .stash_o       (stash),
+      .stash_single_o(mnt_stash_single),
+      .stash_double_o(mnt_stash_double),
       .walk_start_i  (walk_start_i),
       .walk_done_o   (walk_done_o),
       .walk_crc_o    (walk_crc_o),
@@ -164,6 +173,7 @@ module wg_hash_table #(
 
   // ECC EVENTS
   // Reads never overlap, so one pulse per read whatever its number of words.
+  // The stash flags of a read come in the cycle of its RAM flags.
 
   logic ecc_corr_q;
   logic ecc_uncorr_q;
@@ -173,8 +183,8 @@ module wg_hash_table #(
       ecc_corr_q   <= 1'b0;
       ecc_uncorr_q <= 1'b0;
     end else begin
-      ecc_corr_q   <= |ram_single;
-      ecc_uncorr_q <= |ram_double;
+      ecc_corr_q   <= (|ram_single) || lkp_stash_single || mnt_stash_single;
+      ecc_uncorr_q <= (|ram_double) || lkp_stash_double || mnt_stash_double;
     end
   end
 

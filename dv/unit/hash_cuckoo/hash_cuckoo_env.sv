@@ -355,7 +355,7 @@ module hash_cuckoo_env #(
   endtask
 
   function automatic logic [WordW-1:0] stash_word(int unsigned entry);
-    return dut.u_maint.stash_q[entry];
+    return dut.u_maint.stash_data[entry];
   endfunction
 
   // Whole table as stored, to show that a command changed nothing

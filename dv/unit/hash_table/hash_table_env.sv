@@ -22,6 +22,7 @@ module hash_table_env #(
   localparam int unsigned TotalSlots = RamSlots + 4;
   localparam int unsigned WordW = KeyW + ResW + 2;
   localparam int unsigned CodeW = wg_secded_pkg::secded_code_bits(WordW);
+  localparam int unsigned StashCodeW = wg_secded_pkg::secded_code_bits(WordW);
   localparam longint unsigned CmdTimeout = 2000;
   localparam longint unsigned SyncTimeout = Buckets * 64 + 2000;
   localparam longint unsigned ScrubTimeout = Buckets * 64 + 2000;
@@ -29,6 +30,7 @@ module hash_table_env #(
   typedef logic [KeyW-1:0] key_t;
   typedef logic [ResW-1:0] res_t;
   typedef logic [CodeW-1:0] code_t;
+  typedef logic [3:0][StashCodeW-1:0] stash_codes_t;
 
   // DUT
 
@@ -594,6 +596,30 @@ module hash_table_env #(
     return mask;
   endfunction
 
+  // STASH ACCESS
+  // The stash flops are written by the table only when it changes an entry,
+  // so a force of the whole array released in the same step leaves the new
+  // code words stored until the table's next write.
+
+  function automatic stash_codes_t get_stash();
+    return dut.u_maint.stash_q;
+  endfunction
+
+  task automatic put_stash(stash_codes_t codes);
+    force dut.u_maint.stash_q = codes;
+    release dut.u_maint.stash_q;
+  endtask
+
+  task automatic flip_stash(int unsigned entry, int unsigned count);
+    stash_codes_t codes;
+    logic [StashCodeW-1:0] mask;
+    codes = get_stash();
+    mask  = '0;
+    while ($countones(mask) < count) mask[$urandom_range(StashCodeW-1, 0)] = 1'b1;
+    codes[entry] ^= mask;
+    put_stash(codes);
+  endtask
+
   // Presents a lookup in the current cycle and drops it in the next
   task automatic directed_lookup_start(key_t key, bit tag, bit exp_hit, res_t exp_res, bit exp_ue);
     lookup_t lookup;
@@ -782,6 +808,85 @@ module hash_table_env #(
     do_sync();
   endtask
 
+  // A single-bit error in a stash entry is corrected on every read, counted,
+  // and written back by scrub. A double-bit error makes every lookup and
+  // every command that needs the stash see an uncorrectable word, and scrub
+  // and SYNC leave it as it is.
+  task automatic ecc_stash();
+    stash_codes_t clean;
+    stash_codes_t flipped;
+    stash_codes_t poisoned;
+    int unsigned entry;
+    int unsigned corr_before;
+    int unsigned uncorr_before;
+    longint unsigned start;
+    tbl_status_e status;
+    tbl_rsp_t reply;
+    tbl_cmd_t request;
+    key_t other;
+    bit used;
+
+    do_sync();
+    entry = $urandom_range(3, 0);
+    read_slot(RamSlots + entry, status);
+    if (status != ST_OK) fail($sformatf("stash read before the flip: %s", status.name()));
+    used  = image_bits[RamSlots+entry][epoch];
+    clean = get_stash();
+
+    // Single-bit error
+    @(negedge clk);
+    corr_before = corr_count;
+    flip_stash(entry, 1);
+    flipped = get_stash();
+    if (used) begin
+      directed_lookup_start(image_key[RamSlots+entry], epoch, 1'b1, image_res[RamSlots+entry], 1'b0);
+      // Scrub may correct the entry first, as in the RAM check above
+      wait_cycles(2);
+      pending[$].exp_corr = get_stash() == flipped;
+      wait_cycles(HashLat);
+    end
+    read_slot(RamSlots + entry, status);
+    if (status != ST_OK) fail($sformatf("corrected stash read: %s", status.name()));
+    start = cycle;
+    while (get_stash() != clean) begin
+      @(negedge clk);
+      if (cycle - start > ScrubTimeout) fail("scrub left a single-bit error in the stash");
+    end
+    if (corr_count == corr_before) fail("stash correction not counted");
+
+    // Double-bit error
+    @(negedge clk);
+    flip_stash(entry, 2);
+    poisoned = get_stash();
+    uncorr_before = uncorr_count;
+    do other = random_key(); while (pool_has(other));
+    directed_lookup(other, epoch, 1'b0, '0, 1'b1);
+    directed_lookup(other, !epoch, 1'b0, '0, 1'b1);
+    if (used) directed_lookup(image_key[RamSlots+entry], epoch, 1'b0, '0, 1'b1);
+    read_slot(RamSlots + entry, status);
+    if (status != ST_UE) fail($sformatf("read of a poisoned stash entry: %s", status.name()));
+    send(make_cmd(TBL_INSERT, other, '1), CmdTimeout, reply);
+    if (reply.status != ST_UE)
+      fail($sformatf("insert beside a poisoned stash entry: %s", reply.status.name()));
+    request = make_cmd(TBL_FIND, other, '0);
+    request.view = epoch;
+    send(request, CmdTimeout, reply);
+    if (reply.status != ST_UE) fail($sformatf("find beside a poisoned stash: %s", reply.status.name()));
+    start = cycle;
+    while (uncorr_count < uncorr_before + 6) begin
+      @(negedge clk);
+      if (cycle - start > 3 * ScrubTimeout) fail("scrub never reported the poisoned stash entry");
+    end
+    do_sync();
+    if (get_stash() != poisoned) fail("scrub, sync or a command rewrote a poisoned stash entry");
+
+    // Restore by hand
+    @(negedge clk);
+    put_stash(clean);
+    do_sync();
+    full_scan();
+  endtask
+
   function automatic bit pool_has(key_t key);
     return view0.exists(key) || view1.exists(key);
   endfunction
@@ -869,6 +974,7 @@ module hash_table_env #(
     ecc_single_lookup();
     ecc_scrub_count();
     ecc_double();
+    ecc_stash();
     lkp_mode = LKP_SLOT;
     random_ops(RandomOps / 4, Buckets * 16);
     full_scan();
