@@ -181,31 +181,31 @@ mapping of the large build is:
      - RAMs
      - tiles
    * - MAC+VLAN labels, entry RAM
-     - 70 + 8 x 512
+     - 72 + 8 x 512
      - 256x32
      - 3 x 2
      - 8
      - 48
    * - IPv4 labels, entry RAM
-     - 42 + 7 x 512
+     - 44 + 7 x 512
      - 256x64
      - 1 x 2
      - 8
      - 16
    * - IPv6 labels, entry RAM
-     - 138 + 9 x 512
+     - 140 + 9 x 512
      - 256x32
      - 5 x 2
      - 8
      - 80
    * - L2 FDB, entry RAM
-     - 105 + 8 x 512
+     - 107 + 8 x 512
      - 256x128
      - 1 x 2
      - 8
      - 16
    * - CAN route, entry RAM
-     - 80 + 8 x 1024
+     - 82 + 8 x 1024
      - 256x32
      - 3 x 4
      - 8
@@ -444,8 +444,13 @@ for write protection), ``init_done_o``, and the pulses ``ecc_corr_o`` and
   ``res_valid_o`` and ``res_o`` (``hash_res_t``) in t + ``HashLat``.
 * Command data: ``data[127:0]`` key, ``data[191:128]`` result, zero-extended.
   ``TBL_READ`` takes a slot index (way 0 buckets, way 1 buckets, then the
-  stash, four entries a bucket) and returns key, result and
-  ``data[192]``/``data[193]`` as the view 0 and view 1 bits.
+  stash, four entries a bucket) and returns key, result,
+  ``data[192]``/``data[193]`` as the view 0 and view 1 bits and
+  ``data[194]``/``data[195]`` as the view 0 and view 1 poison bits.
+* A stored entry is {poison bits, view bits, result, key}, so a bucket
+  word is ``KeyW + ResW + 4`` bits before its check bits. The poison bits
+  are written only by ``TBL_REPAIR``, by SYNC and by command writes of the
+  shadow view, which clear the shadow view's bit.
 
 ``wg_acl_scan``
 

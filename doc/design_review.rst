@@ -167,10 +167,13 @@ planned name is the one used in ``verification.rst``.
        the active view, so active lookups keep the safe action until a
        checked activation replaces it.
      - unit tests ``acl_scan`` (a repair of the active bank is refused and
-       writes nothing, a shadow repair lands at the flip) and ``trie``
-       (repair refused); the host refuses every repair command. The
-       per-view poison flag is not built, and no top-level test sends a
-       repair yet
+       writes nothing, a shadow repair lands at the flip), ``trie`` (repair
+       refused) and ``hash_table`` (an uncorrectable word repaired with a
+       new result stays uncorrectable for active lookups and finds through
+       scrub and SYNC, is seen by shadow lookups, becomes active at the
+       flip and loses its mark at the next SYNC; a good word, a misplaced
+       key and a key stored elsewhere are refused); the host refuses every
+       repair command, and no top-level test sends a repair yet
    * - L4
      - The checksums left out the trie's packed entries. A wrong child
        pointer or result index in the shadow passed the walk and

@@ -1569,8 +1569,8 @@ Status:
   locked.
 * ``ST_FULL``: an insert found no free slot within 8 kicks. Nothing moves.
 * ``ST_NOT_FOUND``: a delete or find without the key in the view.
-* ``ST_UE``: the command read an uncorrectable word it needed. Nothing
-  changes. A ``TBL_READ`` of an uncorrectable word, and a trie
+* ``ST_UE``: the command read an uncorrectable word it needed (on a hashed
+  table also a word poisoned for the view it works on). Nothing changes. A ``TBL_READ`` of an uncorrectable word, and a trie
   ``TBL_WRITE`` or ``TBL_FILL`` whose range holds one, answer ``ST_UE``.
   ``TBL_INSERT``, ``TBL_DELETE`` and ``TBL_FIND`` answer ``ST_UE`` when the
   key is not in a good word of the view and a word they read was
@@ -1663,6 +1663,45 @@ uncorrectable, so they keep the safe action until an activation replaces the
 view. The mark is cleared by the next write of the word in a later shadow
 view and by SYNC. For policer state, a repair sets an empty bucket (tokens
 0, reserved 0, last update now) whatever the image.
+
+On a hashed table ``INDEX`` is the slot index of ``TBL_READ`` and the image
+is that of an insert, with the shadow view's bit ([192] or [193]) as the new
+shadow bit. Each word holds one poison bit per view, read back by
+``TBL_READ`` in [194] (view 0) and [195] (view 1). A lookup, a find or a
+checksum walk of a view whose poison bit is set reads the word as
+uncorrectable, and a poison bit alone counts no ECC event. The repair reads
+the slot's bucket, the key's bucket in the other way and the stash, and
+answers as follows (``s`` shadow view, ``a`` active view).
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - answer and action
+   * - correctable and neither poison bit set
+     - ``ST_PROTECT``, nothing changes
+   * - shadow bit 1 in the image and the slot in way ``w`` is not the key's
+       bucket in ``w``, or another good word of the read holds the key in
+       ``s``
+     - ``ST_BAD_INDEX``, nothing changes
+   * - shadow bit 1 in the image and another word of the read uncorrectable
+       or poisoned for ``s``
+     - ``ST_UE``, nothing changes
+   * - uncorrectable
+     - ``ST_OK``; key, result and ``s`` bit from the image, ``a`` bit 0,
+       poisoned for ``a`` and not for ``s``
+   * - correctable with a poison bit set
+     - ``ST_OK``; key, result and ``s`` bit from the image, ``a`` bit and
+       the poison bit of ``a`` kept, the poison bit of ``s`` cleared
+
+Every write of a word by a command clears its poison bit of the shadow view.
+SYNC skips a word poisoned for the active view, as it skips an uncorrectable
+word, and gives a word poisoned for the shadow view the active bit and
+clears that mark. Inserts, deletes and SYNC never clear a poison bit of the
+active view, and moves never take a poisoned word, so the active view's
+decisions change only through an activation. A repaired word in the shadow
+view is covered by the checksum walk like any other entry, so the
+activation that hands it to the active view is checked.
 
 Epoch sequence
 --------------

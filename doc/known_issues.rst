@@ -26,11 +26,10 @@ Features not built yet
        rules, ``LOG_HEAD``, ``LOG_STATUS`` and ``LOG_OVF`` read 0, and the
        three log interrupts are never raised
    * - repair
-     - the per-view poison flag that a repair needs is not built, so the
-       host's repair command is refused. An uncorrectable ACL row is
-       replaced through the shadow bank and a flip. An uncorrectable word
-       of a hashed table or the trie stays until the next reset, and an
-       insert whose buckets hold one answers ``ST_UE``
+     - the per-view poison flag that a repair needs is built in the hashed
+       tables only, and the host's repair command is refused. An
+       uncorrectable ACL row is replaced through the shadow bank and a flip.
+       An uncorrectable trie word stays until the next reset
 
 Departures from the specification or the requirements
 -----------------------------------------------------

@@ -98,7 +98,8 @@ Unit tests
        bits flipped through a force on its flops (a single-bit error
        corrected, counted and written back by scrub, a double-bit error
        seen by lookups, reads, inserts and finds and kept through scrub and
-       SYNC), small and large builds
+       SYNC), ``TBL_REPAIR`` with its poison mark through scrub, SYNC and
+       a flip, small and large builds
    * - ``hash_cuckoo``
      - ``wg_hash_table`` kick paths
      - inserts that need kicks, a path that revisits a slot, an

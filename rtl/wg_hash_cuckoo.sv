@@ -7,7 +7,7 @@ module wg_hash_cuckoo #(
     parameter  int unsigned BucketEntries = 4,
     parameter  int unsigned MaxKicks      = 8,
     localparam int unsigned IndexW        = $clog2(Buckets),
-    localparam int unsigned EntryW        = KeyW + ResW + 2
+    localparam int unsigned EntryW        = KeyW + ResW + 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,6 +32,7 @@ module wg_hash_cuckoo #(
   `include "wg_assert.svh"
 
   typedef struct packed {
+    logic [1:0] poison;  // a marked word is never moved
     logic [1:0] view;
     logic [ResW-1:0] result;
     logic [KeyW-1:0] key;
@@ -158,6 +159,7 @@ module wg_hash_cuckoo #(
   entry_t [BucketEntries-1:0] read_entry;
   entry_t source_entry;
   logic [1:0] target_view;
+  logic [1:0] target_mark;
   logic [BucketEntries-1:0] read_double;
   logic [BucketEntries-1:0] read_free;
   logic [BucketEntries-1:0] read_usable;
@@ -168,7 +170,7 @@ module wg_hash_cuckoo #(
   always_comb begin
     for (int unsigned slot = 0; slot < BucketEntries; slot++) begin
       read_entry[slot]  = entry_t'(ram_rdata_i[cur_way_q][slot]);
-      read_double[slot] = ram_double_i[cur_way_q][slot];
+      read_double[slot] = ram_double_i[cur_way_q][slot] || (read_entry[slot].poison != '0);
       read_free[slot]   = !read_double[slot] && (read_entry[slot].view == '0);
       read_usable[slot] = !read_double[slot] && !on_path_q[slot];
     end
@@ -193,7 +195,8 @@ module wg_hash_cuckoo #(
   end
 
   assign source_entry = entry_t'(ram_rdata_i[source_q.way][source_q.slot]);
-  assign target_view  = ram_rdata_i[target_q.way][target_q.slot][EntryW-1-:2];
+  assign target_view  = ram_rdata_i[target_q.way][target_q.slot][KeyW+ResW+:2];
+  assign target_mark  = ram_rdata_i[target_q.way][target_q.slot][EntryW-1-:2];
 
   // SEQUENCE
 
@@ -356,9 +359,11 @@ module wg_hash_cuckoo #(
         pick_victim_q <= victim_found;
       end
       if (capture && state_q == CKO_MOVE_WAIT) begin
-        source_ok_q   <= !ram_double_i[source_q.way][source_q.slot] && (source_entry.view != '0);
-        target_ue_q   <= ram_double_i[target_q.way][target_q.slot];
-        target_free_q <= !ram_double_i[target_q.way][target_q.slot] && (target_view == '0);
+        source_ok_q <= !ram_double_i[source_q.way][source_q.slot] && (source_entry.view != '0) &&
+            (source_entry.poison == '0);
+        target_ue_q <= ram_double_i[target_q.way][target_q.slot] || (target_mark != '0);
+        target_free_q <= !ram_double_i[target_q.way][target_q.slot] && (target_view == '0) &&
+            (target_mark == '0);
       end
     end
   end

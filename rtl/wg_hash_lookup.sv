@@ -6,7 +6,7 @@ module wg_hash_lookup #(
     parameter  int unsigned NumWays       = 2,
     parameter  int unsigned BucketEntries = 4,
     parameter  int unsigned StashEntries  = 4,
-    localparam int unsigned EntryW        = KeyW + ResW + 2,
+    localparam int unsigned EntryW        = KeyW + ResW + 4,
     localparam int unsigned StashCodeW    = wg_secded_pkg::secded_code_bits(EntryW)
 ) (
     input logic clk_i,
@@ -33,6 +33,7 @@ module wg_hash_lookup #(
   `include "wg_assert.svh"
 
   typedef struct packed {
+    logic [1:0] poison;  // read as uncorrectable by lookups of a marked view
     logic [1:0] view;
     logic [ResW-1:0] result;
     logic [KeyW-1:0] key;
@@ -79,6 +80,8 @@ module wg_hash_lookup #(
   hash_res_t res_q;
   hash_res_t res_d;
   logic [RamEntries-1:0] ram_match4;
+  logic [RamEntries-1:0] ram_poison4;
+  logic [StashEntries-1:0] stash_poison4;
   logic [ResW-1:0] ram_result4;
 
   // VALID PIPELINE
@@ -133,6 +136,7 @@ module wg_hash_lookup #(
   always_comb begin
     stash_result4 = '0;
     for (int unsigned slot = 0; slot < StashEntries; slot++) begin
+      stash_poison4[slot] = stash4_q[slot].poison[epoch4_q];
       stash_match4[slot] = !stash_double4_q[slot] && stash4_q[slot].view[epoch4_q] &&
           (stash4_q[slot].key == key4_q);
       stash_result4 |= stash_match4[slot] ? stash4_q[slot].result : '0;
@@ -150,6 +154,7 @@ module wg_hash_lookup #(
       for (int unsigned slot = 0; slot < BucketEntries; slot++) begin
         entry_t entry;
         entry = entry_t'(ram_rdata_i[way][slot]);
+        ram_poison4[way*BucketEntries+slot] = entry.poison[epoch4_q];
         ram_match4[way*BucketEntries+slot] = !ram_double_i[way][slot] &&
             entry.view[epoch4_q] && (entry.key == key4_q);
         ram_result4 |= ram_match4[way*BucketEntries+slot] ? entry.result : '0;
@@ -159,7 +164,8 @@ module wg_hash_lookup #(
 
   always_comb begin
     res_d = '0;
-    res_d.ue = (|ram_double_i) || (|stash_double4_q);
+    // A word poisoned for the lookup's view reads as uncorrectable
+    res_d.ue = (|ram_double_i) || (|stash_double4_q) || (|ram_poison4) || (|stash_poison4);
     res_d.hit = !res_d.ue && ((|ram_match4) || stash_hit4);
     res_d.result = RouteResW'((|ram_match4) ? ram_result4 : stash_result4);
     if (!res_d.hit) begin

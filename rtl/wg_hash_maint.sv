@@ -7,7 +7,7 @@ module wg_hash_maint #(
     parameter  int unsigned BucketEntries = 4,
     parameter  int unsigned StashEntries  = 4,
     localparam int unsigned IndexW        = $clog2(Buckets),
-    localparam int unsigned EntryW        = KeyW + ResW + 2,
+    localparam int unsigned EntryW        = KeyW + ResW + 4,
     localparam int unsigned StashCodeW    = wg_secded_pkg::secded_code_bits(EntryW)
 ) (
     input logic clk_i,
@@ -49,6 +49,7 @@ module wg_hash_maint #(
   `include "wg_assert.svh"
 
   typedef struct packed {
+    logic [1:0] poison;  // lookups of a view whose bit is set read the word as uncorrectable
     logic [1:0] view;
     logic [ResW-1:0] result;
     logic [KeyW-1:0] key;
@@ -66,6 +67,7 @@ module wg_hash_maint #(
   localparam int unsigned CountW = $clog2(BucketEntries + 1);
   localparam int unsigned CmdResultLsb = 128;
   localparam int unsigned CmdView0Bit = 192;
+  localparam int unsigned CmdPoison0Bit = 194;
   localparam logic [IndexW-1:0] LastBucket = IndexW'(Buckets - 1);
 
   if (2 ** IndexW != Buckets || NumWays != 2 || TotalSlots >= 2 ** CmdIndexW) begin : gen_bad_size
@@ -92,7 +94,8 @@ module wg_hash_maint #(
     JOB_INDEX  = 3'd1,  // read by slot index
     JOB_SYNC   = 3'd2,
     JOB_SCRUB  = 3'd3,
-    JOB_WALK   = 3'd4
+    JOB_WALK   = 3'd4,
+    JOB_REPAIR = 3'd5
   } job_e;
 
   // STATE
@@ -126,6 +129,10 @@ module wg_hash_maint #(
   tbl_op_e op_q;
   logic shadow_q;
   logic find_view_q;
+  logic repair_bit_q;  // shadow bit of the repair image
+  logic slot_way_q;  // way of the repaired slot
+  logic slot_stash_q;
+  logic [IndexW-1:0] slot_bucket_q;
   logic [KeyW-1:0] key_q;
   logic [ResW-1:0] result_q;
   logic [CandW-1:0] sel_q;
@@ -137,6 +144,7 @@ module wg_hash_maint #(
 
   entry_t [NumCand-1:0] cand_q;
   logic [NumCand-1:0][1:0] orig_view_q;
+  logic [NumCand-1:0][1:0] orig_poison_q;
   logic [NumCand-1:0] single_q;
   logic [NumCand-1:0] double_q;
   logic [NumCand-1:0] key_eq_q;
@@ -144,6 +152,9 @@ module wg_hash_maint #(
   logic [NumCand-1:0] free_q;
   logic [NumCand-1:0] write_q;
   logic [NumCand-1:0] word_good;
+  logic [NumCand-1:0] cmd_good;  // readable in the view the command works on
+  logic [NumCand-1:0] cmd_poisoned;
+  logic cmd_view;
 
   // PLAN
 
@@ -167,6 +178,14 @@ module wg_hash_maint #(
   assign capture = (state_q == MNT_WAIT) && (wait_q == '0);
   assign last_bucket = bucket_q == LastBucket;
   assign word_good = ~double_q;
+  assign cmd_view = (job_q == JOB_HASHED && op_q == TBL_FIND) ? find_view_q : shadow_q;
+
+  always_comb begin
+    for (int unsigned cand = 0; cand < NumCand; cand++) begin
+      cmd_poisoned[cand] = cand_q[cand].poison[cmd_view];
+      cmd_good[cand] = word_good[cand] && !cmd_poisoned[cand];
+    end
+  end
 
   // STASH CODE
   // Each stash entry is stored with its SECDED check bits, decoded on every
@@ -271,6 +290,7 @@ module wg_hash_maint #(
     data[KeyW-1:0] = entry.key;
     data[CmdResultLsb+:ResW] = entry.result;
     data[CmdView0Bit+:2] = entry.view;
+    data[CmdPoison0Bit+:2] = entry.poison;
     return data;
   endfunction
 
@@ -311,7 +331,7 @@ module wg_hash_maint #(
     shadow_index = first_set(shadow_match);
     active_index = first_set(active_same);
     view_index = first_set(view_match);
-    any_ue = |double_q;
+    any_ue = |(double_q | cmd_poisoned);
   end
 
   // Free slot in the emptier bucket, then in the stash
@@ -343,6 +363,7 @@ module wg_hash_maint #(
     fresh.result = result_q;
     fresh.view = '0;
     fresh.view[shadow_q] = 1'b1;
+    fresh.poison = '0;
 
     case (job_q)
       JOB_HASHED: begin
@@ -398,7 +419,7 @@ module wg_hash_maint #(
           default: begin
             if (|view_match) begin
               plan_data = entry_data(cand_q[view_index]);
-              plan_data[CmdView0Bit+:2] = '0;
+              plan_data[CmdView0Bit+:4] = '0;
             end else if (any_ue) begin
               plan_status = ST_UE;
             end else begin
@@ -416,19 +437,56 @@ module wg_hash_maint #(
         end
       end
 
+      // A repair writes an uncorrectable or poisoned word with the image's
+      // content and shadow bit. A word that was uncorrectable gets its active
+      // bit cleared and the active view's poison mark, so the active view's
+      // decisions stay safe until a checked activation.
+      JOB_REPAIR: begin
+        logic [NumCand-1:0] others;
+        logic misplaced;
+        others = '1;
+        others[sel_q] = 1'b0;
+        misplaced = !slot_stash_q && (hash_index[slot_way_q] != slot_bucket_q);
+        if (word_good[sel_q] && (cand_q[sel_q].poison == '0)) begin
+          plan_status = ST_PROTECT;
+        end else if (repair_bit_q && misplaced) begin
+          plan_status = ST_BAD_INDEX;
+        end else if (repair_bit_q && (|(others & ~cmd_good))) begin
+          plan_status = ST_UE;
+        end else if (repair_bit_q && (|(others & shadow_match))) begin
+          plan_status = ST_BAD_INDEX;
+        end else begin
+          plan_cand[sel_q].key = key_q;
+          plan_cand[sel_q].result = result_q;
+          plan_cand[sel_q].view[shadow_q] = repair_bit_q;
+          plan_cand[sel_q].poison[shadow_q] = 1'b0;
+          if (!word_good[sel_q]) begin
+            plan_cand[sel_q].view[!shadow_q]   = 1'b0;
+            plan_cand[sel_q].poison[!shadow_q] = 1'b1;
+          end
+          plan_write[sel_q] = 1'b1;
+        end
+      end
+
       // Sync takes two walks, first freeing shadow-only entries and then
       // adding active ones, so a shadow lookup never meets one key twice.
-      // Uncorrectable words are skipped, so they are never encoded afresh.
+      // Uncorrectable words and words poisoned for the active view are
+      // skipped, so they are never encoded afresh. A word poisoned for the
+      // shadow view takes the active bit and loses the mark.
       JOB_SYNC: begin
         for (int unsigned cand = 0; cand < NumCand; cand++) begin
           logic in_walk;
           logic active;
           logic shadow;
-          in_walk = word_good[cand] && ((cand < RamEntries) || last_bucket);
-          active  = cand_q[cand].view[!shadow_q];
-          shadow  = cand_q[cand].view[shadow_q];
-          if (in_walk && (sync_adding_q ? (active && !shadow) : (shadow && !active))) begin
-            plan_cand[cand].view[shadow_q] = sync_adding_q;
+          logic marked;
+          in_walk = word_good[cand] && !cand_q[cand].poison[!shadow_q] &&
+              ((cand < RamEntries) || last_bucket);
+          active = cand_q[cand].view[!shadow_q];
+          shadow = cand_q[cand].view[shadow_q];
+          marked = cand_q[cand].poison[shadow_q];
+          if (in_walk && (sync_adding_q ? (marked || (active && !shadow)) : (shadow && !active))) begin
+            plan_cand[cand].view[shadow_q] = sync_adding_q && active;
+            plan_cand[cand].poison[shadow_q] = 1'b0;
             plan_write[cand] = 1'b1;
           end
         end
@@ -464,14 +522,16 @@ module wg_hash_maint #(
   assign walk_feed = (state_q == MNT_FEED) && (|walk_mask_q) && !walk_stale_q && !walk_start_i;
 
   logic [NumCand-1:0] walk_scope;
+  logic [NumCand-1:0] walk_good;
   logic walk_any_ue;
 
   always_comb begin
     for (int unsigned cand = 0; cand < NumCand; cand++) begin
-      walk_scope[cand]   = (cand < RamEntries) || walk_last_bucket;
-      walk_members[cand] = word_good[cand] && walk_scope[cand] && cand_q[cand].view[walk_shadow_q];
+      walk_scope[cand] = (cand < RamEntries) || walk_last_bucket;
+      walk_good[cand] = word_good[cand] && !cand_q[cand].poison[walk_shadow_q];
+      walk_members[cand] = walk_good[cand] && walk_scope[cand] && cand_q[cand].view[walk_shadow_q];
     end
-    walk_any_ue = |(double_q & walk_scope);
+    walk_any_ue = |(~walk_good & walk_scope);
     walk_item = '0;
     walk_item[8*KeyBytes-1:0] = (8 * KeyBytes)'(cand_q[walk_pick].key);
     walk_item[8*KeyBytes+:8*ResBytes] = (8 * ResBytes)'(cand_q[walk_pick].result);
@@ -582,6 +642,15 @@ module wg_hash_maint #(
                 state_d = MNT_READ;
               end
             end
+            TBL_REPAIR: begin
+              job_d = JOB_REPAIR;
+              if (index_bad) begin
+                rsp_d.status = ST_BAD_INDEX;
+                state_d = MNT_RESPOND;
+              end else begin
+                state_d = MNT_HASH;
+              end
+            end
             TBL_SYNC: begin
               job_d = JOB_SYNC;
               sync_adding_d = 1'b0;
@@ -592,7 +661,7 @@ module wg_hash_maint #(
             TBL_NOP: begin
               state_d = MNT_RESPOND;
             end
-            // Index writes and repair do not exist in a hashed table
+            // Index writes do not exist in a hashed table
             default: begin
               rsp_d.status = ST_BAD_INDEX;
               state_d = MNT_RESPOND;
@@ -609,8 +678,13 @@ module wg_hash_maint #(
         end
       end
 
+      // A repair reads the repaired slot's bucket and the key's bucket in the
+      // other way, both of the key's buckets for a stash slot
       MNT_HASH: begin
-        addr_d  = hash_index;
+        addr_d = hash_index;
+        if (job_q == JOB_REPAIR && !slot_stash_q) begin
+          addr_d[slot_way_q] = slot_bucket_q;
+        end
         state_d = MNT_READ;
       end
 
@@ -624,7 +698,7 @@ module wg_hash_maint #(
       MNT_WAIT: begin
         if (wait_q != '0) begin
           wait_d = wait_q - 1'b1;
-        end else if (job_q == JOB_HASHED) begin
+        end else if (job_q == JOB_HASHED || job_q == JOB_REPAIR) begin
           state_d = MNT_MATCH;
         end else begin
           state_d = MNT_DECIDE;
@@ -718,6 +792,10 @@ module wg_hash_maint #(
       op_q <= TBL_NOP;
       shadow_q <= 1'b0;
       find_view_q <= 1'b0;
+      repair_bit_q <= 1'b0;
+      slot_way_q <= 1'b0;
+      slot_stash_q <= 1'b0;
+      slot_bucket_q <= '0;
       sel_q <= '0;
       stash_q <= '0;
     end else begin
@@ -736,6 +814,10 @@ module wg_hash_maint #(
         shadow_q <= !epoch_i;
         find_view_q <= cmd_i.view;
         sel_q <= index_cand;
+        repair_bit_q <= cmd_i.data[CmdView0Bit+32'(!epoch_i)];
+        slot_way_q <= cmd_index[EntrySelW+IndexW];
+        slot_stash_q <= index_stash;
+        slot_bucket_q <= index_bucket;
       end
       if (state_q == MNT_DECIDE) begin
         write_q <= plan_write;
@@ -761,7 +843,8 @@ module wg_hash_maint #(
       for (int unsigned way = 0; way < NumWays; way++) begin
         for (int unsigned slot = 0; slot < BucketEntries; slot++) begin
           cand_q[way*BucketEntries+slot] <= entry_t'(ram_rdata_i[way][slot]);
-          orig_view_q[way*BucketEntries+slot] <= ram_rdata_i[way][slot][EntryW-1-:2];
+          orig_view_q[way*BucketEntries+slot] <= ram_rdata_i[way][slot][KeyW+ResW+:2];
+          orig_poison_q[way*BucketEntries+slot] <= ram_rdata_i[way][slot][EntryW-1-:2];
           single_q[way*BucketEntries+slot] <= ram_single_i[way][slot];
           double_q[way*BucketEntries+slot] <= ram_double_i[way][slot];
         end
@@ -769,15 +852,16 @@ module wg_hash_maint #(
       for (int unsigned slot = 0; slot < StashEntries; slot++) begin
         cand_q[RamEntries+slot] <= stash_data[slot];
         orig_view_q[RamEntries+slot] <= stash_data[slot].view;
+        orig_poison_q[RamEntries+slot] <= stash_data[slot].poison;
         single_q[RamEntries+slot] <= stash_single[slot];
         double_q[RamEntries+slot] <= stash_double[slot];
       end
     end
     if (state_q == MNT_MATCH) begin
       for (int unsigned cand = 0; cand < NumCand; cand++) begin
-        key_eq_q[cand] <= word_good[cand] && (cand_q[cand].key == key_q);
+        key_eq_q[cand] <= cmd_good[cand] && (cand_q[cand].key == key_q);
         result_eq_q[cand] <= cand_q[cand].result == result_q;
-        free_q[cand] <= word_good[cand] && (cand_q[cand].view == '0);
+        free_q[cand] <= word_good[cand] && (cand_q[cand].view == '0) && (cand_q[cand].poison == '0);
       end
     end
     if (state_q == MNT_DECIDE) begin
@@ -860,15 +944,21 @@ module wg_hash_maint #(
   `WG_ASSERT(response_has_command_a, rsp_valid_o |-> cmd_open_q)
   `WG_ASSERT(response_pulse_a, rsp_valid_o |=> !rsp_valid_o)
   `WG_ASSERT(ram_only_on_grant_a, |ram_req_o |-> grant_i)
-  // Host writes and sync leave the active bit of every entry as it was
+  // Host writes and sync leave the active bit of every entry as it was, or
+  // leave the entry poisoned for the active view
   logic [NumCand-1:0] active_kept;
+  logic [NumCand-1:0] active_mark_kept;
 
   always_comb begin
     for (int unsigned cand = 0; cand < NumCand; cand++) begin
-      active_kept[cand] = !write_q[cand] ||
+      active_kept[cand] = !write_q[cand] || cand_q[cand].poison[!shadow_q] ||
           (cand_q[cand].view[!shadow_q] == orig_view_q[cand][!shadow_q]);
+      active_mark_kept[cand] = !write_q[cand] || !orig_poison_q[cand][!shadow_q] ||
+          cand_q[cand].poison[!shadow_q];
     end
   end
+
+  `WG_ASSERT(active_mark_kept_a, write_grant && (job_q != JOB_SCRUB) |-> &active_mark_kept)
 
   `WG_ASSERT(active_bits_kept_a, write_grant && (job_q != JOB_SCRUB) |-> &active_kept)
   `WG_ASSERT(cuckoo_once_a, cuckoo_start |-> job_q == JOB_HASHED && op_q == TBL_INSERT)

@@ -47,7 +47,7 @@ module wg_hash_table #(
   localparam int unsigned BucketEntries = 4;
   localparam int unsigned StashEntries = 4;
   localparam int unsigned IndexW = $clog2(Buckets);
-  localparam int unsigned WordW = KeyW + ResW + 2;  // one entry: {view bits, result, key}
+  localparam int unsigned WordW = KeyW + ResW + 4;  // one entry: {poison bits, view bits, result, key}
   localparam int unsigned StashCodeW = wg_secded_pkg::secded_code_bits(WordW);
 
   localparam int unsigned CmdKeyW = 128;

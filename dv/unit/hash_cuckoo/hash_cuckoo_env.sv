@@ -19,7 +19,7 @@ module hash_cuckoo_env #(
   localparam int unsigned RamSlots = 2 * WaySlots;
   localparam int unsigned TotalSlots = RamSlots + 4;
   localparam int unsigned RatedEntries = Buckets * 4;  // two full views of a quarter each
-  localparam int unsigned WordW = KeyW + ResW + 2;
+  localparam int unsigned WordW = KeyW + ResW + 4;  // {poison bits, view bits, result, key}
   localparam int unsigned CodeW = wg_secded_pkg::secded_code_bits(WordW);
   localparam longint unsigned CmdTimeout = 4000;
   localparam longint unsigned SyncTimeout = Buckets * 64 + 2000;
@@ -407,13 +407,13 @@ module hash_cuckoo_env #(
       for (int unsigned entry = 0; entry < 4; entry++) begin
         logic [WordW-1:0] word;
         word = get_word(way, entry, ref_hash(way, key)) [WordW-1:0];
-        if (word[WordW-1-:2] != 2'b00 && word[KeyW-1:0] == key) count++;
+        if (word[KeyW+ResW+:2] != 2'b00 && word[KeyW-1:0] == key) count++;
       end
     end
     for (int unsigned entry = 0; entry < 4; entry++) begin
       logic [WordW-1:0] word;
       word = stash_word(entry);
-      if (word[WordW-1-:2] != 2'b00 && word[KeyW-1:0] == key) count++;
+      if (word[KeyW+ResW+:2] != 2'b00 && word[KeyW-1:0] == key) count++;
     end
     return count;
   endfunction
@@ -465,7 +465,7 @@ module hash_cuckoo_env #(
     for (int unsigned entry = 0; entry < 4; entry++) begin
       logic [WordW-1:0] word;
       word = stash_word(entry);
-      if (word[WordW-1-:2] != 2'b00 && word[KeyW-1:0] == key) return 1'b1;
+      if (word[KeyW+ResW+:2] != 2'b00 && word[KeyW-1:0] == key) return 1'b1;
     end
     return 1'b0;
   endfunction

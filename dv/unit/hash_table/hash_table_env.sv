@@ -20,7 +20,7 @@ module hash_table_env #(
   localparam int unsigned WaySlots = Buckets * 4;
   localparam int unsigned RamSlots = 2 * WaySlots;
   localparam int unsigned TotalSlots = RamSlots + 4;
-  localparam int unsigned WordW = KeyW + ResW + 2;
+  localparam int unsigned WordW = KeyW + ResW + 4;  // {poison bits, view bits, result, key}
   localparam int unsigned CodeW = wg_secded_pkg::secded_code_bits(WordW);
   localparam int unsigned StashCodeW = wg_secded_pkg::secded_code_bits(WordW);
   localparam longint unsigned CmdTimeout = 2000;
@@ -182,6 +182,7 @@ module hash_table_env #(
 
   lkp_mode_e lkp_mode = LKP_OFF;
   lookup_t pending[$];
+  bit ue_by_poison = 1'b0;
   int unsigned corr_count = 0;
   int unsigned uncorr_count = 0;
 
@@ -208,7 +209,10 @@ module hash_table_env #(
              lookup.exp_res
              ));
       end
-      if (lookup.exp_ue && (res.hit || !ecc_uncorr)) fail("uncorrectable lookup without ue pulse");
+      if (lookup.exp_ue && res.hit) fail("hit beside an uncorrectable word");
+      // A poison mark is no ECC event
+      if (lookup.exp_ue && !ue_by_poison && !ecc_uncorr) fail("uncorrectable lookup without ue pulse");
+      if (lookup.exp_ue && ue_by_poison && ecc_uncorr) fail("poisoned word counted as an ECC event");
       if (lookup.exp_corr && !ecc_corr) fail("corrected lookup read without a pulse");
       return;
     end
@@ -471,6 +475,7 @@ module hash_table_env #(
   key_t image_key[TotalSlots];
   res_t image_res[TotalSlots];
   logic [1:0] image_bits[TotalSlots];
+  logic [1:0] image_poison[TotalSlots];
 
   task automatic read_slot(int unsigned slot, output tbl_status_e status);
     tbl_rsp_t reply;
@@ -493,7 +498,8 @@ module hash_table_env #(
     key = reply.data[KeyW-1:0];
     result = reply.data[128+:ResW];
     bits = reply.data[192+:2];
-    if (reply.data != entry_data(key, result, bits))
+    image_poison[slot] = reply.data[194+:2];
+    if (reply.data != (entry_data(key, result, bits) | (CmdDataW'(image_poison[slot]) << 194)))
       fail($sformatf("read %0d stray data bits", slot));
     image_key[slot]  = key;
     image_res[slot]  = result;
@@ -887,6 +893,143 @@ module hash_table_env #(
     full_scan();
   endtask
 
+  // REPAIR
+  // An uncorrectable word is repaired with a new result for its key. The
+  // active view keeps reading it as uncorrectable, the shadow view sees the
+  // new result, and only the flip hands it to the active view. SYNC after
+  // the flip clears the mark.
+
+  task automatic send_repair(int unsigned slot, key_t key, res_t result, bit shadow_bit,
+                             output tbl_status_e status);
+    tbl_rsp_t reply;
+    tbl_cmd_t request;
+    request = make_cmd(TBL_REPAIR, key, result);
+    request.index = CmdIndexW'(slot);
+    request.data[192+!epoch] = shadow_bit;
+    send(request, CmdTimeout, reply);
+    status = reply.status;
+  endtask
+
+  task automatic repair_case();
+    int slot;
+    int good_slot;
+    int unsigned way;
+    int unsigned entry;
+    int unsigned addr;
+    code_t clean;
+    code_t good_word;
+    key_t key;
+    key_t other;
+    res_t old_res;
+    res_t new_res;
+    tbl_status_e status;
+    tbl_rsp_t reply;
+    tbl_cmd_t request;
+
+    do_sync();
+    full_scan();
+    slot = pick_active_slot();
+    if (slot < 0) fail("no active entry for the repair");
+    way = slot / WaySlots;
+    entry = slot % 4;
+    addr = (slot % WaySlots) / 4;
+    key = image_key[slot];
+    old_res = image_res[slot];
+    do new_res = random_result(); while (new_res == old_res || (Label && new_res == '0));
+
+    // A good word is refused and left as it is
+    do good_slot = pick_active_slot(); while (good_slot == slot);
+    good_word = get_word(good_slot / WaySlots, good_slot % 4, (good_slot % WaySlots) / 4);
+    send_repair(good_slot, image_key[good_slot], image_res[good_slot], 1'b1, status);
+    if (status != ST_PROTECT) fail($sformatf("repair of a good word: %s", status.name()));
+    if (get_word(good_slot / WaySlots, good_slot % 4, (good_slot % WaySlots) / 4) != good_word)
+      fail("a refused repair changed the word");
+
+    // Poison, then repair with a new result
+    clean = get_word(way, entry, addr);
+    @(negedge clk);
+    put_word(way, entry, addr, clean ^ random_flips(2));
+    read_slot(slot, status);
+    if (status != ST_UE) fail($sformatf("read before the repair: %s", status.name()));
+    ue_by_poison = 1'b1;
+
+    // A key its lookups would never find there, or one the shadow holds elsewhere
+    do other = random_key(); while (ref_hash(way, other) == IndexW'(addr));
+    send_repair(slot, other, new_res, 1'b1, status);
+    if (status != ST_BAD_INDEX) fail($sformatf("repair with a misplaced key: %s", status.name()));
+    for (int unsigned neighbour = 0; neighbour < 4; neighbour++) begin
+      int unsigned near;
+      near = slot - entry + neighbour;
+      if (neighbour != entry && image_bits[near][!epoch]) begin
+        send_repair(slot, image_key[near], new_res, 1'b1, status);
+        if (status != ST_BAD_INDEX) fail($sformatf("repair with a stored key: %s", status.name()));
+      end
+    end
+    read_slot(slot, status);
+    if (status != ST_UE) fail($sformatf("a refused repair wrote the word: %s", status.name()));
+
+    send_repair(slot, key, new_res, 1'b1, status);
+    if (status != ST_OK) fail($sformatf("repair: %s", status.name()));
+    read_slot(slot, status);
+    if (status != ST_OK || image_key[slot] != key || image_res[slot] != new_res ||
+        image_bits[slot][!epoch] != 1'b1 || image_bits[slot][epoch] != 1'b0 ||
+        image_poison[slot] != (2'b01 << epoch)) begin
+      fail($sformatf("repaired word read %s bits %b poison %b", status.name(), image_bits[slot],
+                     image_poison[slot]));
+    end
+    view0.delete(key);
+    view1.delete(key);
+    model_put(!epoch, key, new_res);
+
+    // Active view still uncorrectable, the shadow sees the repair
+    directed_lookup(key, epoch, 1'b0, '0, 1'b1);
+    directed_lookup(key, !epoch, 1'b1, new_res, 1'b0);
+    do other = random_key(); while (ref_hash(way, other) != IndexW'(addr) || pool_has(other));
+    directed_lookup(other, epoch, 1'b0, '0, 1'b1);
+    request = make_cmd(TBL_FIND, key, '0);
+    request.view = epoch;
+    send(request, CmdTimeout, reply);
+    if (reply.status != ST_UE) fail($sformatf("active find of a repaired key: %s", reply.status.name()));
+    request.view = !epoch;
+    send(request, CmdTimeout, reply);
+    if (reply.status != ST_OK || reply.data[128+:ResW] != new_res)
+      fail($sformatf("shadow find of a repaired key: %s", reply.status.name()));
+
+    // Scrub and SYNC before the flip keep the mark
+    wait_cycles(Buckets * 8);
+    send(make_cmd(TBL_SYNC, '0, '0), SyncTimeout, reply);
+    if (reply.status != ST_OK) fail("sync with a repaired word");
+    if (epoch) view0 = view1;
+    else view1 = view0;
+    model_put(!epoch, key, new_res);
+    view0.delete(key);
+    view1.delete(key);
+    model_put(!epoch, key, new_res);
+    read_slot(slot, status);
+    if (status != ST_OK || image_poison[slot] != (2'b01 << epoch) || image_res[slot] != new_res ||
+        image_bits[slot] != (2'b01 << !epoch)) begin
+      fail("scrub or sync changed a word poisoned for the active view");
+    end
+    directed_lookup(key, epoch, 1'b0, '0, 1'b1);
+
+    // The flip makes the repair active, and the old view is marked now
+    @(negedge clk);
+    epoch = !epoch;
+    directed_lookup(key, epoch, 1'b1, new_res, 1'b0);
+    directed_lookup(key, !epoch, 1'b0, '0, 1'b1);
+
+    // SYNC in the later shadow view clears the mark
+    do_sync();
+    read_slot(slot, status);
+    if (status != ST_OK || image_poison[slot] != 2'b00 || image_bits[slot] != 2'b11)
+      fail($sformatf("sync after the flip left bits %b poison %b", image_bits[slot],
+                     image_poison[slot]));
+    directed_lookup(key, epoch, 1'b1, new_res, 1'b0);
+    directed_lookup(key, !epoch, 1'b1, new_res, 1'b0);
+    ue_by_poison = 1'b0;
+    full_scan();
+  endtask
+
   function automatic bit pool_has(key_t key);
     return view0.exists(key) || view1.exists(key);
   endfunction
@@ -975,6 +1118,7 @@ module hash_table_env #(
     ecc_scrub_count();
     ecc_double();
     ecc_stash();
+    repair_case();
     lkp_mode = LKP_SLOT;
     random_ops(RandomOps / 4, Buckets * 16);
     full_scan();
