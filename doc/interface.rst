@@ -1406,7 +1406,12 @@ Each table counts its ECC events as follows.
   written back. Lookups and commands count nothing.
 * Hashed tables: every read of a bucket pair (lookup, command, walk or
   scrub) also reads the four stash entries, and it counts one event of each
-  kind that any of its eight words or four stash entries showed.
+  kind that any of its eight words or four stash entries showed. Every
+  uncorrectable word that scrub, a walk or a command reads is also reported
+  to the log with its slot index (target 0), one a cycle. Scrub, the
+  checksum walk and SYNC report stash entries with the last bucket of their
+  pass only, and lookups and the kick search report nothing. A poison mark
+  is not an ECC event.
 * Trie: ``ECC_CORR`` counts the words that scrub writes back corrected.
   ``ECC_UNCORR`` counts the uncorrectable words read by scrub and by
   lookups.

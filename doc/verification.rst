@@ -99,7 +99,9 @@ Unit tests
        corrected, counted and written back by scrub, a double-bit error
        seen by lookups, reads, inserts and finds and kept through scrub and
        SYNC), ``TBL_REPAIR`` with its poison mark through scrub, SYNC and
-       a flip, small and large builds
+       a flip, uncorrectable-word reports of scrub, SYNC, reads and the
+       stash (every report names a slot made uncorrectable), small and
+       large builds
    * - ``hash_cuckoo``
      - ``wg_hash_table`` kick paths
      - inserts that need kicks, a path that revisits a slot, an

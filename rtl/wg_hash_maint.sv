@@ -42,7 +42,11 @@ module wg_hash_maint #(
     input  logic                    walk_start_i,
     output logic                    walk_done_o,
     output logic [wg_pkg::CrcW-1:0] walk_crc_o,
-    output logic                    walk_ue_o
+    output logic                    walk_ue_o,
+
+    // Uncorrectable words found by scrub, a walk or a command
+    output logic            ue_evt_valid_o,
+    output wg_pkg::ue_loc_t ue_evt_o
 );
 
   import wg_pkg::*;
@@ -597,6 +601,60 @@ module wg_hash_maint #(
   assign walk_done_o = !walk_busy_q;
   assign walk_ue_o   = walk_ue_q;
 
+  // UE REPORT
+  // The uncorrectable words of a read are reported one a cycle after its
+  // decision, and the sequencer waits in MNT_NEXT until all are out, so a
+  // report always names the buckets of its own read. Scrub, walks and SYNC
+  // report the stash with the last bucket only. An insert that hands over
+  // to the kick engine reports after its second read.
+
+  logic [NumCand-1:0] ue_pend_q;
+  logic [NumCand-1:0] ue_found;
+  logic [CandW-1:0] ue_pick;
+  logic ue_busy;
+  logic stash_turn;
+  logic [CmdIndexW-1:0] ue_index;
+
+  always_comb begin
+    case (job_q)
+      JOB_SCRUB: stash_turn = scrub_q == LastBucket;
+      JOB_WALK:  stash_turn = walk_last_bucket;
+      JOB_SYNC:  stash_turn = last_bucket;
+      default:   stash_turn = 1'b1;
+    endcase
+    ue_found = double_q;
+    if (!stash_turn) begin
+      ue_found[NumCand-1:RamEntries] = '0;
+    end
+  end
+
+  assign ue_busy = |ue_pend_q;
+  assign ue_pick = first_set(ue_pend_q);
+
+  always_comb begin
+    if (ue_pick >= CandW'(RamEntries)) begin
+      ue_index = CmdIndexW'(RamSlots) + CmdIndexW'(ue_pick - CandW'(RamEntries));
+    end else begin
+      ue_index = CmdIndexW'(ue_pick[EntrySelW]) * CmdIndexW'(WaySlots) +
+          CmdIndexW'(addr_q[ue_pick[EntrySelW]]) * CmdIndexW'(BucketEntries) +
+          CmdIndexW'(ue_pick[EntrySelW-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ue_pend_q <= '0;
+    end else if (state_q == MNT_DECIDE && !cuckoo_start) begin
+      ue_pend_q <= ue_found;
+    end else if (ue_busy) begin
+      ue_pend_q[ue_pick] <= 1'b0;
+    end
+  end
+
+  assign ue_evt_valid_o  = ue_busy;
+  assign ue_evt_o.target = '0;
+  assign ue_evt_o.index  = ue_index;
+
   // SEQUENCE
 
   always_comb begin
@@ -742,32 +800,35 @@ module wg_hash_maint #(
         end
       end
 
+      // Waits while uncorrectable words are reported
       MNT_NEXT: begin
-        case (job_q)
-          JOB_SCRUB, JOB_WALK: begin
-            if (job_q == JOB_SCRUB) begin
-              scrub_d = scrub_q + 1'b1;
+        if (!ue_busy) begin
+          case (job_q)
+            JOB_SCRUB, JOB_WALK: begin
+              if (job_q == JOB_SCRUB) begin
+                scrub_d = scrub_q + 1'b1;
+              end
+              state_d = MNT_IDLE;
             end
-            state_d = MNT_IDLE;
-          end
-          JOB_SYNC: begin
-            if (last_bucket && sync_adding_q) begin
+            JOB_SYNC: begin
+              if (last_bucket && sync_adding_q) begin
+                state_d = MNT_RESPOND;
+              end else if (last_bucket) begin
+                sync_adding_d = 1'b1;
+                bucket_d = '0;
+                addr_d = '0;
+                state_d = MNT_READ;
+              end else begin
+                bucket_d = bucket_q + 1'b1;
+                addr_d   = {NumWays{bucket_q + 1'b1}};
+                state_d  = MNT_READ;
+              end
+            end
+            default: begin
               state_d = MNT_RESPOND;
-            end else if (last_bucket) begin
-              sync_adding_d = 1'b1;
-              bucket_d = '0;
-              addr_d = '0;
-              state_d = MNT_READ;
-            end else begin
-              bucket_d = bucket_q + 1'b1;
-              addr_d   = {NumWays{bucket_q + 1'b1}};
-              state_d  = MNT_READ;
             end
-          end
-          default: begin
-            state_d = MNT_RESPOND;
-          end
-        endcase
+          endcase
+        end
       end
 
       default: begin
@@ -944,6 +1005,7 @@ module wg_hash_maint #(
   `WG_ASSERT(response_has_command_a, rsp_valid_o |-> cmd_open_q)
   `WG_ASSERT(response_pulse_a, rsp_valid_o |=> !rsp_valid_o)
   `WG_ASSERT(ram_only_on_grant_a, |ram_req_o |-> grant_i)
+  `WG_ASSERT(ue_report_drained_a, state_q inside {MNT_IDLE, MNT_DECIDE} |-> !ue_busy)
   // Host writes and sync leave the active bit of every entry as it was, or
   // leave the entry poisoned for the active view
   logic [NumCand-1:0] active_kept;

@@ -37,7 +37,10 @@ module wg_hash_table #(
 
     output logic init_done_o,
     output logic ecc_corr_o,
-    output logic ecc_uncorr_o
+    output logic ecc_uncorr_o,
+
+    output logic            ue_evt_valid_o,
+    output wg_pkg::ue_loc_t ue_evt_o
 );
 
   import wg_pkg::*;
@@ -137,7 +140,9 @@ module wg_hash_table #(
       .walk_start_i  (walk_start_i),
       .walk_done_o   (walk_done_o),
       .walk_crc_o    (walk_crc_o),
-      .walk_ue_o     (walk_ue_o)
+      .walk_ue_o     (walk_ue_o),
+      .ue_evt_valid_o(ue_evt_valid_o),
+      .ue_evt_o      (ue_evt_o)
   );
 
   // WAYS

@@ -280,6 +280,19 @@ module wg_top
   logic [NumTables-1:0][CrcW-1:0] walk_crc;
   logic [NumTables-1:0] walk_ue;
 
+  // Uncorrectable words found outside lookups, read only by the log engine, not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumTableIds-1:0] ue_evt_valid;
+  ue_loc_t [NumTableIds-1:0] ue_evt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar table_id = 0; table_id < NumTableIds; table_id++) begin : g_ue_evt
+    if (table_id < TableMacLabel || table_id > TableCanRoute) begin : g_silent
+      assign ue_evt_valid[table_id] = 1'b0;
+      assign ue_evt[table_id] = '0;
+    end
+  end
+
   wg_acl_scan #(
       .Build(Build)
   ) u_acl (
@@ -312,27 +325,29 @@ module wg_top
       .ResW   (LabelW),
       .Buckets(Cfg.label_buckets)
   ) u_mac_label (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .epoch_i     (epoch),
-      .lkp_valid_i (macl_valid),
-      .lkp_key_i   (macl_key),
-      .lkp_epoch_i (macl_epoch),
-      .res_valid_o (macl_res_valid),
-      .res_o       (macl_res),
-      .cmd_valid_i (cmd_valid[TableMacLabel]),
-      .cmd_ready_o (cmd_ready[TableMacLabel]),
-      .cmd_i       (cmd),
-      .rsp_valid_o (rsp_valid[TableMacLabel]),
-      .rsp_o       (rsp[TableMacLabel]),
-      .scrub_en_i  (scrub_en),
-      .walk_start_i(walk_start),
-      .walk_done_o (walk_done[TableMacLabel]),
-      .walk_crc_o  (walk_crc[TableMacLabel]),
-      .walk_ue_o   (walk_ue[TableMacLabel]),
-      .init_done_o (init_done[TableMacLabel]),
-      .ecc_corr_o  (ecc_corr[TableMacLabel]),
-      .ecc_uncorr_o(ecc_uncorr[TableMacLabel])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .epoch_i       (epoch),
+      .lkp_valid_i   (macl_valid),
+      .lkp_key_i     (macl_key),
+      .lkp_epoch_i   (macl_epoch),
+      .res_valid_o   (macl_res_valid),
+      .res_o         (macl_res),
+      .cmd_valid_i   (cmd_valid[TableMacLabel]),
+      .cmd_ready_o   (cmd_ready[TableMacLabel]),
+      .cmd_i         (cmd),
+      .rsp_valid_o   (rsp_valid[TableMacLabel]),
+      .rsp_o         (rsp[TableMacLabel]),
+      .scrub_en_i    (scrub_en),
+      .walk_start_i  (walk_start),
+      .walk_done_o   (walk_done[TableMacLabel]),
+      .walk_crc_o    (walk_crc[TableMacLabel]),
+      .walk_ue_o     (walk_ue[TableMacLabel]),
+      .init_done_o   (init_done[TableMacLabel]),
+      .ecc_corr_o    (ecc_corr[TableMacLabel]),
+      .ecc_uncorr_o  (ecc_uncorr[TableMacLabel]),
+      .ue_evt_valid_o(ue_evt_valid[TableMacLabel]),
+      .ue_evt_o      (ue_evt[TableMacLabel])
   );
 
   wg_hash_table #(
@@ -341,27 +356,29 @@ module wg_top
       .ResW   (LabelW),
       .Buckets(Cfg.label_buckets)
   ) u_ipv4_label (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .epoch_i     (epoch),
-      .lkp_valid_i (v4l_valid),
-      .lkp_key_i   (v4l_key),
-      .lkp_epoch_i (v4l_epoch),
-      .res_valid_o (v4l_res_valid),
-      .res_o       (v4l_res),
-      .cmd_valid_i (cmd_valid[TableIpv4Label]),
-      .cmd_ready_o (cmd_ready[TableIpv4Label]),
-      .cmd_i       (cmd),
-      .rsp_valid_o (rsp_valid[TableIpv4Label]),
-      .rsp_o       (rsp[TableIpv4Label]),
-      .scrub_en_i  (scrub_en),
-      .walk_start_i(walk_start),
-      .walk_done_o (walk_done[TableIpv4Label]),
-      .walk_crc_o  (walk_crc[TableIpv4Label]),
-      .walk_ue_o   (walk_ue[TableIpv4Label]),
-      .init_done_o (init_done[TableIpv4Label]),
-      .ecc_corr_o  (ecc_corr[TableIpv4Label]),
-      .ecc_uncorr_o(ecc_uncorr[TableIpv4Label])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .epoch_i       (epoch),
+      .lkp_valid_i   (v4l_valid),
+      .lkp_key_i     (v4l_key),
+      .lkp_epoch_i   (v4l_epoch),
+      .res_valid_o   (v4l_res_valid),
+      .res_o         (v4l_res),
+      .cmd_valid_i   (cmd_valid[TableIpv4Label]),
+      .cmd_ready_o   (cmd_ready[TableIpv4Label]),
+      .cmd_i         (cmd),
+      .rsp_valid_o   (rsp_valid[TableIpv4Label]),
+      .rsp_o         (rsp[TableIpv4Label]),
+      .scrub_en_i    (scrub_en),
+      .walk_start_i  (walk_start),
+      .walk_done_o   (walk_done[TableIpv4Label]),
+      .walk_crc_o    (walk_crc[TableIpv4Label]),
+      .walk_ue_o     (walk_ue[TableIpv4Label]),
+      .init_done_o   (init_done[TableIpv4Label]),
+      .ecc_corr_o    (ecc_corr[TableIpv4Label]),
+      .ecc_uncorr_o  (ecc_uncorr[TableIpv4Label]),
+      .ue_evt_valid_o(ue_evt_valid[TableIpv4Label]),
+      .ue_evt_o      (ue_evt[TableIpv4Label])
   );
 
   wg_hash_table #(
@@ -370,27 +387,29 @@ module wg_top
       .ResW   (LabelW),
       .Buckets(Cfg.label_buckets)
   ) u_ipv6_label (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .epoch_i     (epoch),
-      .lkp_valid_i (v6l_valid),
-      .lkp_key_i   (v6l_key),
-      .lkp_epoch_i (v6l_epoch),
-      .res_valid_o (v6l_res_valid),
-      .res_o       (v6l_res),
-      .cmd_valid_i (cmd_valid[TableIpv6Label]),
-      .cmd_ready_o (cmd_ready[TableIpv6Label]),
-      .cmd_i       (cmd),
-      .rsp_valid_o (rsp_valid[TableIpv6Label]),
-      .rsp_o       (rsp[TableIpv6Label]),
-      .scrub_en_i  (scrub_en),
-      .walk_start_i(walk_start),
-      .walk_done_o (walk_done[TableIpv6Label]),
-      .walk_crc_o  (walk_crc[TableIpv6Label]),
-      .walk_ue_o   (walk_ue[TableIpv6Label]),
-      .init_done_o (init_done[TableIpv6Label]),
-      .ecc_corr_o  (ecc_corr[TableIpv6Label]),
-      .ecc_uncorr_o(ecc_uncorr[TableIpv6Label])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .epoch_i       (epoch),
+      .lkp_valid_i   (v6l_valid),
+      .lkp_key_i     (v6l_key),
+      .lkp_epoch_i   (v6l_epoch),
+      .res_valid_o   (v6l_res_valid),
+      .res_o         (v6l_res),
+      .cmd_valid_i   (cmd_valid[TableIpv6Label]),
+      .cmd_ready_o   (cmd_ready[TableIpv6Label]),
+      .cmd_i         (cmd),
+      .rsp_valid_o   (rsp_valid[TableIpv6Label]),
+      .rsp_o         (rsp[TableIpv6Label]),
+      .scrub_en_i    (scrub_en),
+      .walk_start_i  (walk_start),
+      .walk_done_o   (walk_done[TableIpv6Label]),
+      .walk_crc_o    (walk_crc[TableIpv6Label]),
+      .walk_ue_o     (walk_ue[TableIpv6Label]),
+      .init_done_o   (init_done[TableIpv6Label]),
+      .ecc_corr_o    (ecc_corr[TableIpv6Label]),
+      .ecc_uncorr_o  (ecc_uncorr[TableIpv6Label]),
+      .ue_evt_valid_o(ue_evt_valid[TableIpv6Label]),
+      .ue_evt_o      (ue_evt[TableIpv6Label])
   );
 
   wg_hash_table #(
@@ -399,27 +418,29 @@ module wg_top
       .ResW   (RouteResW),
       .Buckets(Cfg.label_buckets)
   ) u_fdb (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .epoch_i     (epoch),
-      .lkp_valid_i (fdb_valid),
-      .lkp_key_i   (fdb_key),
-      .lkp_epoch_i (fdb_epoch),
-      .res_valid_o (fdb_res_valid),
-      .res_o       (fdb_res),
-      .cmd_valid_i (cmd_valid[TableFdb]),
-      .cmd_ready_o (cmd_ready[TableFdb]),
-      .cmd_i       (cmd),
-      .rsp_valid_o (rsp_valid[TableFdb]),
-      .rsp_o       (rsp[TableFdb]),
-      .scrub_en_i  (scrub_en),
-      .walk_start_i(walk_start),
-      .walk_done_o (walk_done[TableFdb]),
-      .walk_crc_o  (walk_crc[TableFdb]),
-      .walk_ue_o   (walk_ue[TableFdb]),
-      .init_done_o (init_done[TableFdb]),
-      .ecc_corr_o  (ecc_corr[TableFdb]),
-      .ecc_uncorr_o(ecc_uncorr[TableFdb])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .epoch_i       (epoch),
+      .lkp_valid_i   (fdb_valid),
+      .lkp_key_i     (fdb_key),
+      .lkp_epoch_i   (fdb_epoch),
+      .res_valid_o   (fdb_res_valid),
+      .res_o         (fdb_res),
+      .cmd_valid_i   (cmd_valid[TableFdb]),
+      .cmd_ready_o   (cmd_ready[TableFdb]),
+      .cmd_i         (cmd),
+      .rsp_valid_o   (rsp_valid[TableFdb]),
+      .rsp_o         (rsp[TableFdb]),
+      .scrub_en_i    (scrub_en),
+      .walk_start_i  (walk_start),
+      .walk_done_o   (walk_done[TableFdb]),
+      .walk_crc_o    (walk_crc[TableFdb]),
+      .walk_ue_o     (walk_ue[TableFdb]),
+      .init_done_o   (init_done[TableFdb]),
+      .ecc_corr_o    (ecc_corr[TableFdb]),
+      .ecc_uncorr_o  (ecc_uncorr[TableFdb]),
+      .ue_evt_valid_o(ue_evt_valid[TableFdb]),
+      .ue_evt_o      (ue_evt[TableFdb])
   );
 
   wg_hash_table #(
@@ -428,27 +449,29 @@ module wg_top
       .ResW   (RouteResW),
       .Buckets(Cfg.canrt_buckets)
   ) u_can_route (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_n),
-      .epoch_i     (epoch),
-      .lkp_valid_i (canrt_valid),
-      .lkp_key_i   (canrt_key),
-      .lkp_epoch_i (canrt_epoch),
-      .res_valid_o (canrt_res_valid),
-      .res_o       (canrt_res),
-      .cmd_valid_i (cmd_valid[TableCanRoute]),
-      .cmd_ready_o (cmd_ready[TableCanRoute]),
-      .cmd_i       (cmd),
-      .rsp_valid_o (rsp_valid[TableCanRoute]),
-      .rsp_o       (rsp[TableCanRoute]),
-      .scrub_en_i  (scrub_en),
-      .walk_start_i(walk_start),
-      .walk_done_o (walk_done[TableCanRoute]),
-      .walk_crc_o  (walk_crc[TableCanRoute]),
-      .walk_ue_o   (walk_ue[TableCanRoute]),
-      .init_done_o (init_done[TableCanRoute]),
-      .ecc_corr_o  (ecc_corr[TableCanRoute]),
-      .ecc_uncorr_o(ecc_uncorr[TableCanRoute])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .epoch_i       (epoch),
+      .lkp_valid_i   (canrt_valid),
+      .lkp_key_i     (canrt_key),
+      .lkp_epoch_i   (canrt_epoch),
+      .res_valid_o   (canrt_res_valid),
+      .res_o         (canrt_res),
+      .cmd_valid_i   (cmd_valid[TableCanRoute]),
+      .cmd_ready_o   (cmd_ready[TableCanRoute]),
+      .cmd_i         (cmd),
+      .rsp_valid_o   (rsp_valid[TableCanRoute]),
+      .rsp_o         (rsp[TableCanRoute]),
+      .scrub_en_i    (scrub_en),
+      .walk_start_i  (walk_start),
+      .walk_done_o   (walk_done[TableCanRoute]),
+      .walk_crc_o    (walk_crc[TableCanRoute]),
+      .walk_ue_o     (walk_ue[TableCanRoute]),
+      .init_done_o   (init_done[TableCanRoute]),
+      .ecc_corr_o    (ecc_corr[TableCanRoute]),
+      .ecc_uncorr_o  (ecc_uncorr[TableCanRoute]),
+      .ue_evt_valid_o(ue_evt_valid[TableCanRoute]),
+      .ue_evt_o      (ue_evt[TableCanRoute])
   );
 
   wg_trie #(

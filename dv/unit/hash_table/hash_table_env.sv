@@ -48,6 +48,8 @@ module hash_table_env #(
   logic init_done;
   logic ecc_corr;
   logic ecc_uncorr;
+  logic ue_evt_valid;
+  ue_loc_t ue_evt;
 
   wg_hash_table #(
       .Build  (Build),
@@ -69,8 +71,10 @@ module hash_table_env #(
       .rsp_valid_o (rsp_valid),
       .rsp_o       (rsp),
       .init_done_o (init_done),
-      .ecc_corr_o  (ecc_corr),
-      .ecc_uncorr_o(ecc_uncorr)
+      .ecc_corr_o    (ecc_corr),
+      .ecc_uncorr_o  (ecc_uncorr),
+      .ue_evt_valid_o(ue_evt_valid),
+      .ue_evt_o      (ue_evt)
   );
 
   // REPORTING
@@ -303,6 +307,27 @@ module hash_table_env #(
       return pool[$urandom_range(pool.size()-1, 0)];
     end
     return random_key();
+  endfunction
+
+  // UE REPORTS
+  // Every report names a slot that the test has made uncorrectable.
+
+  bit bad_slot[int unsigned];
+  int unsigned ue_reports[int unsigned];
+
+  always @(negedge clk) begin
+    if (rst_n && ue_evt_valid) begin
+      if (ue_evt.target != '0) fail("ue report with a target");
+      if (!bad_slot.exists(int'(ue_evt.index))) begin
+        fail($sformatf("ue report of slot %0d, which is not uncorrectable", ue_evt.index));
+      end
+      if (!ue_reports.exists(int'(ue_evt.index))) ue_reports[int'(ue_evt.index)] = 0;
+      ue_reports[int'(ue_evt.index)]++;
+    end
+  end
+
+  function automatic int unsigned reports_of(int unsigned slot);
+    return ue_reports.exists(slot) ? ue_reports[slot] : 0;
   endfunction
 
   // COMMAND COUNT
@@ -741,6 +766,7 @@ module hash_table_env #(
     code_t clean;
     code_t poisoned;
     int unsigned uncorr_before;
+    int unsigned reports_before;
     longint unsigned start;
     key_t other;
     tbl_status_e status;
@@ -760,6 +786,7 @@ module hash_table_env #(
     clean = get_word(way, entry, addr);
     @(negedge clk);
     poisoned = clean ^ random_flips(2);
+    bad_slot[slot] = 1'b1;
     put_word(way, entry, addr, poisoned);
     uncorr_before = uncorr_count;
 
@@ -786,12 +813,18 @@ module hash_table_env #(
       if (cycle - start > 3 * ScrubTimeout) fail("scrub never reported the uncorrectable word");
     end
     if (get_word(way, entry, addr) != poisoned) fail("scrub rewrote an uncorrectable word");
+    if (reports_of(slot) == 0) fail("scrub never reported the uncorrectable slot");
+    reports_before = reports_of(slot);
     do_sync();
+    if (reports_of(slot) < reports_before + 2) fail("sync did not report the slot in both walks");
     if (get_word(way, entry, addr) != poisoned) fail("sync rewrote an uncorrectable word");
 
     // Commands that meet the word
+    // Scrub may report between the commands, so each command is checked for one report at least
+    reports_before = reports_of(slot);
     read_slot(slot, status);
     if (status != ST_UE) fail($sformatf("read of a poisoned slot: %s", status.name()));
+    if (reports_of(slot) == reports_before) fail("read did not report the slot");
     do other = random_key(); while (ref_hash(way, other) != IndexW'(addr) || pool_has(other));
     send(make_cmd(TBL_INSERT, other, '1), CmdTimeout, reply);
     if (reply.status != ST_UE)
@@ -805,6 +838,8 @@ module hash_table_env #(
     // Repair by hand and confirm
     @(negedge clk);
     put_word(way, entry, addr, clean);
+    wait_cycles(8);
+    bad_slot.delete(slot);
     directed_lookup(image_key[slot], epoch, 1'b1, image_res[slot], 1'b0);
     if (!model_get(epoch, image_key[slot], result) || result != image_res[slot]) begin
       fail("image and model disagree");
@@ -862,6 +897,7 @@ module hash_table_env #(
 
     // Double-bit error
     @(negedge clk);
+    bad_slot[RamSlots+entry] = 1'b1;
     flip_stash(entry, 2);
     poisoned = get_stash();
     uncorr_before = uncorr_count;
@@ -886,9 +922,13 @@ module hash_table_env #(
     do_sync();
     if (get_stash() != poisoned) fail("scrub, sync or a command rewrote a poisoned stash entry");
 
+    if (reports_of(RamSlots + entry) == 0) fail("the poisoned stash entry was never reported");
+
     // Restore by hand
     @(negedge clk);
     put_stash(clean);
+    wait_cycles(8);
+    bad_slot.delete(RamSlots + entry);
     do_sync();
     full_scan();
   endtask
@@ -948,6 +988,7 @@ module hash_table_env #(
     // Poison, then repair with a new result
     clean = get_word(way, entry, addr);
     @(negedge clk);
+    bad_slot[slot] = 1'b1;
     put_word(way, entry, addr, clean ^ random_flips(2));
     read_slot(slot, status);
     if (status != ST_UE) fail($sformatf("read before the repair: %s", status.name()));
@@ -970,6 +1011,7 @@ module hash_table_env #(
 
     send_repair(slot, key, new_res, 1'b1, status);
     if (status != ST_OK) fail($sformatf("repair: %s", status.name()));
+    bad_slot.delete(slot);
     read_slot(slot, status);
     if (status != ST_OK || image_key[slot] != key || image_res[slot] != new_res ||
         image_bits[slot][!epoch] != 1'b1 || image_bits[slot][epoch] != 1'b0 ||
