@@ -440,6 +440,14 @@ for write protection), ``init_done_o``, and the pulses ``ecc_corr_o`` and
 
 ``wg_hash_table`` (parameters ``KeyW``, ``ResW``, ``Buckets``)
 
+The table holds the lookup pipeline (``wg_hash_lookup``), the RAMs and the
+maintenance sequencer ``wg_hash_maint``. The sequencer runs one job at a
+time and uses ``wg_hash_plan`` (match stage and decision of a step),
+``wg_hash_walk`` (checksum walk), ``wg_hash_stash`` (stash flops with their
+check bits), ``wg_hash_report`` (uncorrectable-word reports) and
+``wg_hash_cuckoo`` (kick search and moves).
+
+
 * Lookup: ``lkp_valid_i``, ``lkp_key_i``, ``lkp_epoch_i`` in cycle t;
   ``res_valid_o`` and ``res_o`` (``hash_res_t``) in t + ``HashLat``.
 * Command data: ``data[127:0]`` key, ``data[191:128]`` result, zero-extended.

@@ -68,9 +68,9 @@ Design notes
 
    * - item
      - reason
-   * - the sequencers ``wg_hash_maint``, ``wg_trie_maint`` and
-       ``wg_acl_maint`` and the register file ``wg_host_regs`` are 670 to
-       840 lines, past the team's split point of about 600 lines of logic
+   * - the sequencers ``wg_trie_maint`` and ``wg_acl_maint`` and the
+       register file ``wg_host_regs`` are 670 to 840 lines, past the team's
+       split point of about 600 lines of logic
      - the checksum walk and the kick engine's hook were added to them
        last. A split into command, walk and scrub parts is planned
    * - three paths had little slack in synthesis: the safe descriptor from

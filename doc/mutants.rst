@@ -37,7 +37,9 @@ these replacements:
 * constants: ``1'b0`` and ``1'b1`` swap.
 
 The table was written before any run. A row leaves it only when its mutant
-does not build or its line is gone, and a later draw only adds rows.
+does not build or its line is gone, and a later draw only adds rows. When
+a file is edited or split, a row follows its statement to its new line or
+file with the same fault.
 
 Judging a run
 -------------
@@ -95,8 +97,8 @@ written before it is read, so no test can kill them. The difference is in
 the reset state, and eqy matches registers one to one and proves the logic
 between them, so it cannot show that the reset value is never seen.
 
-* M14: ``find_view_q`` is read only by ``view_match``, which matters only
-  for a hashed job. A hashed job starts with an accepted command, and the
+* M14: ``find_view_q`` is read only by the match stage and ``view_match``
+  of ``wg_hash_plan``, which matter only for a hashed job. A hashed job starts with an accepted command, and the
   same accept loads ``find_view_q`` from the command.
 * M29: ``issued_all_q`` is read only in ``SEQ_CHECK``. After reset the
   sequencer passes through ``SEQ_IDLE``, which clears the flag in every
@@ -190,15 +192,15 @@ Table
      - killed
    * - M10
      - ``wg_hash_lookup.sv``
-     - 145
+     - 170
      - data
-     - ``res_d.result = RouteResW'((|ram_match4) ? ram_result4 : stash_result4_q);``
-     - ``res_d.result = RouteResW'((|ram_match4) ? stash_result4_q : ram_result4);``
+     - ``res_d.result = RouteResW'((|ram_match4) ? ram_result4 : stash_result4);``
+     - ``res_d.result = RouteResW'((|ram_match4) ? stash_result4 : ram_result4);``
      - ``hash_table``
      - killed
    * - M11
      - ``wg_hash_lookup.sv``
-     - 146
+     - 171
      - control
      - ``if (!res_d.hit) begin``
      - ``if (res_d.hit) begin``
@@ -206,15 +208,15 @@ Table
      - killed
    * - M12
      - ``wg_hash_maint.sv``
-     - 595
+     - 477
      - control
-     - ``end else if (job_q == JOB_HASHED) begin``
-     - ``end else if (job_q != JOB_HASHED) begin``
+     - ``end else if (job_q == JOB_HASHED || job_q == JOB_REPAIR) begin``
+     - ``end else if (job_q != JOB_HASHED || job_q == JOB_REPAIR) begin``
      - ``hash_table``
      - killed
    * - M13
      - ``wg_hash_maint.sv``
-     - 657
+     - 540
      - control
      - ``addr_d   = {NumWays{bucket_q + 1'b1}};``
      - ``addr_d   = {NumWays{bucket_q + 1'b0}};``
@@ -222,18 +224,18 @@ Table
      - killed
    * - M14
      - ``wg_hash_maint.sv``
-     - 688
+     - 572
      - data
      - ``find_view_q <= 1'b0;``
      - ``find_view_q <= 1'b1;``
      - ``hash_table``
      - waived
    * - M15
-     - ``wg_hash_maint.sv``
-     - 742
+     - ``wg_hash_plan.sv``
+     - 95
      - control
-     - ``if (state_q == MNT_MATCH) begin``
-     - ``if (state_q != MNT_MATCH) begin``
+     - ``if (match_i) begin``
+     - ``if (!match_i) begin``
      - ``hash_table``
      - killed
    * - M16

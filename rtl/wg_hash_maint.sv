@@ -68,10 +68,8 @@ module wg_hash_maint #(
   localparam int unsigned EntrySelW = $clog2(BucketEntries);
   localparam int unsigned StashW = $clog2(StashEntries);
   localparam int unsigned WaitW = $clog2(EccLat + 1);
-  localparam int unsigned CountW = $clog2(BucketEntries + 1);
   localparam int unsigned CmdResultLsb = 128;
   localparam int unsigned CmdView0Bit = 192;
-  localparam int unsigned CmdPoison0Bit = 194;
   localparam logic [IndexW-1:0] LastBucket = IndexW'(Buckets - 1);
 
   if (2 ** IndexW != Buckets || NumWays != 2 || TotalSlots >= 2 ** CmdIndexW) begin : gen_bad_size
@@ -120,13 +118,6 @@ module wg_hash_maint #(
   logic sync_adding_d;
   logic moved_q;  // insert already made room once
   logic moved_d;
-  logic [StashEntries-1:0][StashCodeW-1:0] stash_q;
-  logic walk_run_q;  // buckets left
-  logic walk_busy_q;  // started and not done
-  logic walk_stale_q;  // a bucket step of an abandoned walk is still running
-  logic walk_shadow_q;
-  logic walk_ue_q;
-  logic [IndexW-1:0] walk_bucket_q;
 
   // COMMAND
 
@@ -151,14 +142,7 @@ module wg_hash_maint #(
   logic [NumCand-1:0][1:0] orig_poison_q;
   logic [NumCand-1:0] single_q;
   logic [NumCand-1:0] double_q;
-  logic [NumCand-1:0] key_eq_q;
-  logic [NumCand-1:0] result_eq_q;
-  logic [NumCand-1:0] free_q;
   logic [NumCand-1:0] write_q;
-  logic [NumCand-1:0] word_good;
-  logic [NumCand-1:0] cmd_good;  // readable in the view the command works on
-  logic [NumCand-1:0] cmd_poisoned;
-  logic cmd_view;
 
   // PLAN
 
@@ -181,42 +165,35 @@ module wg_hash_maint #(
   assign write_grant = (state_q == MNT_WRITE) && grant_i;
   assign capture = (state_q == MNT_WAIT) && (wait_q == '0);
   assign last_bucket = bucket_q == LastBucket;
-  assign word_good = ~double_q;
-  assign cmd_view = (job_q == JOB_HASHED && op_q == TBL_FIND) ? find_view_q : shadow_q;
 
-  always_comb begin
-    for (int unsigned cand = 0; cand < NumCand; cand++) begin
-      cmd_poisoned[cand] = cand_q[cand].poison[cmd_view];
-      cmd_good[cand] = word_good[cand] && !cmd_poisoned[cand];
-    end
-  end
-
-  // STASH CODE
+  // STASH
   // Each stash entry is stored with its SECDED check bits, decoded on every
   // read and encoded again on every write.
 
   entry_t [StashEntries-1:0] stash_data;
-  logic [StashEntries-1:0] stash_single;
-  logic [StashEntries-1:0] stash_double;
-  logic [StashEntries-1:0][StashCodeW-1:0] stash_wcode;
+  logic   [StashEntries-1:0] stash_single;
+  logic   [StashEntries-1:0] stash_double;
+  logic   [StashEntries-1:0] stash_we;
 
-  for (genvar slot = 0; slot < StashEntries; slot++) begin : gen_stash
-    wg_secded_dec #(
-        .DataW(EntryW)
-    ) u_dec (
-        .code_i  (stash_q[slot]),
-        .data_o  (stash_data[slot]),
-        .single_o(stash_single[slot]),
-        .double_o(stash_double[slot])
-    );
-
-    wg_secded_enc #(
-        .DataW(EntryW)
-    ) u_enc (
-        .data_i(cand_q[RamEntries+slot]),
-        .code_o(stash_wcode[slot])
-    );
+  always_comb begin
+    for (int unsigned slot = 0; slot < StashEntries; slot++) begin
+      stash_we[slot] = write_grant && write_q[RamEntries+slot];
+    end
   end
+
+  wg_hash_stash #(
+      .EntryW      (EntryW),
+      .StashEntries(StashEntries)
+  ) u_stash (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .we_i    (stash_we),
+      .wdata_i (cand_q[NumCand-1:RamEntries]),
+      .code_o  (stash_o),
+      .data_o  (stash_data),
+      .single_o(stash_single),
+      .double_o(stash_double)
+  );
 
   // KICK PATHS
   // An insert that finds its buckets and the stash full hands over to the
@@ -288,332 +265,87 @@ module wg_hash_maint #(
   assign index_cand = index_stash ? CandW'(RamEntries + int'(index_stash_slot)) :
       CandW'({cmd_index[EntrySelW+IndexW], cmd_index[EntrySelW-1:0]});
 
-  function automatic logic [CmdDataW-1:0] entry_data(entry_t entry);
-    logic [CmdDataW-1:0] data;
-    data = '0;
-    data[KeyW-1:0] = entry.key;
-    data[CmdResultLsb+:ResW] = entry.result;
-    data[CmdView0Bit+:2] = entry.view;
-    data[CmdPoison0Bit+:2] = entry.poison;
-    return data;
-  endfunction
-
   // DECISION
-  // Every change of one command lands in a single write cycle on both ways and
-  // the stash, so a lookup never sees a key twice or half moved.
 
-  logic [NumCand-1:0] shadow_match;
-  logic [NumCand-1:0] active_same;
-  logic [NumCand-1:0] view_match;
-  logic [CandW-1:0] shadow_index;
-  logic [CandW-1:0] active_index;
-  logic [CandW-1:0] view_index;
-  logic [CandW-1:0] free_index;
-  logic free_found;
-  logic any_ue;
-  logic [CountW-1:0] free_count0;
-  logic [CountW-1:0] free_count1;
-
-  function automatic logic [CandW-1:0] first_set(logic [NumCand-1:0] vector);
-    logic [CandW-1:0] index;
-    index = '0;
-    for (int unsigned cand = NumCand; cand > 0; cand--) begin
-      if (vector[cand-1]) begin
-        index = CandW'(cand - 1);
-      end
-    end
-    return index;
-  endfunction
-
-  always_comb begin
-    for (int unsigned cand = 0; cand < NumCand; cand++) begin
-      shadow_match[cand] = key_eq_q[cand] && cand_q[cand].view[shadow_q];
-      active_same[cand] = key_eq_q[cand] && result_eq_q[cand] && cand_q[cand].view[!shadow_q] &&
-          !cand_q[cand].view[shadow_q];
-      view_match[cand] = key_eq_q[cand] && cand_q[cand].view[find_view_q];
-    end
-    shadow_index = first_set(shadow_match);
-    active_index = first_set(active_same);
-    view_index = first_set(view_match);
-    any_ue = |(double_q | cmd_poisoned);
-  end
-
-  // Free slot in the emptier bucket, then in the stash
-  always_comb begin
-    logic [NumCand-1:0] free_pick;
-    free_count0 = '0;
-    free_count1 = '0;
-    for (int unsigned slot = 0; slot < BucketEntries; slot++) begin
-      free_count0 += CountW'(free_q[slot]);
-      free_count1 += CountW'(free_q[BucketEntries+slot]);
-    end
-    free_pick = free_q;
-    if (free_count1 > free_count0) begin
-      free_pick[BucketEntries-1:0] = '0;
-    end else if (free_count0 != '0) begin
-      free_pick[NumCand-1:BucketEntries] = '0;
-    end
-    free_found = |free_q;
-    free_index = first_set(free_pick);
-  end
-
-  always_comb begin
-    entry_t fresh;
-    plan_cand = cand_q;
-    plan_write = '0;
-    plan_status = ST_OK;
-    plan_data = '0;
-    fresh.key = key_q;
-    fresh.result = result_q;
-    fresh.view = '0;
-    fresh.view[shadow_q] = 1'b1;
-    fresh.poison = '0;
-
-    case (job_q)
-      JOB_HASHED: begin
-        case (op_q)
-          TBL_INSERT: begin
-            if (|shadow_match) begin
-              if (result_eq_q[shadow_index]) begin
-                plan_status = ST_OK;
-              end else if (cand_q[shadow_index].view[!shadow_q]) begin
-                // Split: the active entry keeps its result, the shadow gets its own
-                if (free_found) begin
-                  plan_cand[shadow_index].view[shadow_q] = 1'b0;
-                  plan_cand[free_index] = fresh;
-                  plan_write[shadow_index] = 1'b1;
-                  plan_write[free_index] = 1'b1;
-                end else begin
-                  plan_status = ST_FULL;
-                end
-              end else if (|active_same) begin
-                // Merge into the active entry that already holds this result
-                plan_cand[shadow_index].view = '0;
-                plan_cand[active_index].view[shadow_q] = 1'b1;
-                plan_write[shadow_index] = 1'b1;
-                plan_write[active_index] = 1'b1;
-              end else begin
-                plan_cand[shadow_index].result = result_q;
-                plan_write[shadow_index] = 1'b1;
-              end
-            end else if (any_ue) begin
-              plan_status = ST_UE;
-            end else if (|active_same) begin
-              plan_cand[active_index].view[shadow_q] = 1'b1;
-              plan_write[active_index] = 1'b1;
-            end else if (free_found) begin
-              plan_cand[free_index]  = fresh;
-              plan_write[free_index] = 1'b1;
-            end else begin
-              plan_status = ST_FULL;
-            end
-          end
-
-          TBL_DELETE: begin
-            if (|shadow_match) begin
-              plan_cand[shadow_index].view[shadow_q] = 1'b0;
-              plan_write[shadow_index] = 1'b1;
-            end else if (any_ue) begin
-              plan_status = ST_UE;
-            end else begin
-              plan_status = ST_NOT_FOUND;
-            end
-          end
-
-          default: begin
-            if (|view_match) begin
-              plan_data = entry_data(cand_q[view_index]);
-              plan_data[CmdView0Bit+:4] = '0;
-            end else if (any_ue) begin
-              plan_status = ST_UE;
-            end else begin
-              plan_status = ST_NOT_FOUND;
-            end
-          end
-        endcase
-      end
-
-      JOB_INDEX: begin
-        if (double_q[sel_q]) begin
-          plan_status = ST_UE;
-        end else begin
-          plan_data = entry_data(cand_q[sel_q]);
-        end
-      end
-
-      // A repair writes an uncorrectable or poisoned word with the image's
-      // content and shadow bit. A word that was uncorrectable gets its active
-      // bit cleared and the active view's poison mark, so the active view's
-      // decisions stay safe until a checked activation.
-      JOB_REPAIR: begin
-        logic [NumCand-1:0] others;
-        logic misplaced;
-        others = '1;
-        others[sel_q] = 1'b0;
-        misplaced = !slot_stash_q && (hash_index[slot_way_q] != slot_bucket_q);
-        if (word_good[sel_q] && (cand_q[sel_q].poison == '0)) begin
-          plan_status = ST_PROTECT;
-        end else if (repair_bit_q && misplaced) begin
-          plan_status = ST_BAD_INDEX;
-        end else if (repair_bit_q && (|(others & ~cmd_good))) begin
-          plan_status = ST_UE;
-        end else if (repair_bit_q && (|(others & shadow_match))) begin
-          plan_status = ST_BAD_INDEX;
-        end else begin
-          plan_cand[sel_q].key = key_q;
-          plan_cand[sel_q].result = result_q;
-          plan_cand[sel_q].view[shadow_q] = repair_bit_q;
-          plan_cand[sel_q].poison[shadow_q] = 1'b0;
-          if (!word_good[sel_q]) begin
-            plan_cand[sel_q].view[!shadow_q]   = 1'b0;
-            plan_cand[sel_q].poison[!shadow_q] = 1'b1;
-          end
-          plan_write[sel_q] = 1'b1;
-        end
-      end
-
-      // Sync takes two walks, first freeing shadow-only entries and then
-      // adding active ones, so a shadow lookup never meets one key twice.
-      // Uncorrectable words and words poisoned for the active view are
-      // skipped, so they are never encoded afresh. A word poisoned for the
-      // shadow view takes the active bit and loses the mark.
-      JOB_SYNC: begin
-        for (int unsigned cand = 0; cand < NumCand; cand++) begin
-          logic in_walk;
-          logic active;
-          logic shadow;
-          logic marked;
-          in_walk = word_good[cand] && !cand_q[cand].poison[!shadow_q] &&
-              ((cand < RamEntries) || last_bucket);
-          active = cand_q[cand].view[!shadow_q];
-          shadow = cand_q[cand].view[shadow_q];
-          marked = cand_q[cand].poison[shadow_q];
-          if (in_walk && (sync_adding_q ? (marked || (active && !shadow)) : (shadow && !active))) begin
-            plan_cand[cand].view[shadow_q] = sync_adding_q && active;
-            plan_cand[cand].poison[shadow_q] = 1'b0;
-            plan_write[cand] = 1'b1;
-          end
-        end
-      end
-
-      JOB_WALK: ;
-
-      // Scrub writes back every corrected word, the stash's included
-      default: begin
-        plan_write = single_q & ~double_q;
-      end
-    endcase
-  end
-
-  // CHECKSUM WALK
-  // One bucket pair per step, the stash with the last one. Every good word in the shadow view
-  // is fed as its key bytes and then its result bytes, one entry a cycle.
-
-  localparam int unsigned KeyBytes = (KeyW + 7) / 8;
-  localparam int unsigned ResBytes = (ResW + 7) / 8;
-  localparam int unsigned ItemBytes = KeyBytes + ResBytes;
-
-  logic [NumCand-1:0] walk_members;
-  logic [NumCand-1:0] walk_mask_q;
-  logic [CandW-1:0] walk_pick;
-  logic walk_feed;
-  logic walk_last_bucket;
-  logic walk_crc_busy;
-  logic [8*ItemBytes-1:0] walk_item;
-
-  assign walk_last_bucket = walk_bucket_q == LastBucket;
-  assign walk_pick = first_set(walk_mask_q);
-  assign walk_feed = (state_q == MNT_FEED) && (|walk_mask_q) && !walk_stale_q && !walk_start_i;
-
-  logic [NumCand-1:0] walk_scope;
-  logic [NumCand-1:0] walk_good;
-  logic walk_any_ue;
-
-  always_comb begin
-    for (int unsigned cand = 0; cand < NumCand; cand++) begin
-      walk_scope[cand] = (cand < RamEntries) || walk_last_bucket;
-      walk_good[cand] = word_good[cand] && !cand_q[cand].poison[walk_shadow_q];
-      walk_members[cand] = walk_good[cand] && walk_scope[cand] && cand_q[cand].view[walk_shadow_q];
-    end
-    walk_any_ue = |(~walk_good & walk_scope);
-    walk_item = '0;
-    walk_item[8*KeyBytes-1:0] = (8 * KeyBytes)'(cand_q[walk_pick].key);
-    walk_item[8*KeyBytes+:8*ResBytes] = (8 * ResBytes)'(cand_q[walk_pick].result);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_run_q <= 1'b0;
-      walk_busy_q <= 1'b0;
-      walk_stale_q <= 1'b0;
-      walk_shadow_q <= 1'b0;
-      walk_ue_q <= 1'b0;
-      walk_bucket_q <= '0;
-      walk_mask_q <= '0;
-    end else if (walk_start_i) begin
-      walk_run_q <= 1'b1;
-      walk_busy_q <= 1'b1;
-      walk_stale_q <= (job_q == JOB_WALK) && (state_q != MNT_IDLE);
-      walk_shadow_q <= !epoch_i;
-      walk_ue_q <= 1'b0;
-      walk_bucket_q <= '0;
-      walk_mask_q <= '0;
-    end else begin
-      if (state_q == MNT_DECIDE && job_q == JOB_WALK) begin
-        walk_mask_q <= walk_members;
-        if (walk_any_ue && !walk_stale_q) begin
-          walk_ue_q <= 1'b1;
-        end
-      end else if (walk_feed) begin
-        walk_mask_q[walk_pick] <= 1'b0;
-      end
-      if (state_q == MNT_NEXT && job_q == JOB_WALK) begin
-        walk_stale_q <= 1'b0;
-        if (!walk_stale_q) begin
-          walk_bucket_q <= walk_bucket_q + 1'b1;
-          if (walk_last_bucket) begin
-            walk_run_q <= 1'b0;
-          end
-        end
-      end
-      if (walk_busy_q && !walk_run_q && !walk_crc_busy) begin
-        walk_busy_q <= 1'b0;
-      end
-    end
-  end
-
-  wg_crc_walk #(
-      .MaxBytes  (ItemBytes),
-      .NumLengths(1),
-      .Lengths   (8'(ItemBytes)),
-      .Sum       (1'b1)
-  ) u_walk_crc (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .clear_i (walk_start_i),
-      .valid_i (walk_feed),
-      .length_i(1'b0),
-      .data_i  (walk_item),
-      .busy_o  (walk_crc_busy),
-      .crc_o   (walk_crc_o)
+  wg_hash_plan #(
+      .KeyW         (KeyW),
+      .ResW         (ResW),
+      .Buckets      (Buckets),
+      .NumWays      (NumWays),
+      .BucketEntries(BucketEntries),
+      .StashEntries (StashEntries)
+  ) u_plan (
+      .clk_i        (clk_i),
+      .match_i      (state_q == MNT_MATCH),
+      .hashed_i     (job_q == JOB_HASHED),
+      .index_i      (job_q == JOB_INDEX),
+      .repair_i     (job_q == JOB_REPAIR),
+      .sync_i       (job_q == JOB_SYNC),
+      .walk_i       (job_q == JOB_WALK),
+      .op_i         (op_q),
+      .shadow_i     (shadow_q),
+      .find_view_i  (find_view_q),
+      .key_i        (key_q),
+      .result_i     (result_q),
+      .sel_i        (sel_q),
+      .repair_bit_i (repair_bit_q),
+      .slot_way_i   (slot_way_q),
+      .slot_stash_i (slot_stash_q),
+      .slot_bucket_i(slot_bucket_q),
+      .hash_index_i (hash_index),
+      .last_bucket_i(last_bucket),
+      .sync_adding_i(sync_adding_q),
+      .cand_i       (cand_q),
+      .single_i     (single_q),
+      .double_i     (double_q),
+      .plan_cand_o  (plan_cand),
+      .plan_write_o (plan_write),
+      .plan_status_o(plan_status),
+      .plan_data_o  (plan_data)
   );
 
-  assign walk_done_o = !walk_busy_q;
-  assign walk_ue_o   = walk_ue_q;
+  // CHECKSUM WALK
+
+  logic walk_run;
+  logic [IndexW-1:0] walk_bucket;
+  logic walk_last_bucket;
+  logic walk_feed_done;
+
+  wg_hash_walk #(
+      .KeyW         (KeyW),
+      .ResW         (ResW),
+      .Buckets      (Buckets),
+      .NumWays      (NumWays),
+      .BucketEntries(BucketEntries),
+      .StashEntries (StashEntries)
+  ) u_walk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .epoch_i      (epoch_i),
+      .walk_start_i (walk_start_i),
+      .walk_done_o  (walk_done_o),
+      .walk_crc_o   (walk_crc_o),
+      .walk_ue_o    (walk_ue_o),
+      .step_busy_i  ((job_q == JOB_WALK) && (state_q != MNT_IDLE)),
+      .step_decide_i((job_q == JOB_WALK) && (state_q == MNT_DECIDE)),
+      .step_feed_i  (state_q == MNT_FEED),
+      .step_next_i  ((job_q == JOB_WALK) && (state_q == MNT_NEXT)),
+      .run_o        (walk_run),
+      .bucket_o     (walk_bucket),
+      .last_bucket_o(walk_last_bucket),
+      .feed_done_o  (walk_feed_done),
+      .cand_i       (cand_q),
+      .double_i     (double_q)
+  );
 
   // UE REPORT
-  // The uncorrectable words of a read are reported one a cycle after its
-  // decision, and the sequencer waits in MNT_NEXT until all are out, so a
-  // report always names the buckets of its own read. Scrub, walks and SYNC
-  // report the stash with the last bucket only. An insert that hands over
-  // to the kick engine reports after its second read.
+  // The sequencer waits in MNT_NEXT until a read's reports are out, so each
+  // names the buckets of its own read. Scrub, walks and SYNC report the
+  // stash with their last bucket. An insert that hands over to the kick
+  // engine reports after its second read.
 
-  logic [NumCand-1:0] ue_pend_q;
-  logic [NumCand-1:0] ue_found;
-  logic [CandW-1:0] ue_pick;
   logic ue_busy;
   logic stash_turn;
-  logic [CmdIndexW-1:0] ue_index;
 
   always_comb begin
     case (job_q)
@@ -622,38 +354,24 @@ module wg_hash_maint #(
       JOB_SYNC:  stash_turn = last_bucket;
       default:   stash_turn = 1'b1;
     endcase
-    ue_found = double_q;
-    if (!stash_turn) begin
-      ue_found[NumCand-1:RamEntries] = '0;
-    end
   end
 
-  assign ue_busy = |ue_pend_q;
-  assign ue_pick = first_set(ue_pend_q);
-
-  always_comb begin
-    if (ue_pick >= CandW'(RamEntries)) begin
-      ue_index = CmdIndexW'(RamSlots) + CmdIndexW'(ue_pick - CandW'(RamEntries));
-    end else begin
-      ue_index = CmdIndexW'(ue_pick[EntrySelW]) * CmdIndexW'(WaySlots) +
-          CmdIndexW'(addr_q[ue_pick[EntrySelW]]) * CmdIndexW'(BucketEntries) +
-          CmdIndexW'(ue_pick[EntrySelW-1:0]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ue_pend_q <= '0;
-    end else if (state_q == MNT_DECIDE && !cuckoo_start) begin
-      ue_pend_q <= ue_found;
-    end else if (ue_busy) begin
-      ue_pend_q[ue_pick] <= 1'b0;
-    end
-  end
-
-  assign ue_evt_valid_o  = ue_busy;
-  assign ue_evt_o.target = '0;
-  assign ue_evt_o.index  = ue_index;
+  wg_hash_report #(
+      .Buckets      (Buckets),
+      .NumWays      (NumWays),
+      .BucketEntries(BucketEntries),
+      .StashEntries (StashEntries)
+  ) u_report (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .load_i        ((state_q == MNT_DECIDE) && !cuckoo_start),
+      .stash_turn_i  (stash_turn),
+      .double_i      (double_q),
+      .addr_i        (addr_q),
+      .busy_o        (ue_busy),
+      .ue_evt_valid_o(ue_evt_valid_o),
+      .ue_evt_o      (ue_evt_o)
+  );
 
   // SEQUENCE
 
@@ -725,9 +443,9 @@ module wg_hash_maint #(
               state_d = MNT_RESPOND;
             end
           endcase
-        end else if (walk_run_q && !walk_start_i) begin
+        end else if (walk_run && !walk_start_i) begin
           job_d   = JOB_WALK;
-          addr_d  = {NumWays{walk_bucket_q}};
+          addr_d  = {NumWays{walk_bucket}};
           state_d = MNT_READ;
         end else if (scrub_en_i) begin
           job_d   = JOB_SCRUB;
@@ -794,8 +512,7 @@ module wg_hash_maint #(
       end
 
       MNT_FEED: begin
-        if (walk_mask_q == '0 || walk_stale_q ||
-            (walk_feed && walk_mask_q == (NumCand'(1) << walk_pick))) begin
+        if (walk_feed_done) begin
           state_d = MNT_NEXT;
         end
       end
@@ -858,7 +575,6 @@ module wg_hash_maint #(
       slot_stash_q <= 1'b0;
       slot_bucket_q <= '0;
       sel_q <= '0;
-      stash_q <= '0;
     end else begin
       state_q <= state_d;
       job_q <= job_d;
@@ -882,13 +598,6 @@ module wg_hash_maint #(
       end
       if (state_q == MNT_DECIDE) begin
         write_q <= plan_write;
-      end
-      if (write_grant) begin
-        for (int unsigned slot = 0; slot < StashEntries; slot++) begin
-          if (write_q[RamEntries+slot]) begin
-            stash_q[slot] <= stash_wcode[slot];
-          end
-        end
       end
     end
   end
@@ -916,13 +625,6 @@ module wg_hash_maint #(
         orig_poison_q[RamEntries+slot] <= stash_data[slot].poison;
         single_q[RamEntries+slot] <= stash_single[slot];
         double_q[RamEntries+slot] <= stash_double[slot];
-      end
-    end
-    if (state_q == MNT_MATCH) begin
-      for (int unsigned cand = 0; cand < NumCand; cand++) begin
-        key_eq_q[cand] <= cmd_good[cand] && (cand_q[cand].key == key_q);
-        result_eq_q[cand] <= cand_q[cand].result == result_q;
-        free_q[cand] <= word_good[cand] && (cand_q[cand].view == '0) && (cand_q[cand].poison == '0);
       end
     end
     if (state_q == MNT_DECIDE) begin
@@ -975,7 +677,6 @@ module wg_hash_maint #(
   assign rsp_valid_o = state_q == MNT_RESPOND;
   assign rsp_o = rsp_q;
   assign init_done_o = init_done_q;
-  assign stash_o = stash_q;
   assign stash_single_o = capture && (|stash_single);
   assign stash_double_o = capture && (|stash_double);
 

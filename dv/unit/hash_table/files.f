@@ -12,6 +12,10 @@ rtl/wg_crc_walk.sv
 rtl/wg_hash_func.sv
 rtl/wg_hash_lookup.sv
 rtl/wg_hash_cuckoo.sv
+rtl/wg_hash_stash.sv
+rtl/wg_hash_report.sv
+rtl/wg_hash_plan.sv
+rtl/wg_hash_walk.sv
 rtl/wg_hash_maint.sv
 rtl/wg_hash_table.sv
 dv/unit/hash_table/hash_table_env.sv

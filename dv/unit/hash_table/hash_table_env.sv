@@ -633,12 +633,12 @@ module hash_table_env #(
   // code words stored until the table's next write.
 
   function automatic stash_codes_t get_stash();
-    return dut.u_maint.stash_q;
+    return dut.u_maint.u_stash.stash_q;
   endfunction
 
   task automatic put_stash(stash_codes_t codes);
-    force dut.u_maint.stash_q = codes;
-    release dut.u_maint.stash_q;
+    force dut.u_maint.u_stash.stash_q = codes;
+    release dut.u_maint.u_stash.stash_q;
   endtask
 
   task automatic flip_stash(int unsigned entry, int unsigned count);
