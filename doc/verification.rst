@@ -133,6 +133,11 @@ Unit tests
        if one of the harness's cover events never occurs (``fv_release``
        watches one Ethernet and one CAN port)
 
+``hash_table`` and ``hash_cuckoo`` share one environment,
+``dv/hash/hash_env.sv``, with one view model, host and lookup drivers and
+checker. Its ``KickCases`` parameter selects the kick-path cases
+(``hash_env_kick.svh``) or the table cases (``hash_env_table.svh``).
+
 Top-level tests
 ---------------
 

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/hash
 rtl/wg_pkg.sv
 rtl/wg_secded_pkg.sv
 rtl/wg_secded_enc.sv
@@ -18,5 +19,5 @@ rtl/wg_hash_plan.sv
 rtl/wg_hash_walk.sv
 rtl/wg_hash_maint.sv
 rtl/wg_hash_table.sv
-dv/unit/hash_cuckoo/hash_cuckoo_env.sv
+dv/hash/hash_env.sv
 dv/unit/hash_cuckoo/tb_hash_cuckoo.sv

@@ -22,26 +22,28 @@ module tb_hash_cuckoo;
 
   // TABLES
 
-  hash_cuckoo_env #(
+  hash_env #(
       .Build  (BUILD_SMALL),
       .KeyW   (Ipv6KeyW),
       .ResW   (LabelW),
       .Buckets(build_cfg(BUILD_SMALL).label_buckets),
-      .Label  (1'b1),
-      .Rounds (48),
+      .Label    (1'b1),
+      .KickCases(1'b1),
+      .Rounds   (48),
       .Name   ("ipv6 labels, small")
   ) u_ipv6 (
       .clk (clk),
       .done(ipv6_done)
   );
 
-  hash_cuckoo_env #(
+  hash_env #(
       .Build  (BUILD_SMALL),
       .KeyW   (CanRouteKeyW),
       .ResW   (RouteResW),
       .Buckets(build_cfg(BUILD_SMALL).canrt_buckets),
-      .Label  (1'b0),
-      .Rounds (48),
+      .Label    (1'b0),
+      .KickCases(1'b1),
+      .Rounds   (48),
       .Name   ("can route, small")
   ) u_canrt (
       .clk (clk),

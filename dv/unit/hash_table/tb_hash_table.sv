@@ -6,7 +6,6 @@ module tb_hash_table;
   localparam longint unsigned Watchdog = 2_000_000;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
   longint unsigned cycle = 0;
   logic ipv6_done;
   logic canrt_done;
@@ -24,7 +23,7 @@ module tb_hash_table;
 
   // TABLES
 
-  hash_table_env #(
+  hash_env #(
       .Build    (BUILD_SMALL),
       .KeyW     (Ipv6KeyW),
       .ResW     (LabelW),
@@ -34,12 +33,11 @@ module tb_hash_table;
       .DoFill   (1'b1),
       .Name     ("ipv6 labels, small")
   ) u_ipv6 (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .done (ipv6_done)
+      .clk (clk),
+      .done(ipv6_done)
   );
 
-  hash_table_env #(
+  hash_env #(
       .Build    (BUILD_SMALL),
       .KeyW     (CanRouteKeyW),
       .ResW     (RouteResW),
@@ -49,12 +47,11 @@ module tb_hash_table;
       .DoFill   (1'b1),
       .Name     ("can route, small")
   ) u_canrt (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .done (canrt_done)
+      .clk (clk),
+      .done(canrt_done)
   );
 
-  hash_table_env #(
+  hash_env #(
       .Build    (BUILD_LARGE),
       .KeyW     (CanRouteKeyW),
       .ResW     (RouteResW),
@@ -64,14 +61,11 @@ module tb_hash_table;
       .DoFill   (1'b0),
       .Name     ("can route, large")
   ) u_large (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .done (large_done)
+      .clk (clk),
+      .done(large_done)
   );
 
   initial begin
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
     wait (ipv6_done && canrt_done && large_done);
     repeat (4) @(negedge clk);
     $display("TEST PASSED");

@@ -1,16 +1,17 @@
-// One hashed table with its view model, host driver, lookup driver and ECC checks.
-module hash_table_env #(
+// One hashed table with its view model, host and lookup drivers, and the cases of its unit tests.
+module hash_env #(
     parameter wg_pkg::build_e Build     = wg_pkg::BUILD_SMALL,
     parameter int unsigned    KeyW      = 128,
     parameter int unsigned    ResW      = 8,
     parameter int unsigned    Buckets   = 128,
     parameter bit             Label     = 1'b1,                 // two lookups a slot instead of one
+    parameter bit             KickCases = 1'b0,                 // kick-path cases instead of the table cases
     parameter int unsigned    RandomOps = 1000,
     parameter bit             DoFill    = 1'b1,
+    parameter int unsigned    Rounds    = 6,                    // revisit case repeats
     parameter string          Name      = "table"
 ) (
     input  logic clk,
-    input  logic rst_n,
     output logic done
 );
 
@@ -23,17 +24,21 @@ module hash_table_env #(
   localparam int unsigned WordW = KeyW + ResW + 4;  // {poison bits, view bits, result, key}
   localparam int unsigned CodeW = wg_secded_pkg::secded_code_bits(WordW);
   localparam int unsigned StashCodeW = wg_secded_pkg::secded_code_bits(WordW);
-  localparam longint unsigned CmdTimeout = 2000;
+  localparam longint unsigned CmdTimeout = 4000;
   localparam longint unsigned SyncTimeout = Buckets * 64 + 2000;
   localparam longint unsigned ScrubTimeout = Buckets * 64 + 2000;
+  localparam int unsigned RatedEntries = Buckets * 4;  // two full views of a quarter each
+  localparam int unsigned FullTarget = 24;  // ST_FULL answers collected past the first
 
   typedef logic [KeyW-1:0] key_t;
   typedef logic [ResW-1:0] res_t;
   typedef logic [CodeW-1:0] code_t;
+  typedef logic [IndexW-1:0] index_t;
   typedef logic [3:0][StashCodeW-1:0] stash_codes_t;
 
   // DUT
 
+  logic rst_n;
   logic epoch;
   logic lkp_valid;
   key_t lkp_key;
@@ -83,6 +88,11 @@ module hash_table_env #(
   int unsigned checked_lookups = 0;
   int unsigned commands_done = 0;
   int unsigned full_seen = 0;
+  int unsigned presence_checks = 0;
+
+  // Kick engine states of a move, read and wait to clear
+  localparam int unsigned MoveRead = 4;
+  localparam int unsigned MoveClear = 8;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -123,6 +133,20 @@ module hash_table_env #(
     else view0.delete(key);
   endfunction
 
+  function automatic bit pool_has(key_t key);
+    return view0.exists(key) || view1.exists(key);
+  endfunction
+
+  function automatic bit model_has(key_t key);
+    return view0.exists(key) || view1.exists(key);
+  endfunction
+
+  function automatic void model_clear();
+    view0.delete();
+    view1.delete();
+    pool.delete();
+  endfunction
+
   function automatic key_t random_key();
     logic [127:0] wide;
     wide = {$urandom, $urandom, $urandom, $urandom};
@@ -142,6 +166,48 @@ module hash_table_env #(
       index[row] = ^(key & wg_hash_pkg::HashRows[way][row][KeyW-1:0]);
     end
     return index;
+  endfunction
+
+  // PLACEMENT MODEL
+  // Bucket and stash fill of a table that never moves an entry, for the same
+  // inserts. It stands for the table before kick paths were added.
+
+  int unsigned base_fill[2][Buckets];
+  int unsigned base_stash;
+  int unsigned base_entries;
+
+  function automatic void base_clear();
+    foreach (base_fill[way, bucket]) base_fill[way][bucket] = 0;
+    base_stash   = 0;
+    base_entries = 0;
+  endfunction
+
+  // Free slot in the emptier bucket, then in the stash
+  function automatic int base_place(key_t key);
+    index_t bucket0;
+    index_t bucket1;
+    int unsigned free0;
+    int unsigned free1;
+    bucket0 = ref_hash(0, key);
+    bucket1 = ref_hash(1, key);
+    free0   = 4 - base_fill[0][bucket0];
+    free1   = 4 - base_fill[1][bucket1];
+    if (free1 > free0) begin
+      base_fill[1][bucket1]++;
+      base_entries++;
+      return 1;
+    end
+    if (free0 != 0) begin
+      base_fill[0][bucket0]++;
+      base_entries++;
+      return 0;
+    end
+    if (base_stash < 4) begin
+      base_stash++;
+      base_entries++;
+      return 2;
+    end
+    return -1;
   endfunction
 
   // CHANGE WINDOWS
@@ -165,12 +231,22 @@ module hash_table_env #(
   longint unsigned sync_until = 0;
   bit sync_view;
 
+  // POISONED BUCKET
+  // Lookups that read it report ue, whatever the key.
+
+  bit poison_on = 1'b0;
+  bit presence_on = 1'b0;
+  key_t presence_skip;  // poisoned entry, left out of the presence check
+  int unsigned poison_way;
+  index_t poison_bucket;
+
   // LOOKUP DRIVER AND CHECKER
 
   typedef enum int {
     LKP_OFF,
     LKP_SLOT,
-    LKP_RANDOM
+    LKP_RANDOM,
+    LKP_DENSE
   } lkp_mode_e;
 
   typedef struct {
@@ -187,6 +263,7 @@ module hash_table_env #(
   lkp_mode_e lkp_mode = LKP_OFF;
   lookup_t pending[$];
   bit ue_by_poison = 1'b0;
+  key_t hot[$];  // keys on or near a kick path
   int unsigned corr_count = 0;
   int unsigned uncorr_count = 0;
 
@@ -195,6 +272,7 @@ module hash_table_env #(
   endfunction
 
   function automatic void check_lookup(lookup_t lookup);
+    bit   exp_ue;
     bit   hit;
     res_t result;
     bit   dut_hit;
@@ -220,7 +298,12 @@ module hash_table_env #(
       if (lookup.exp_corr && !ecc_corr) fail("corrected lookup read without a pulse");
       return;
     end
-    if (res.ue) fail("unexpected ue on a lookup");
+    exp_ue = poison_on && ref_hash(poison_way, lookup.key) == poison_bucket;
+    if (res.ue != exp_ue) fail($sformatf("lookup %0h ue %0b, expected %0b", lookup.key, res.ue, exp_ue));
+    if (exp_ue) begin
+      if (res.hit) fail("hit beside an uncorrectable word");
+      return;
+    end
     hit = model_get(lookup.tag, lookup.key, result);
     if (outcome_ok(dut_hit, dut_res, hit, result)) return;
     foreach (windows[index]) begin
@@ -268,7 +351,10 @@ module hash_table_env #(
   endfunction
 
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      pending.delete();
+      lkp_valid = 1'b0;
+    end else begin
       // Results
       if (ecc_corr) corr_count++;
       if (ecc_uncorr) uncorr_count++;
@@ -295,6 +381,14 @@ module hash_table_env #(
           LKP_RANDOM: begin
             if ($urandom_range(1, 0) == 1) issue_lookup(pick_key(), 1'($urandom));
           end
+          // Three cycles in four, so maintenance runs on what is left. During
+          // a move half of them look for the entry being moved.
+          LKP_DENSE: begin
+            if ($urandom_range(3, 0) != 0) begin
+              if (in_move() && $urandom_range(1, 0) == 0) issue_lookup(move_key(), 1'($urandom));
+              else issue_lookup(pick_key(), 1'($urandom));
+            end
+          end
           default: begin
           end
         endcase
@@ -303,7 +397,10 @@ module hash_table_env #(
   end
 
   function automatic key_t pick_key();
-    if (pool.size() != 0 && $urandom_range(9, 0) < 8) begin
+    int unsigned pick;
+    pick = $urandom_range(9, 0);
+    if (hot.size() != 0 && pick < 6) return hot[$urandom_range(hot.size()-1, 0)];
+    if (pool.size() != 0 && pick < (hot.size() != 0 ? 9 : 8)) begin
       return pool[$urandom_range(pool.size()-1, 0)];
     end
     return random_key();
@@ -335,10 +432,14 @@ module hash_table_env #(
   int unsigned accepted = 0;
   int unsigned responses = 0;
 
+  bit reset_seen = 1'b0;  // reset low at the last falling edge too
+
   always @(negedge clk) begin
     if (!rst_n) begin
-      if (cmd_ready) fail("command ready in reset");
+      if (cmd_ready && reset_seen) fail("command ready in reset");
+      reset_seen = 1'b1;
     end else begin
+      reset_seen = 1'b0;
       if (cmd_ready && !init_done) fail("command ready before init done");
       if (rsp_valid) responses++;
       if (responses > accepted) fail("response without a command");
@@ -495,6 +596,56 @@ module hash_table_env #(
     sync_until = cycle + WindowTail;
   endtask
 
+  // A fresh key goes into the shadow view only
+  task automatic insert_fresh(key_t key, res_t result, output tbl_status_e status);
+    tbl_rsp_t reply;
+    if (model_has(key)) fail("insert helper takes fresh keys only");
+    open_window(key, 1'b1, result);
+    send(make_cmd(TBL_INSERT, key, result), CmdTimeout, reply);
+    status = reply.status;
+    if (status == ST_OK) begin
+      model_put(!epoch, key, result);
+      pool.push_back(key);
+    end
+    close_window();
+  endtask
+
+  // Flip the views and copy the new active view into the shadow
+  task automatic flip_and_sync();
+    @(negedge clk);
+    epoch = !epoch;
+    do_sync();
+  endtask
+
+  task automatic reset_table();
+    lkp_mode = LKP_OFF;
+    presence_on = 1'b0;
+    poison_on = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b0;
+    cmd_valid = 1'b0;
+    cmd = '0;
+    wait_cycles(3);
+    if (cmd_ready || rsp_valid || res_valid) fail("outputs active in reset");
+    rst_n = 1'b1;
+    model_clear();
+    base_clear();
+    hot.delete();
+    windows.delete();
+    accepted  = 0;
+    responses = 0;
+    wait_init();
+  endtask
+
+  task automatic wait_init();
+    longint unsigned start;
+    start = cycle;
+    while (!init_done) begin
+      @(negedge clk);
+      if (cycle - start > Buckets * 4 + 100) fail("init never done");
+    end
+  endtask
+
   // SLOT READS
 
   key_t image_key[TotalSlots];
@@ -539,6 +690,10 @@ module hash_table_env #(
       end
     end
   endtask
+
+  function automatic int unsigned slot_of(int unsigned way, index_t bucket, int unsigned entry);
+    return way * WaySlots + 4 * int'(bucket) + entry;
+  endfunction
 
   // A full response is right only if every slot the key could take is in use
   task automatic check_full(key_t key);
@@ -651,6 +806,44 @@ module hash_table_env #(
     put_stash(codes);
   endtask
 
+  function automatic logic [WordW-1:0] stash_word(int unsigned entry);
+    return dut.u_maint.stash_data[entry];
+  endfunction
+
+  // Whole table as stored, to show that a command changed nothing
+  typedef struct {
+    code_t ram[2][4][Buckets];
+    logic [WordW-1:0] stash[4];
+  } snapshot_t;
+
+  function automatic void take_snapshot(output snapshot_t snap);
+    for (int unsigned way = 0; way < 2; way++) begin
+      for (int unsigned entry = 0; entry < 4; entry++) begin
+        for (int unsigned addr = 0; addr < Buckets; addr++) begin
+          snap.ram[way][entry][addr] = get_word(way, entry, addr);
+        end
+      end
+    end
+    for (int unsigned entry = 0; entry < 4; entry++) snap.stash[entry] = stash_word(entry);
+  endfunction
+
+  function automatic void same_snapshot(snapshot_t saved, string what);
+    snapshot_t after;
+    take_snapshot(after);
+    for (int unsigned way = 0; way < 2; way++) begin
+      for (int unsigned entry = 0; entry < 4; entry++) begin
+        for (int unsigned addr = 0; addr < Buckets; addr++) begin
+          if (after.ram[way][entry][addr] != saved.ram[way][entry][addr]) begin
+            fail($sformatf("%s changed way %0d bucket %0d entry %0d", what, way, addr, entry));
+          end
+        end
+      end
+    end
+    for (int unsigned entry = 0; entry < 4; entry++) begin
+      if (after.stash[entry] != saved.stash[entry]) fail($sformatf("%s changed the stash", what));
+    end
+  endfunction
+
   // Presents a lookup in the current cycle and drops it in the next
   task automatic directed_lookup_start(key_t key, bit tag, bit exp_hit, res_t exp_res, bit exp_ue);
     lookup_t lookup;
@@ -688,455 +881,12 @@ module hash_table_env #(
     repeat (count) @(negedge clk);
   endtask
 
-  // ECC CHECKS
-
-  task automatic ecc_single_lookup();
-    int slot;
-    int unsigned way;
-    int unsigned entry;
-    int unsigned addr;
-    code_t clean;
-    code_t flipped;
-    longint unsigned start;
-    slot = pick_active_slot();
-    if (slot < 0) fail("no active entry for the ECC check");
-    way   = slot / WaySlots;
-    entry = slot % 4;
-    addr  = (slot % WaySlots) / 4;
-    clean = get_word(way, entry, addr);
-    @(negedge clk);
-    flipped = clean ^ random_flips(1);
-    put_word(way, entry, addr, flipped);
-    directed_lookup_start(image_key[slot], epoch, 1'b1, image_res[slot], 1'b0);
-    // Scrub may get there first, so the pulse is expected only if the RAM read
-    // two cycles later still finds the flipped word.
-    wait_cycles(2);
-    pending[$].exp_corr = get_word(way, entry, addr) == flipped;
-    wait_cycles(HashLat);
-    start = cycle;
-    while (get_word(
-        way, entry, addr
-    ) != clean) begin
-      @(negedge clk);
-      if (cycle - start > ScrubTimeout) fail("scrub left a single-bit error");
-    end
-  endtask
-
-  task automatic ecc_scrub_count();
-    localparam int unsigned Errors = 3;
-    int unsigned addr[Errors];
-    int unsigned way[Errors];
-    int unsigned entry[Errors];
-    code_t clean[Errors];
-    int unsigned corr_before;
-    longint unsigned start;
-    bit restored;
-    for (int unsigned error = 0; error < Errors; error++) begin
-      addr[error]  = (Buckets / Errors) * error + $urandom_range(Buckets / Errors - 1, 0);
-      way[error]   = $urandom_range(1, 0);
-      entry[error] = $urandom_range(3, 0);
-    end
-    @(negedge clk);
-    corr_before = corr_count;
-    for (int unsigned error = 0; error < Errors; error++) begin
-      clean[error] = get_word(way[error], entry[error], addr[error]);
-      put_word(way[error], entry[error], addr[error], clean[error] ^ random_flips(1));
-    end
-    start = cycle;
-    do begin
-      @(negedge clk);
-      if (cycle - start > ScrubTimeout) fail("scrub left a single-bit error");
-      restored = 1'b1;
-      for (int unsigned error = 0; error < Errors; error++) begin
-        if (get_word(way[error], entry[error], addr[error]) != clean[error]) restored = 1'b0;
-      end
-    end while (!restored);
-    wait_cycles(Buckets * 8);
-    if (corr_count - corr_before != Errors) begin
-      fail($sformatf(
-           "scrub counted %0d corrections for %0d errors", corr_count - corr_before, Errors));
-    end
-  endtask
-
-  task automatic ecc_double();
-    int slot;
-    int unsigned way;
-    int unsigned entry;
-    int unsigned addr;
-    code_t clean;
-    code_t poisoned;
-    int unsigned uncorr_before;
-    int unsigned reports_before;
-    longint unsigned start;
-    key_t other;
-    tbl_status_e status;
-    tbl_rsp_t reply;
-    tbl_cmd_t request;
-    res_t result;
-
-    do_sync();
-    slot = pick_active_slot();
-    if (slot < 0) fail("no active entry for the ECC check");
-    way   = slot / WaySlots;
-    entry = slot % 4;
-    addr  = (slot % WaySlots) / 4;
-
-    // Leave the entry active-only, so the sync below has a reason to write it
-    do_delete(image_key[slot]);
-    clean = get_word(way, entry, addr);
-    @(negedge clk);
-    poisoned = clean ^ random_flips(2);
-    bad_slot[slot] = 1'b1;
-    put_word(way, entry, addr, poisoned);
-    uncorr_before = uncorr_count;
-
-    // Lookups in both views that read the word
-    directed_lookup(image_key[slot], epoch, 1'b0, '0, 1'b1);
-    directed_lookup(image_key[slot], !epoch, 1'b0, '0, 1'b1);
-    do other = random_key(); while (ref_hash(way, other) != IndexW'(addr) || pool_has(other));
-    directed_lookup(other, 1'($urandom), 1'b0, '0, 1'b1);
-    do
-      other = random_key();
-    while (ref_hash(
-        0, other
-    ) == IndexW'(addr) || ref_hash(
-        1, other
-    ) == IndexW'(addr) || pool_has(
-        other
-    ));
-    directed_lookup(other, epoch, 1'b0, '0, 1'b0);
-
-    // Scrub passes and a sync leave the word as it is
-    start = cycle;
-    while (uncorr_count < uncorr_before + 6) begin
-      @(negedge clk);
-      if (cycle - start > 3 * ScrubTimeout) fail("scrub never reported the uncorrectable word");
-    end
-    if (get_word(way, entry, addr) != poisoned) fail("scrub rewrote an uncorrectable word");
-    if (reports_of(slot) == 0) fail("scrub never reported the uncorrectable slot");
-    reports_before = reports_of(slot);
-    do_sync();
-    if (reports_of(slot) < reports_before + 2) fail("sync did not report the slot in both walks");
-    if (get_word(way, entry, addr) != poisoned) fail("sync rewrote an uncorrectable word");
-
-    // Commands that meet the word
-    // Scrub may report between the commands, so each command is checked for one report at least
-    reports_before = reports_of(slot);
-    read_slot(slot, status);
-    if (status != ST_UE) fail($sformatf("read of a poisoned slot: %s", status.name()));
-    if (reports_of(slot) == reports_before) fail("read did not report the slot");
-    do other = random_key(); while (ref_hash(way, other) != IndexW'(addr) || pool_has(other));
-    send(make_cmd(TBL_INSERT, other, '1), CmdTimeout, reply);
-    if (reply.status != ST_UE)
-      fail($sformatf("insert beside a poisoned word: %s", reply.status.name()));
-    request = make_cmd(TBL_FIND, image_key[slot], '0);
-    request.view = epoch;
-    send(request, CmdTimeout, reply);
-    if (reply.status != ST_UE) fail($sformatf("find of a poisoned key: %s", reply.status.name()));
-    if (get_word(way, entry, addr) != poisoned) fail("a command rewrote an uncorrectable word");
-
-    // Repair by hand and confirm
-    @(negedge clk);
-    put_word(way, entry, addr, clean);
-    wait_cycles(8);
-    bad_slot.delete(slot);
-    directed_lookup(image_key[slot], epoch, 1'b1, image_res[slot], 1'b0);
-    if (!model_get(epoch, image_key[slot], result) || result != image_res[slot]) begin
-      fail("image and model disagree");
-    end
-
-    // The repaired word missed the last sync, so sync once more
-    do_sync();
-  endtask
-
-  // A single-bit error in a stash entry is corrected on every read, counted,
-  // and written back by scrub. A double-bit error makes every lookup and
-  // every command that needs the stash see an uncorrectable word, and scrub
-  // and SYNC leave it as it is.
-  task automatic ecc_stash();
-    stash_codes_t clean;
-    stash_codes_t flipped;
-    stash_codes_t poisoned;
-    int unsigned entry;
-    int unsigned corr_before;
-    int unsigned uncorr_before;
-    longint unsigned start;
-    tbl_status_e status;
-    tbl_rsp_t reply;
-    tbl_cmd_t request;
-    key_t other;
-    bit used;
-
-    do_sync();
-    entry = $urandom_range(3, 0);
-    read_slot(RamSlots + entry, status);
-    if (status != ST_OK) fail($sformatf("stash read before the flip: %s", status.name()));
-    used  = image_bits[RamSlots+entry][epoch];
-    clean = get_stash();
-
-    // Single-bit error
-    @(negedge clk);
-    corr_before = corr_count;
-    flip_stash(entry, 1);
-    flipped = get_stash();
-    if (used) begin
-      directed_lookup_start(image_key[RamSlots+entry], epoch, 1'b1, image_res[RamSlots+entry], 1'b0);
-      // Scrub may correct the entry first, as in the RAM check above
-      wait_cycles(2);
-      pending[$].exp_corr = get_stash() == flipped;
-      wait_cycles(HashLat);
-    end
-    read_slot(RamSlots + entry, status);
-    if (status != ST_OK) fail($sformatf("corrected stash read: %s", status.name()));
-    start = cycle;
-    while (get_stash() != clean) begin
-      @(negedge clk);
-      if (cycle - start > ScrubTimeout) fail("scrub left a single-bit error in the stash");
-    end
-    if (corr_count == corr_before) fail("stash correction not counted");
-
-    // Double-bit error
-    @(negedge clk);
-    bad_slot[RamSlots+entry] = 1'b1;
-    flip_stash(entry, 2);
-    poisoned = get_stash();
-    uncorr_before = uncorr_count;
-    do other = random_key(); while (pool_has(other));
-    directed_lookup(other, epoch, 1'b0, '0, 1'b1);
-    directed_lookup(other, !epoch, 1'b0, '0, 1'b1);
-    if (used) directed_lookup(image_key[RamSlots+entry], epoch, 1'b0, '0, 1'b1);
-    read_slot(RamSlots + entry, status);
-    if (status != ST_UE) fail($sformatf("read of a poisoned stash entry: %s", status.name()));
-    send(make_cmd(TBL_INSERT, other, '1), CmdTimeout, reply);
-    if (reply.status != ST_UE)
-      fail($sformatf("insert beside a poisoned stash entry: %s", reply.status.name()));
-    request = make_cmd(TBL_FIND, other, '0);
-    request.view = epoch;
-    send(request, CmdTimeout, reply);
-    if (reply.status != ST_UE) fail($sformatf("find beside a poisoned stash: %s", reply.status.name()));
-    start = cycle;
-    while (uncorr_count < uncorr_before + 6) begin
-      @(negedge clk);
-      if (cycle - start > 3 * ScrubTimeout) fail("scrub never reported the poisoned stash entry");
-    end
-    do_sync();
-    if (get_stash() != poisoned) fail("scrub, sync or a command rewrote a poisoned stash entry");
-
-    if (reports_of(RamSlots + entry) == 0) fail("the poisoned stash entry was never reported");
-
-    // Restore by hand
-    @(negedge clk);
-    put_stash(clean);
-    wait_cycles(8);
-    bad_slot.delete(RamSlots + entry);
-    do_sync();
-    full_scan();
-  endtask
-
-  // REPAIR
-  // An uncorrectable word is repaired with a new result for its key. The
-  // active view keeps reading it as uncorrectable, the shadow view sees the
-  // new result, and only the flip hands it to the active view. SYNC after
-  // the flip clears the mark.
-
-  task automatic send_repair(int unsigned slot, key_t key, res_t result, bit shadow_bit,
-                             output tbl_status_e status);
-    tbl_rsp_t reply;
-    tbl_cmd_t request;
-    request = make_cmd(TBL_REPAIR, key, result);
-    request.index = CmdIndexW'(slot);
-    request.data[192+!epoch] = shadow_bit;
-    send(request, CmdTimeout, reply);
-    status = reply.status;
-  endtask
-
-  task automatic repair_case();
-    int slot;
-    int good_slot;
-    int unsigned way;
-    int unsigned entry;
-    int unsigned addr;
-    code_t clean;
-    code_t good_word;
-    key_t key;
-    key_t other;
-    res_t old_res;
-    res_t new_res;
-    tbl_status_e status;
-    tbl_rsp_t reply;
-    tbl_cmd_t request;
-
-    do_sync();
-    full_scan();
-    slot = pick_active_slot();
-    if (slot < 0) fail("no active entry for the repair");
-    way = slot / WaySlots;
-    entry = slot % 4;
-    addr = (slot % WaySlots) / 4;
-    key = image_key[slot];
-    old_res = image_res[slot];
-    do new_res = random_result(); while (new_res == old_res || (Label && new_res == '0));
-
-    // A good word is refused and left as it is
-    do good_slot = pick_active_slot(); while (good_slot == slot);
-    good_word = get_word(good_slot / WaySlots, good_slot % 4, (good_slot % WaySlots) / 4);
-    send_repair(good_slot, image_key[good_slot], image_res[good_slot], 1'b1, status);
-    if (status != ST_PROTECT) fail($sformatf("repair of a good word: %s", status.name()));
-    if (get_word(good_slot / WaySlots, good_slot % 4, (good_slot % WaySlots) / 4) != good_word)
-      fail("a refused repair changed the word");
-
-    // Poison, then repair with a new result
-    clean = get_word(way, entry, addr);
-    @(negedge clk);
-    bad_slot[slot] = 1'b1;
-    put_word(way, entry, addr, clean ^ random_flips(2));
-    read_slot(slot, status);
-    if (status != ST_UE) fail($sformatf("read before the repair: %s", status.name()));
-    ue_by_poison = 1'b1;
-
-    // A key its lookups would never find there, or one the shadow holds elsewhere
-    do other = random_key(); while (ref_hash(way, other) == IndexW'(addr));
-    send_repair(slot, other, new_res, 1'b1, status);
-    if (status != ST_BAD_INDEX) fail($sformatf("repair with a misplaced key: %s", status.name()));
-    for (int unsigned neighbour = 0; neighbour < 4; neighbour++) begin
-      int unsigned near;
-      near = slot - entry + neighbour;
-      if (neighbour != entry && image_bits[near][!epoch]) begin
-        send_repair(slot, image_key[near], new_res, 1'b1, status);
-        if (status != ST_BAD_INDEX) fail($sformatf("repair with a stored key: %s", status.name()));
-      end
-    end
-    read_slot(slot, status);
-    if (status != ST_UE) fail($sformatf("a refused repair wrote the word: %s", status.name()));
-
-    send_repair(slot, key, new_res, 1'b1, status);
-    if (status != ST_OK) fail($sformatf("repair: %s", status.name()));
-    bad_slot.delete(slot);
-    read_slot(slot, status);
-    if (status != ST_OK || image_key[slot] != key || image_res[slot] != new_res ||
-        image_bits[slot][!epoch] != 1'b1 || image_bits[slot][epoch] != 1'b0 ||
-        image_poison[slot] != (2'b01 << epoch)) begin
-      fail($sformatf("repaired word read %s bits %b poison %b", status.name(), image_bits[slot],
-                     image_poison[slot]));
-    end
-    view0.delete(key);
-    view1.delete(key);
-    model_put(!epoch, key, new_res);
-
-    // Active view still uncorrectable, the shadow sees the repair
-    directed_lookup(key, epoch, 1'b0, '0, 1'b1);
-    directed_lookup(key, !epoch, 1'b1, new_res, 1'b0);
-    do other = random_key(); while (ref_hash(way, other) != IndexW'(addr) || pool_has(other));
-    directed_lookup(other, epoch, 1'b0, '0, 1'b1);
-    request = make_cmd(TBL_FIND, key, '0);
-    request.view = epoch;
-    send(request, CmdTimeout, reply);
-    if (reply.status != ST_UE) fail($sformatf("active find of a repaired key: %s", reply.status.name()));
-    request.view = !epoch;
-    send(request, CmdTimeout, reply);
-    if (reply.status != ST_OK || reply.data[128+:ResW] != new_res)
-      fail($sformatf("shadow find of a repaired key: %s", reply.status.name()));
-
-    // Scrub and SYNC before the flip keep the mark
-    wait_cycles(Buckets * 8);
-    send(make_cmd(TBL_SYNC, '0, '0), SyncTimeout, reply);
-    if (reply.status != ST_OK) fail("sync with a repaired word");
-    if (epoch) view0 = view1;
-    else view1 = view0;
-    model_put(!epoch, key, new_res);
-    view0.delete(key);
-    view1.delete(key);
-    model_put(!epoch, key, new_res);
-    read_slot(slot, status);
-    if (status != ST_OK || image_poison[slot] != (2'b01 << epoch) || image_res[slot] != new_res ||
-        image_bits[slot] != (2'b01 << !epoch)) begin
-      fail("scrub or sync changed a word poisoned for the active view");
-    end
-    directed_lookup(key, epoch, 1'b0, '0, 1'b1);
-
-    // The flip makes the repair active, and the old view is marked now
-    @(negedge clk);
-    epoch = !epoch;
-    directed_lookup(key, epoch, 1'b1, new_res, 1'b0);
-    directed_lookup(key, !epoch, 1'b0, '0, 1'b1);
-
-    // SYNC in the later shadow view clears the mark
-    do_sync();
-    read_slot(slot, status);
-    if (status != ST_OK || image_poison[slot] != 2'b00 || image_bits[slot] != 2'b11)
-      fail($sformatf("sync after the flip left bits %b poison %b", image_bits[slot],
-                     image_poison[slot]));
-    directed_lookup(key, epoch, 1'b1, new_res, 1'b0);
-    directed_lookup(key, !epoch, 1'b1, new_res, 1'b0);
-    ue_by_poison = 1'b0;
-    full_scan();
-  endtask
-
-  function automatic bit pool_has(key_t key);
-    return view0.exists(key) || view1.exists(key);
-  endfunction
+  `include "hash_env_table.svh"
+  `include "hash_env_kick.svh"
 
   // SEQUENCE
 
-  task automatic random_ops(int unsigned count, int unsigned pool_limit);
-    for (int unsigned op = 0; op < count; op++) begin
-      int unsigned pick;
-      key_t key;
-      pick = $urandom_range(99, 0);
-      key = (pool.size() != 0 && (pool.size() >= pool_limit || $urandom_range(1, 0) == 1)) ?
-          pool[$urandom_range(pool.size()-1, 0)] : random_key();
-      if (pick < 45) begin
-        res_t result;
-        // Reuse a stored result now and then, to reach the merge and no-change cases
-        if (!($urandom_range(1, 0) == 1 && model_get(1'($urandom), key, result))) begin
-          result = random_result();
-        end
-        do_insert(key, result);
-      end else if (pick < 65) begin
-        do_delete(key);
-      end else if (pick < 80) begin
-        do_find(key, 1'($urandom));
-      end else if (pick < 92) begin
-        tbl_status_e status;
-        read_slot($urandom_range(TotalSlots + 3, 0), status);
-      end else if (pick < 94) begin
-        do_sync();
-      end else begin
-        // Flip between commands, as the epoch controller does
-        @(negedge clk);
-        epoch = !epoch;
-        if ($test$plusargs("verbose")) $display("%s: %0d epoch %0b", Name, cycle, epoch);
-      end
-    end
-  endtask
-
-  task automatic fill();
-    int unsigned inserted;
-    int unsigned full_before;
-    full_before = full_seen;
-    inserted = 0;
-    while (full_seen == full_before) begin
-      do_insert(random_key(), random_result());
-      inserted++;
-      if (inserted > TotalSlots + 1) fail("table never reported full");
-    end
-    $display("%s: first full after %0d fresh inserts", Name, inserted);
-  endtask
-
-  initial begin
-    done = 1'b0;
-    epoch = 1'b0;
-    lkp_valid = 1'b0;
-    lkp_key = '0;
-    lkp_epoch = 1'b0;
-    cmd_valid = 1'b0;
-    cmd = '0;
-    @(posedge rst_n);
-    while (!init_done) begin
-      @(negedge clk);
-      if (cycle > Buckets * 4 + 100) fail("init never done");
-    end
-
+  task automatic table_cases();
     // Random traffic, slot pattern and then denser
     lkp_mode = LKP_SLOT;
     random_ops(RandomOps / 2, Buckets * 2);
@@ -1153,7 +903,7 @@ module hash_table_env #(
       full_scan();
     end
 
-    // ECC, with the lookup driver quiet
+    // ECC and repair, with the lookup driver quiet
     lkp_mode = LKP_OFF;
     wait_cycles(2 * HashLat);
     ecc_single_lookup();
@@ -1167,9 +917,48 @@ module hash_table_env #(
     lkp_mode = LKP_OFF;
     wait_cycles(2 * HashLat);
     if (accepted != responses) fail("commands and responses differ");
-    if (pending.size() != 0) fail("lookups left without result");
     $display("%s: %0d commands, %0d lookups checked, %0d full, %0d corrected, %0d uncorrectable",
              Name, commands_done, checked_lookups, full_seen, corr_count, uncorr_count);
+  endtask
+
+  task automatic kick_cases();
+    build_flip_keys();
+    for (int unsigned round = 0; round < Rounds; round++) revisit_case(round);
+    $display(
+        "%s: revisit case %0d inserted (longest path %0d kicks), %0d full, %0d own-path meetings",
+        Name, revisit_ok, revisit_kicks, revisit_full, path_met);
+    if (path_met == 0) fail("no search met its own path");
+    if (revisit_ok == 0) fail("no revisit round found a path");
+    poisoned_path_case();
+    reset_case(1'b0, 1 + $urandom_range(12, 0));
+    reset_case(1'b1, $urandom_range(3, 0));
+    fill_case();
+    wait_cycles(2 * HashLat);
+    foreach (move_cover[state]) begin
+      if (move_cover[state] == 0) fail($sformatf("no lookup of a moved key in move state %0d", state));
+    end
+    if (stash_beside_move == 0) fail("no lookup of a stash key beside a move");
+    $display("%s: moved-key lookups by move state %p, %0d saw two copies, %0d stash keys beside moves",
+             Name, move_cover, copies_seen, stash_beside_move);
+    $display("%s: %0d lookups checked, %0d presence checks, %0d searches, %0d moves", Name,
+             checked_lookups, presence_checks, searches, moves);
+  endtask
+
+  initial begin
+    done = 1'b0;
+    rst_n = 1'b0;
+    epoch = 1'b0;
+    lkp_valid = 1'b0;
+    lkp_key = '0;
+    lkp_epoch = 1'b0;
+    cmd_valid = 1'b0;
+    cmd = '0;
+    wait_cycles(3);
+    rst_n = 1'b1;
+    wait_init();
+    if (KickCases) kick_cases();
+    else table_cases();
+    if (pending.size() != 0) fail("lookups left without result");
     done = 1'b1;
   end
 
