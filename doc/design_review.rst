@@ -170,8 +170,9 @@ planned name is the one used in ``verification.rst``.
        writes nothing, a shadow repair lands at the flip), ``trie`` (repair
        refused) and ``hash_table`` (an uncorrectable word repaired with a
        new result stays uncorrectable for active lookups and finds through
-       scrub and SYNC, is seen by shadow lookups, becomes active at the
-       flip and loses its mark at the next SYNC; a good word, a misplaced
+       scrub and SYNC, is seen by shadow lookups and covered by the
+       shadow walk, becomes active at the flip and loses its mark at the
+       next SYNC; a good word, a misplaced
        key and a key stored elsewhere are refused); the host refuses every
        repair command, and no top-level test sends a repair yet
    * - L4

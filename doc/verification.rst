@@ -99,7 +99,9 @@ Unit tests
        corrected, counted and written back by scrub, a double-bit error
        seen by lookups, reads, inserts and finds and kept through scrub and
        SYNC), ``TBL_REPAIR`` with its poison mark through scrub, SYNC and
-       a flip, uncorrectable-word reports of scrub, SYNC, reads and the
+       a flip, with shadow-view checksum walks (against the CRC-32 of
+       ``wg_ref_pkg``) that cover the repaired entry before the flip and
+       report the mark after it, uncorrectable-word reports of scrub, SYNC, reads and the
        stash (every report names a slot made uncorrectable), small and
        large builds
    * - ``hash_cuckoo``

@@ -55,6 +55,10 @@ module hash_env #(
   logic ecc_uncorr;
   logic ue_evt_valid;
   ue_loc_t ue_evt;
+  logic walk_start = 1'b0;
+  logic walk_done;
+  logic [CrcW-1:0] walk_crc;
+  logic walk_ue;
 
   wg_hash_table #(
       .Build  (Build),
@@ -76,6 +80,10 @@ module hash_env #(
       .rsp_valid_o (rsp_valid),
       .rsp_o       (rsp),
       .init_done_o (init_done),
+      .walk_start_i  (walk_start),
+      .walk_done_o   (walk_done),
+      .walk_crc_o    (walk_crc),
+      .walk_ue_o     (walk_ue),
       .ecc_corr_o    (ecc_corr),
       .ecc_uncorr_o  (ecc_uncorr),
       .ue_evt_valid_o(ue_evt_valid),
@@ -643,6 +651,48 @@ module hash_env #(
     while (!init_done) begin
       @(negedge clk);
       if (cycle - start > Buckets * 4 + 100) fail("init never done");
+    end
+  endtask
+
+  // CHECKSUM WALK
+  // The shadow view's checksum is the sum of the zlib CRC-32 of each entry's
+  // key bytes and result bytes, computed here from the view model.
+
+  localparam int unsigned KeyBytes = (KeyW + 7) / 8;
+  localparam int unsigned ResBytes = (ResW + 7) / 8;
+
+  function automatic logic [CrcW-1:0] model_checksum(bit view);
+    logic [CrcW-1:0] sum;
+    sum = '0;
+    if (view) begin
+      foreach (view1[key]) sum += entry_checksum(key, view1[key]);
+    end else begin
+      foreach (view0[key]) sum += entry_checksum(key, view0[key]);
+    end
+    return sum;
+  endfunction
+
+  function automatic logic [CrcW-1:0] entry_checksum(key_t key, res_t result);
+    wg_ref_pkg::byte_q_t data;
+    wg_ref_pkg::push_le(data, 320'(key), KeyBytes);
+    wg_ref_pkg::push_le(data, 320'(result), ResBytes);
+    return wg_ref_pkg::crc32(data);
+  endfunction
+
+  task automatic check_walk(bit exp_ue);
+    longint unsigned start;
+    @(negedge clk);
+    walk_start = 1'b1;
+    @(negedge clk);
+    walk_start = 1'b0;
+    start = cycle;
+    while (!walk_done) begin
+      @(negedge clk);
+      if (cycle - start > ScrubTimeout) fail("walk never done");
+    end
+    if (walk_ue != exp_ue) fail($sformatf("walk ue %0b, expected %0b", walk_ue, exp_ue));
+    if (!exp_ue && walk_crc != model_checksum(!epoch)) begin
+      fail($sformatf("walk checksum %08h, model %08h", walk_crc, model_checksum(!epoch)));
     end
   endtask
 

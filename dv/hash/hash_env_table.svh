@@ -364,11 +364,15 @@
     end
     directed_lookup(key, epoch, 1'b0, '0, 1'b1);
 
+    // The walk of the shadow view covers the repaired entry
+    check_walk(1'b0);
+
     // The flip makes the repair active, and the old view is marked now
     @(negedge clk);
     epoch = !epoch;
     directed_lookup(key, epoch, 1'b1, new_res, 1'b0);
     directed_lookup(key, !epoch, 1'b0, '0, 1'b1);
+    check_walk(1'b1);
 
     // SYNC in the later shadow view clears the mark
     do_sync();
@@ -378,6 +382,7 @@
                      image_poison[slot]));
     directed_lookup(key, epoch, 1'b1, new_res, 1'b0);
     directed_lookup(key, !epoch, 1'b1, new_res, 1'b0);
+    check_walk(1'b0);
     ue_by_poison = 1'b0;
     full_scan();
   endtask
