@@ -456,9 +456,11 @@ check bits), ``wg_hash_report`` (uncorrectable-word reports) and
   ``data[192]``/``data[193]`` as the view 0 and view 1 bits and
   ``data[194]``/``data[195]`` as the view 0 and view 1 poison bits.
 * ``ue_evt_valid_o`` and ``ue_evt_o`` (``ue_loc_t``, target 0, slot index)
-  report the uncorrectable words of a maintenance read one a cycle after
-  its decision. The sequencer holds in its next-step state until the last
-  one is out, so a report always names the buckets of its own read.
+  report the uncorrectable words of a maintenance read one a cycle, after
+  its decision or, for a read of the kick engine, as its data arrives. No
+  RAM cycle is granted to maintenance while reports are out, and the
+  sequencer holds in its next-step state until the last one is out, so a
+  report always names the buckets of its own read.
 * A stored entry is {poison bits, view bits, result, key}, so a bucket
   word is ``KeyW + ResW + 4`` bits before its check bits. The poison bits
   are written only by ``TBL_REPAIR``, by SYNC and by command writes of the

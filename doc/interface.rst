@@ -1410,8 +1410,8 @@ Each table counts its ECC events as follows.
   uncorrectable word that scrub, a walk or a command reads is also reported
   to the log with its slot index (target 0), one a cycle. Scrub, the
   checksum walk and SYNC report stash entries with the last bucket of their
-  pass only, and lookups and the kick search report nothing. A poison mark
-  is not an ECC event.
+  pass only, the kick engine reports the bucket words of its reads, and
+  lookups report nothing. A poison mark is not an ECC event.
 * Trie: ``ECC_CORR`` counts the words that scrub writes back corrected.
   ``ECC_UNCORR`` counts the uncorrectable words read by scrub and by
   lookups.

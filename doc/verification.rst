@@ -107,7 +107,8 @@ Unit tests
    * - ``hash_cuckoo``
      - ``wg_hash_table`` kick paths
      - inserts that need kicks, a path that revisits a slot, an
-       uncorrectable word on a path, reset during moves, a full table;
+       uncorrectable word on a path (reported by the kick search), reset
+       during moves, a full table;
        lookups checked during every move, with lookups of the moved key
        read in each state of a move (both copies stored between the
        write of the new place and the clear of the old one) and lookups

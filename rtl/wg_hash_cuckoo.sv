@@ -25,7 +25,11 @@ module wg_hash_cuckoo #(
     output logic [NumWays-1:0][       IndexW-1:0]             ram_addr_o,
     output logic [NumWays-1:0][BucketEntries-1:0][EntryW-1:0] ram_wdata_o,
     input  logic [NumWays-1:0][BucketEntries-1:0]             ram_double_i,
-    input  logic [NumWays-1:0][BucketEntries-1:0][EntryW-1:0] ram_rdata_i
+    input  logic [NumWays-1:0][BucketEntries-1:0][EntryW-1:0] ram_rdata_i,
+
+    // Data of a read is in, with the buckets it read
+    output logic                           read_done_o,
+    output logic [NumWays-1:0][IndexW-1:0] read_addr_o
 );
 
   import wg_pkg::*;
@@ -423,7 +427,18 @@ module wg_hash_cuckoo #(
 
   // OUTPUTS
 
-  assign done_o   = state_q == CKO_DONE;
+  always_comb begin
+    read_addr_o = '0;
+    if (state_q == CKO_WAIT) begin
+      read_addr_o[cur_way_q] = cur_bucket_q;
+    end else begin
+      read_addr_o[source_q.way] = source_q.bucket;
+      read_addr_o[target_q.way] = target_q.bucket;
+    end
+  end
+
+  assign read_done_o = capture;
+  assign done_o = state_q == CKO_DONE;
   assign status_o = status_q;
 
   // ASSERTIONS

@@ -156,13 +156,16 @@ module wg_hash_maint #(
   // HANDSHAKE
 
   logic accept;
+  logic grant;  // RAM cycles left to maintenance, none while reports are out
+  logic ue_busy;
   logic write_grant;
   logic capture;
   logic last_bucket;
 
   assign accept = cmd_valid_i && cmd_ready_o;
+  assign grant = grant_i && !ue_busy;
   assign cmd_ready_o = (state_q == MNT_IDLE) && init_done_q;
-  assign write_grant = (state_q == MNT_WRITE) && grant_i;
+  assign write_grant = (state_q == MNT_WRITE) && grant;
   assign capture = (state_q == MNT_WAIT) && (wait_q == '0);
   assign last_bucket = bucket_q == LastBucket;
 
@@ -207,6 +210,8 @@ module wg_hash_maint #(
   logic cuckoo_we;
   logic [NumWays-1:0][BucketEntries-1:0] cuckoo_entry_we;
   logic [NumWays-1:0][IndexW-1:0] cuckoo_addr;
+  logic cuckoo_read_done;
+  logic [NumWays-1:0][IndexW-1:0] cuckoo_read_addr;
   logic [NumWays-1:0][BucketEntries-1:0][EntryW-1:0] cuckoo_wdata;
 
   assign cuckoo_start = (state_q == MNT_DECIDE) && (plan_status == ST_FULL) && !moved_q;
@@ -224,11 +229,13 @@ module wg_hash_maint #(
       .home_i        (addr_q),
       .done_o        (cuckoo_done),
       .status_o      (cuckoo_status),
-      .grant_i       (grant_i),
+      .grant_i       (grant),
       .ram_req_o     (cuckoo_req),
       .ram_we_o      (cuckoo_we),
       .ram_entry_we_o(cuckoo_entry_we),
       .ram_addr_o    (cuckoo_addr),
+      .read_done_o   (cuckoo_read_done),
+      .read_addr_o   (cuckoo_read_addr),
       .ram_wdata_o   (cuckoo_wdata),
       .ram_double_i  (ram_double_i),
       .ram_rdata_i   (ram_rdata_i)
@@ -339,13 +346,30 @@ module wg_hash_maint #(
   );
 
   // UE REPORT
-  // The sequencer waits in MNT_NEXT until a read's reports are out, so each
-  // names the buckets of its own read. Scrub, walks and SYNC report the
-  // stash with their last bucket. An insert that hands over to the kick
-  // engine reports after its second read.
+  // No RAM cycle is granted while a read's reports are out, and the
+  // sequencer waits in MNT_NEXT until they are, so each report names the
+  // buckets of its own read. Scrub, walks and SYNC report the stash with
+  // their last bucket. An insert that hands over to the kick engine reports
+  // the words of its first read with its second read.
 
-  logic ue_busy;
   logic stash_turn;
+  logic report_load;
+  logic [NumCand-1:0] report_double;
+  logic [NumWays-1:0][IndexW-1:0] report_addr;
+
+  // The kick engine's reads report their bucket words, never the stash
+  always_comb begin
+    report_load   = ((state_q == MNT_DECIDE) && !cuckoo_start) || cuckoo_read_done;
+    report_double = double_q;
+    report_addr   = addr_q;
+    if (cuckoo_read_done) begin
+      report_double = '0;
+      report_addr   = cuckoo_read_addr;
+      for (int unsigned way = 0; way < NumWays; way++) begin
+        report_double[way*BucketEntries+:BucketEntries] = ram_double_i[way];
+      end
+    end
+  end
 
   always_comb begin
     case (job_q)
@@ -364,10 +388,10 @@ module wg_hash_maint #(
   ) u_report (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .load_i        ((state_q == MNT_DECIDE) && !cuckoo_start),
-      .stash_turn_i  (stash_turn),
-      .double_i      (double_q),
-      .addr_i        (addr_q),
+      .load_i        (report_load),
+      .stash_turn_i  (stash_turn && !cuckoo_read_done),
+      .double_i      (report_double),
+      .addr_i        (report_addr),
       .busy_o        (ue_busy),
       .ue_evt_valid_o(ue_evt_valid_o),
       .ue_evt_o      (ue_evt_o)
@@ -389,7 +413,7 @@ module wg_hash_maint #(
 
     case (state_q)
       MNT_INIT: begin
-        if (grant_i) begin
+        if (grant) begin
           bucket_d = bucket_q + 1'b1;
           if (last_bucket) begin
             init_done_d = 1'b1;
@@ -465,7 +489,7 @@ module wg_hash_maint #(
       end
 
       MNT_READ: begin
-        if (grant_i) begin
+        if (grant) begin
           wait_d  = WaitW'(EccLat - 1);
           state_d = MNT_WAIT;
         end
@@ -506,7 +530,7 @@ module wg_hash_maint #(
       end
 
       MNT_WRITE: begin
-        if (grant_i) begin
+        if (grant) begin
           state_d = MNT_NEXT;
         end
       end
@@ -642,18 +666,18 @@ module wg_hash_maint #(
     ram_wdata_o = '0;
     case (state_q)
       MNT_INIT: begin
-        ram_req_o = {NumWays{grant_i}};
+        ram_req_o = {NumWays{grant}};
         ram_we_o = 1'b1;
         ram_entry_we_o = '1;
         ram_addr_o = {NumWays{bucket_q}};
       end
       MNT_READ: begin
-        ram_req_o = {NumWays{grant_i}};
+        ram_req_o = {NumWays{grant}};
       end
       MNT_WRITE: begin
         ram_we_o = 1'b1;
         for (int unsigned way = 0; way < NumWays; way++) begin
-          ram_req_o[way] = grant_i && (|write_q[way*BucketEntries+:BucketEntries]);
+          ram_req_o[way] = grant && (|write_q[way*BucketEntries+:BucketEntries]);
           for (int unsigned slot = 0; slot < BucketEntries; slot++) begin
             ram_entry_we_o[way][slot] = write_q[way*BucketEntries+slot];
             ram_wdata_o[way][slot] = cand_q[way*BucketEntries+slot];

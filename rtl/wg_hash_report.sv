@@ -30,6 +30,7 @@ module wg_hash_report #(
   localparam int unsigned EntrySelW = $clog2(BucketEntries);
 
   logic [NumCand-1:0] pend_q;
+  logic [NumWays-1:0][IndexW-1:0] addr_q;
   logic [NumCand-1:0] found;
   logic [CandW-1:0] pick;
   logic [CmdIndexW-1:0] index;
@@ -56,7 +57,7 @@ module wg_hash_report #(
       index = CmdIndexW'(RamSlots) + CmdIndexW'(pick - CandW'(RamEntries));
     end else begin
       index = CmdIndexW'(pick[EntrySelW]) * CmdIndexW'(WaySlots) +
-          CmdIndexW'(addr_i[pick[EntrySelW]]) * CmdIndexW'(BucketEntries) +
+          CmdIndexW'(addr_q[pick[EntrySelW]]) * CmdIndexW'(BucketEntries) +
           CmdIndexW'(pick[EntrySelW-1:0]);
     end
   end
@@ -64,8 +65,10 @@ module wg_hash_report #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_q <= '0;
+      addr_q <= '0;
     end else if (load_i) begin
       pend_q <= found;
+      addr_q <= addr_i;
     end else if (busy_o) begin
       pend_q[pick] <= 1'b0;
     end

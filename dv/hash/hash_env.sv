@@ -419,6 +419,7 @@ module hash_env #(
 
   bit bad_slot[int unsigned];
   int unsigned ue_reports[int unsigned];
+  int unsigned kick_reports = 0;  // made while the kick engine runs
 
   always @(negedge clk) begin
     if (rst_n && ue_evt_valid) begin
@@ -428,6 +429,7 @@ module hash_env #(
       end
       if (!ue_reports.exists(int'(ue_evt.index))) ue_reports[int'(ue_evt.index)] = 0;
       ue_reports[int'(ue_evt.index)]++;
+      if (int'(dut.u_maint.state_q) == int'(dut.u_maint.MNT_CUCKOO)) kick_reports++;
     end
   end
 

@@ -394,12 +394,14 @@
     int unsigned entry;
     int unsigned searches_before;
     int unsigned moves_before;
+    int unsigned kick_before;
     reset_table();
     build_closed();
     new_key = spare[CLASS_XV].pop_front();
     entry   = slot_e % 4;
     clean   = get_word(1, entry, bucket_y);
     @(negedge clk);
+    bad_slot[slot_e] = 1'b1;
     put_word(1, entry, bucket_y, clean ^ (code_t'(3) << $urandom_range(CodeW - 2, 0)));
     poison_on = 1'b1;
     poison_way = 1;
@@ -410,8 +412,10 @@
     take_snapshot(saved);
     searches_before = searches;
     moves_before = moves;
+    kick_before = kick_reports;
     insert_fresh(new_key, random_result(), status);
     if (searches == searches_before) fail("the poisoned case never searched a path");
+    if (kick_reports == kick_before) fail("the kick search did not report the uncorrectable word");
     if (status != ST_UE && status != ST_FULL) fail($sformatf("poisoned path: %s", status.name()));
     if (moves != moves_before) fail("moves ran on a poisoned path");
     same_snapshot(saved, "a poisoned path");
@@ -421,6 +425,8 @@
     lkp_mode = LKP_OFF;
     wait_cycles(2 * HashLat);
     put_word(1, entry, bucket_y, clean);
+    wait_cycles(16);
+    bad_slot.delete(slot_e);
     poison_on = 1'b0;
     lkp_mode  = LKP_DENSE;
     insert_fresh(new_key, random_result(), status);
