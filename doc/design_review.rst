@@ -80,8 +80,8 @@ planned name is the one used in ``verification.rst``.
        word is repaired to an empty bucket, a counter is zeroed and flagged,
        moves and SYNC skip the word, and table words stay poisoned until a
        host repair.
-     - unit tests ``hash_table`` (uncorrectable words kept through scrub
-       and SYNC), ``hash_cuckoo`` (uncorrectable word on a kick path) and
+     - unit tests ``hash_table`` (uncorrectable bucket words and stash
+       entries kept through scrub and SYNC), ``hash_cuckoo`` (uncorrectable word on a kick path) and
        ``acl_scan`` (scrub leaves a poisoned word poisoned) cover the
        table part; ``top_ecc_rmw`` for policer state and counters is not
        written yet

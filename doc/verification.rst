@@ -436,7 +436,17 @@ These runs were made on the current tree with eight cores.
 
 ``make model`` passed outside CI (epoch model 147,776 states, hash-move
 model 2,821,320 states, each switch of the hash-move model with its
-counterexample; the epoch model was last run before the two-step moves). ``make synth-units`` and ``make synth`` were run
-once, and every unit and the whole large build met 2.5 ns by the estimate
-before placement. Not run: ``vtest`` over every test, coverage, the netlist
-checks and layout.
+counterexample; the epoch model was last run before the two-step moves).
+``make synth-units`` and ``make synth`` were run once, and every unit and
+the whole large build met 2.5 ns by the estimate before placement. Not run:
+``vtest`` over every test, coverage, the netlist checks and layout.
+
+The hashed tables changed after that run (two-step moves, stash SECDED,
+repair with poison marks, uncorrectable-word reports and the split of the
+sequencer). Since then we ran only the lint and elaboration checks of
+``wg_hash_table`` and ``wg_top`` on both builds (clean), the tests
+``hash_table``, ``hash_cuckoo``, ``walk_tables``, ``walk_top``,
+``top_ecc``, ``top_protect`` and ``top_smoke`` (all passed), the mutant
+rows M10 to M15 (five killed, M14 waived) and the hash-move model. ``ci``
+and synthesis were not run again, so the timing of the stash decode stage
+is not measured yet.
