@@ -50,7 +50,9 @@ hand-written SystemVerilog, targeting ASAP7.
 - Two-way cuckoo hash tables with a stash and a membership bit per view:
   MAC+VLAN, IPv4 and IPv6 labels, L2 FDB and CAN route. The 8-kick
   insertion never reuses a slot on its own path and moves entries without a
-  lookup ever missing them.
+  lookup ever missing them, writing each new place before it frees the old
+  one. Stash entries carry SECDED like the bucket words, and a repaired
+  word stays uncorrectable for the active view until a checked flip.
 - ACL scan of 16 ternary rules a cycle over 16 rows, lowest index first,
   SECDED on every row, safe action on an uncorrectable row before the winner.
 - Compressed stride-8 trie for IPv4 and IPv6 (to /64) prefixes, with pools
@@ -67,8 +69,8 @@ hand-written SystemVerilog, targeting ASAP7.
 - SECDED on every table RAM, with continuous scrub. RAMs over 4,096 bits map
   to ASAP7 fakeram macros.
 
-Policers, rule counters, frame-end charges, the log master and repair are
-not built yet. These and other open points are listed in
+Policers, rule counters, frame-end charges and the log master are not
+built yet, and the host still refuses repairs. These and other open points are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
