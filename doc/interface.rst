@@ -1489,7 +1489,8 @@ the shadow view's bit is taken and the active bit is kept by hardware.
      - [31:0] ``action_t``
      - 4
    * - hashed (1-5)
-     - [127:0] key, [191:128] result, [192] ``v0``, [193] ``v1``
+     - [127:0] key, [191:128] result, [192] ``v0``, [193] ``v1``, [194]
+       and [195] poison bits of view 0 and 1 (read only)
      - key, result
    * - trie, 0 node
      - [255:0] bitmap, [271:256] entry base, [272] ``v0``, [273] ``v1``
