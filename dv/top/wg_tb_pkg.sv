@@ -14,6 +14,11 @@ package wg_tb_pkg;
   localparam int unsigned ScenOverrun = 6;
   localparam int unsigned ScenHost = 7;
   localparam int unsigned ScenEcc = 8;
+  localparam int unsigned ScenPolicerAccuracy = 10;
+  localparam int unsigned ScenPolicerShared = 11;
+  localparam int unsigned ScenPolicerRmw = 12;
+  localparam int unsigned ScenFrameEnd = 13;
+  localparam int unsigned ScenEccRmw = 14;
 
   // FRAMES
 

@@ -1,0 +1,306 @@
+// Transaction-level model of the policers, the open-header flags and the rule counters.
+package wg_ref_police_pkg;
+  import wg_pkg::*;
+
+  typedef logic signed [127:0] token_t;  // 2^-32 bytes
+
+  localparam longint unsigned ElapsedCap = 64'h1 << ElapsedCapW;
+  localparam int MaxAmbiguous = 8;
+
+  // Payload bytes a CAN check takes from the tokens
+  function automatic int can_payload(can_fields_t rec);
+    int fd_bytes[7] = '{12, 16, 20, 24, 32, 48, 64};
+    if (rec.rtr) return 0;
+    if (rec.xlf) return int'(rec.dlc) + 1;
+    if (!rec.fdf) return (rec.dlc > 8) ? 8 : int'(rec.dlc);
+    if (rec.dlc <= 8) return int'(rec.dlc);
+    return fd_bytes[(int'(rec.dlc[3:0])-9)];
+  endfunction
+
+  // POLICER STATE BOUNDS
+  // The charge of a frame end is applied at a cycle the specification leaves open within
+  // 64 cycles, so tokens are held as a bound pair. The low bound applies a charge at its
+  // latest time and never moves the last update backward. The high bound applies it at its
+  // earliest time and sets the last update to the time given, as the refill rule reads, so
+  // it also holds the credit of a check applied after a later charge. Without a bucket that
+  // fills up in between, both bounds are equal.
+
+  typedef struct {
+    token_t tokens;
+    longint unsigned last;
+    longint reserved;
+  } bound_t;
+
+  function automatic bound_t refill(bound_t b, bit [31:0] rate, bit [31:0] burst,
+                                    longint unsigned t, bit literal);
+    longint unsigned elapsed = (t >= b.last) ? t - b.last : 0;
+    token_t full = token_t'(burst) <<< 32;
+    if (elapsed > ElapsedCap) elapsed = ElapsedCap;
+    b.tokens = b.tokens + token_t'(rate) * token_t'(elapsed);
+    if (b.tokens > full) b.tokens = full;
+    if (literal || t > b.last) b.last = t;
+    return b;
+  endfunction
+
+  // EVENTS
+
+  typedef enum int {
+    EV_CHECK,
+    EV_CHARGE,
+    EV_REPAIR,
+    EV_UNKNOWN
+  } event_kind_e;
+
+  class PolEvent;
+    event_kind_e kind;
+    longint key;  // cycle: check t0 + 36, charge its earliest cycle, repair its accept
+    int policer;
+    bit [31:0] rate;  // view of the lookup's tag for a check, active view for a charge
+    bit [31:0] burst;
+    longint unsigned t_early;  // check time, or the bounds of a charge or repair time
+    longint unsigned t_late;
+    bit can;
+    int bytes;  // CAN payload or Ethernet reservation of a check, frame-end bytes of a charge
+    bit with_bytes;
+    int reserve;
+    bit observed;  // admission seen in the descriptor
+    longint key_end;  // last cycle of a repair command
+    bit spoiled;  // a check came too close to the repair
+    string what;
+  endclass
+
+  // POLICERS
+
+  class Policers;
+    int num;
+    bound_t lo[];
+    bound_t hi[];
+    bit unknown[];
+    longint repair_end[];
+    PolEvent events[$];  // sorted by key, not yet applied
+    PolEvent pending[][$];  // charges that a later check may still meet
+    string errors[$];
+    longint checks;
+    longint exact;
+    longint either;
+    longint admitted;
+    longint exceeded;
+
+    function new(int count);
+      num = count;
+      lo = new[count];
+      hi = new[count];
+      unknown = new[count];
+      repair_end = new[count];
+      pending = new[count];
+      boot();
+    endfunction
+
+    // Empty buckets, last update at time 0
+    function void boot();
+      for (int p = 0; p < num; p++) begin
+        lo[p] = '{tokens: 0, last: 0, reserved: 0};
+        hi[p] = lo[p];
+        unknown[p] = 0;
+        repair_end[p] = -1000;
+        pending[p].delete();
+      end
+      events.delete();
+    endfunction
+
+    function void add(PolEvent e);
+      int at = events.size();
+      while (at > 0 && events[at-1].key > e.key) at--;
+      events.insert(at, e);
+    endfunction
+
+    function void fold(ref bound_t l, ref bound_t h, input PolEvent c);
+      l = refill(l, c.rate, c.burst, c.t_late, 0);
+      h = refill(h, c.rate, c.burst, c.t_early, 1);
+      if (c.with_bytes) begin
+        l.tokens = l.tokens - (token_t'(c.bytes) <<< 32);
+        h.tokens = h.tokens - (token_t'(c.bytes) <<< 32);
+      end
+      l.reserved = (l.reserved > c.reserve) ? l.reserved - c.reserve : 0;
+      h.reserved = (h.reserved > c.reserve) ? h.reserved - c.reserve : 0;
+    endfunction
+
+    // Pending charges of a policer met before the given cycle by every order
+    function void fold_before(int p, longint limit);
+      while (pending[p].size() > 0 && pending[p][0].key < limit) begin
+        PolEvent c = pending[p].pop_front();
+        if (!unknown[p]) fold(lo[p], hi[p], c);
+      end
+    endfunction
+
+    // 1 admit, 0 exceed, 2 either
+    function int judge(PolEvent e, PolEvent near[$]);
+      int verdict = -1;
+      // A zero burst caps the tokens at 0, so nothing is admitted
+      if (e.burst == 0) return 0;
+      if (unknown[e.policer] || near.size() > MaxAmbiguous) return 2;
+      for (int subset = 0; subset < (1 << near.size()); subset++) begin
+        bound_t l = lo[e.policer];
+        bound_t h = hi[e.policer];
+        int answer;
+        foreach (near[i]) if (subset[i]) fold(l, h, near[i]);
+        l = refill(l, e.rate, e.burst, e.t_early, 0);
+        h = refill(h, e.rate, e.burst, e.t_early, 1);
+        if (l.tokens > (token_t'(l.reserved) <<< 32)) answer = 1;
+        else if (h.tokens <= (token_t'(h.reserved) <<< 32)) answer = 0;
+        else answer = 2;
+        if (verdict < 0) verdict = answer;
+        else if (verdict != answer) verdict = 2;
+      end
+      return verdict;
+    endfunction
+
+    function void apply_check(PolEvent e);
+      int p = e.policer;
+      PolEvent near[$];
+      int verdict;
+      // The build has fewer policers than the field can name. Which state such an index
+      // reaches is not specified, so the decision is free and the policer it may alias is
+      // no longer predicted.
+      if (p >= num) begin
+        checks++;
+        either++;
+        if (e.observed) admitted++;
+        else exceeded++;
+        unknown[p%num] = 1;
+        return;
+      end
+      // A charge less than 64 cycles from the check may come before or after it
+      fold_before(p, e.key - 2 * longint'(ChargeWindow) + 1);
+      foreach (pending[p][i]) if (pending[p][i].key < e.key + ChargeWindow) near.push_back(pending[p][i]);
+      foreach (events[i]) begin
+        if (events[i].key >= e.key + ChargeWindow) break;
+        if (events[i].kind == EV_CHARGE && events[i].policer == p) near.push_back(events[i]);
+      end
+      // A repair and a check less than 64 cycles apart leave the state open
+      if (e.key < repair_end[p] + ChargeWindow) unknown[p] = 1;
+      foreach (events[i]) begin
+        if (events[i].key >= e.key + ChargeWindow) break;
+        if (events[i].kind == EV_REPAIR && events[i].policer == p) begin
+          events[i].spoiled = 1;
+          unknown[p] = 1;
+        end
+      end
+      verdict = judge(e, near);
+      checks++;
+      if (verdict == 2) either++;
+      else exact++;
+      if (verdict != 2 && verdict != int'(e.observed)) begin
+        errors.push_back($sformatf(
+                         "%s: policer %0d %s, model %s (tokens %0d..%0d, reserved %0d, %0d charges near)",
+                         e.what,
+                         p,
+                         e.observed ? "admitted" : "exceeded",
+                         verdict ? "admits" : "exceeds",
+                         lo[p].tokens >>> 32,
+                         hi[p].tokens >>> 32,
+                         lo[p].reserved,
+                         near.size()
+                         ));
+      end
+      if (e.observed) admitted++;
+      else exceeded++;
+
+      // The state follows the decision that was seen
+      if (unknown[p]) return;
+      lo[p] = refill(lo[p], e.rate, e.burst, e.t_early, 0);
+      hi[p] = refill(hi[p], e.rate, e.burst, e.t_early, 1);
+      if (!e.observed) return;
+      if (e.can) begin
+        lo[p].tokens = lo[p].tokens - (token_t'(e.bytes) <<< 32);
+        hi[p].tokens = hi[p].tokens - (token_t'(e.bytes) <<< 32);
+      end else begin
+        lo[p].reserved += e.bytes;
+        hi[p].reserved += e.bytes;
+      end
+    endfunction
+
+    // Applies every event with a key up to the limit
+    function void advance(longint limit);
+      while (events.size() > 0 && events[0].key <= limit) begin
+        PolEvent e = events.pop_front();
+        int p = e.policer;
+        case (e.kind)
+          EV_CHECK: apply_check(e);
+          EV_CHARGE: begin
+            if (p < num) pending[p].push_back(e);
+          end
+          EV_REPAIR: begin
+            fold_before(p, e.key + 1);
+            lo[p] = '{tokens: 0, last: e.t_late, reserved: 0};
+            hi[p] = '{tokens: 0, last: e.t_early, reserved: 0};
+            unknown[p] = e.spoiled;
+            repair_end[p] = e.key_end;
+          end
+          default: begin
+            pending[p].delete();
+            unknown[p] = 1;
+          end
+        endcase
+      end
+    endfunction
+
+    function void flush();
+      advance(64'h7FFF_FFFF_FFFF_FFFF);
+      for (int p = 0; p < num; p++) fold_before(p, 64'h7FFF_FFFF_FFFF_FFFF);
+    endfunction
+  endclass
+
+  // OPEN-HEADER FLAGS AND RULE COUNTERS
+
+  // One Ethernet header from completion to its charge or close
+  class FrameRec;
+    int port;
+    bit lost;
+    longint complete;
+    longint check_key;  // t0 + 36 of an admitted or exceeded check, -1 without one
+    bit ended;
+    longint end_cycle;
+    bit with_fe;
+    int fe_bytes;
+    bit outcome_known;
+    bit no_outcome;  // overrun: nothing to charge or count
+    longint written;  // cycle of the decision write, t0 + 52
+    bit charged;  // admitted by its check, holds a reservation
+    int policer;
+    int reserve;
+    bit rule_hit;
+    int rule;
+    bit done;
+  endclass
+
+  class Counters;
+    longint unsigned packets[];
+    longint unsigned bytes[];
+    bit invalid[];
+    bit uncertain[];  // an update raced a host write
+
+    function new(int rules);
+      packets = new[rules];
+      bytes = new[rules];
+      invalid = new[rules];
+      uncertain = new[rules];
+      boot();
+    endfunction
+
+    function void boot();
+      foreach (packets[i]) begin
+        packets[i] = 0;
+        bytes[i] = 0;
+        invalid[i] = 0;
+        uncertain[i] = 0;
+      end
+    endfunction
+
+    function void add(int rule, int count);
+      packets[rule] += 1;
+      bytes[rule] += longint'(count);
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,862 @@
+  // POLICERS, FRAME ENDS AND RULE COUNTERS
+
+  import wg_ref_police_pkg::*;
+
+  localparam bit [15:0] RegMaxFrame = 16'h0050;
+  localparam bit [15:0] RegHdrTimeout = 16'h0054;
+  localparam bit [15:0] RegFeOrphan = 16'h1180;
+  localparam bit [15:0] RegFeMissing = 16'h1200;
+  localparam int NumPolicers = int'(Cfg.num_policers);
+  localparam bit [63:0] IncrTrimmed = 64'h2_8010_624E;  // 2.5 ns + 100 ppm
+
+  // Checks are judged this late, so that every charge near them is known
+  localparam longint PoliceLag = longint'(Cfg.delay_can) + 1000;
+
+  Policers pol = new(NumPolicers);
+  Counters rule_cnt = new(NumRules);
+  FrameRec open_rec[NumEth];
+  FrameRec recs[NumEth][$];
+  Pending rec_items[NumEth][$];  // header of each record, null when lost
+  Pending act_items[NumPorts][$];
+  action_t act_values[NumPorts][$];  // action of each evaluated lookup
+  longint fe_orphan_expected[NumEth];
+  longint fe_missing_expected[NumEth];
+  int max_frame_bytes = 1522;
+  longint hdr_timeout = 65536;
+  bit policer_used[NumPolicers];
+  bit counters_read = 1;
+
+  // Frame-end drive overrides of the directed scenarios
+  bit fe_fire[NumEth];
+  int fe_mute[NumEth];
+  int fe_dup_gap[NumEth];  // repeat the next frame end this many cycles later, 0 off
+  longint fe_at[NumEth][$];
+  int fe_bytes_at[NumEth][$];
+
+  // Accuracy window per policer
+  longint window_start = -1;
+  longint window_end = -1;
+  longint window_bytes[NumPolicers];
+  longint window_frames[NumPolicers];
+  longint admitted_bytes[NumPolicers];
+  longint offered_bytes[NumPolicers];
+
+  function automatic void police_reset();
+    pol.boot();
+    rule_cnt.boot();
+    for (int p = 0; p < NumEth; p++) begin
+      open_rec[p] = null;
+      recs[p].delete();
+      rec_items[p].delete();
+      fe_orphan_expected[p] = 0;
+      fe_missing_expected[p] = 0;
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      act_items[p].delete();
+      act_values[p].delete();
+    end
+    max_frame_bytes = 1522;
+    hdr_timeout = 65536;
+  endfunction
+
+  function automatic bit [63:0] policer_cfg(bit view, int index);
+    if (index >= NumPolicers) return '0;
+    return model.view[view].policer_cfg[index];
+  endfunction
+
+  // HEADERS AND FRAME ENDS
+
+  function automatic void close_open(int port, longint at);
+    FrameRec r = open_rec[port];
+    if (r == null) return;
+    r.ended = 1;
+    r.end_cycle = at;
+    r.with_fe = 0;
+    fe_missing_expected[port]++;
+    open_rec[port] = null;
+  endfunction
+
+  // Header completion of an Ethernet port, lost headers included
+  function automatic void police_header(int port, Pending item);
+    FrameRec r;
+    if (port >= NumEth) return;
+    close_open(port, cycle);
+    r = new();
+    r.port = port;
+    r.lost = (item == null);
+    r.complete = cycle;
+    r.check_key = -1;
+    if (r.lost) begin
+      r.outcome_known = 1;
+      r.no_outcome = 1;
+    end
+    open_rec[port] = r;
+    recs[port].push_back(r);
+    rec_items[port].push_back(item);
+  endfunction
+
+  // Action of a lookup under the view of its tag, taken while that view cannot change
+  function automatic void police_evaluated(Pending item);
+    desc_t d = item.predicted;
+    action_t action;
+    if (d.rule_hit) action = model.view[d.epoch].acl_action[d.rule];
+    else action = model.view[d.epoch].globals.default_action;
+    act_items[item.port].push_back(item);
+    act_values[item.port].push_back(action);
+  endfunction
+
+  function automatic void emit(FrameRec r);
+    if (r.lost || r.no_outcome) return;
+    if (r.charged) begin
+      PolEvent e = new();
+      bit [63:0] cfg;
+      e.kind = EV_CHARGE;
+      e.key = (r.end_cycle > r.written) ? r.end_cycle : r.written;
+      e.policer = r.policer;
+      cfg = policer_cfg(epoch_at(e.key), r.policer);
+      e.rate = cfg[31:0];
+      e.burst = cfg[63:32];
+      e.t_early = time_at(e.key);
+      e.t_late = time_at(e.key + ChargeWindow - 1);
+      e.with_bytes = r.with_fe;
+      e.bytes = r.fe_bytes;
+      e.reserve = r.reserve;
+      e.what = $sformatf("port %0d frame end %0d", r.port, r.end_cycle);
+      pol.add(e);
+      if (r.with_fe && r.check_key >= window_start && r.check_key < window_end) begin
+        window_bytes[r.policer] += r.fe_bytes;
+        window_frames[r.policer]++;
+      end
+      if (r.with_fe) admitted_bytes[r.policer] += r.fe_bytes;
+    end
+    if (r.rule_hit && r.with_fe) rule_cnt.add(r.rule, r.fe_bytes);
+  endfunction
+
+  function automatic void settle(int port);
+    for (int i = 0; i < recs[port].size();) begin
+      FrameRec r = recs[port][i];
+      if (r.ended && r.outcome_known) begin
+        emit(r);
+        recs[port].delete(i);
+        rec_items[port].delete(i);
+      end else begin
+        i++;
+      end
+    end
+  endfunction
+
+  function automatic void police_errors();
+    while (pol.errors.size() > 0) fail(pol.errors.pop_front());
+  endfunction
+
+  // Called in the main process after the handshakes of the cycle and before the drives
+  function automatic void police_cycle();
+    if (!rst_n) return;
+    for (int p = 0; p < NumEth; p++) begin
+      FrameRec r = open_rec[p];
+      if (r != null && hdr_timeout != 0 && cycle >= r.complete + hdr_timeout) begin
+        close_open(p, r.complete + hdr_timeout);
+      end
+      if (port_open && eth_fe_valid[p] === 1'b1) begin
+        r = open_rec[p];
+        if (r != null) begin
+          r.ended = 1;
+          r.end_cycle = cycle;
+          r.with_fe = 1;
+          r.fe_bytes = int'(eth_fe_bytes[p]);
+          open_rec[p] = null;
+        end else begin
+          fe_orphan_expected[p]++;
+        end
+      end
+      settle(p);
+      fe_fire[p] = mac_busy[p] && !mac_snoop[p] && (cycle + 1 == frame_end_time(p));
+    end
+    pol.advance(cycle - PoliceLag);
+    police_errors();
+  endfunction
+
+  // Mutes, repeats and extra pulses, after the MAC models have driven the cycle
+  function automatic void police_drive();
+    for (int p = 0; p < NumEth; p++) begin
+      if (fe_fire[p] && fe_mute[p] > 0) begin
+        eth_fe_valid[p] <= 1'b0;
+        fe_mute[p]--;
+      end else if (fe_fire[p] && fe_dup_gap[p] > 0) begin
+        fe_at[p].push_back(cycle + 1 + fe_dup_gap[p]);
+        fe_bytes_at[p].push_back(frames[mac_frame[p]].frame_bytes);
+        fe_dup_gap[p] = 0;
+      end
+      while (fe_at[p].size() > 0 && fe_at[p][0] < cycle + 1) begin
+        void'(fe_at[p].pop_front());
+        void'(fe_bytes_at[p].pop_front());
+      end
+      if (fe_at[p].size() > 0 && fe_at[p][0] == cycle + 1) begin
+        eth_fe_valid[p]  <= 1'b1;
+        eth_fe_bytes[p]  <= 16'(fe_bytes_at[p][0]);
+        eth_fe_fcs_ok[p] <= 1'b0;
+        void'(fe_at[p].pop_front());
+        void'(fe_bytes_at[p].pop_front());
+      end
+    end
+  endfunction
+
+  // DECISIONS
+
+  // Policer outcome of one descriptor: the check is judged later, the descriptor now
+  function automatic void police_predict(int port, Pending item, ref desc_t predicted,
+                                         input desc_t got);
+    FrameRec r = null;
+    action_t action = '0;
+    bit found = 0;
+    if (port < NumEth) begin
+      foreach (rec_items[port][i]) if (rec_items[port][i] == item) r = recs[port][i];
+    end
+    foreach (act_items[port][i]) begin
+      if (act_items[port][i] == item) begin
+        action = act_values[port][i];
+        found = 1;
+        act_items[port].delete(i);
+        act_values[port].delete(i);
+        break;
+      end
+    end
+    if (item.dropped || item.late) begin
+      if (r != null) begin
+        r.outcome_known = 1;
+        r.no_outcome = 1;
+      end
+      // A late lookup may still have reserved bytes that no frame end releases
+      if (!item.dropped) begin
+        desc_t d = model.decide(item.req, epoch_at(item.dispatch));
+        action_t a = d.rule_hit ? model.view[d.epoch].acl_action[d.rule] :
+            model.view[d.epoch].globals.default_action;
+        if (d.permit && a.police && a.policer < NumPolicers) begin
+          PolEvent e = new();
+          e.kind = EV_UNKNOWN;
+          e.key = item.dispatch + OfsPolCheck;
+          e.policer = a.policer;
+          pol.add(e);
+        end
+      end
+      if (port < NumEth) settle(port);
+      return;
+    end
+    if (!found) fail($sformatf("port %0d: no action recorded for the lookup", port));
+    if (police_safe(predicted, action)) begin
+      safe_seen++;
+      if (r != null) begin
+        r.outcome_known = 1;
+        r.written = item.dispatch + LookupLat;
+        r.rule_hit = predicted.rule_hit;
+        r.rule = int'(predicted.rule);
+        settle(port);
+      end
+      return;
+    end
+    if (predicted.permit && action.police && !predicted.reason.safe) begin
+      PolEvent e = new();
+      bit [63:0] cfg = policer_cfg(predicted.epoch, action.policer);
+      e.kind = EV_CHECK;
+      e.key = item.dispatch + OfsPolCheck;
+      e.policer = action.policer;
+      e.rate = cfg[31:0];
+      e.burst = cfg[63:32];
+      e.t_early = time_at(e.key);
+      e.t_late = e.t_early;
+      e.can = port >= NumEth;
+      if (e.can) e.bytes = can_payload(item.req.can);
+      else if (item.req.eth.length_hint != 0) e.bytes = int'(item.req.eth.length_hint);
+      else e.bytes = max_frame_bytes;
+      e.observed = !got.reason.policer_exceed;
+      e.what = $sformatf("port %0d header %0d dispatched %0d", port, item.complete, item.dispatch);
+      pol.add(e);
+      if (action.policer < NumPolicers) policer_used[action.policer] = 1;
+      if (!e.observed) begin
+        predicted.permit = 0;
+        predicted.egress = '0;
+        predicted.reason.policer_exceed = 1;
+      end
+      if (r != null) begin
+        r.charged = e.observed;
+        r.policer = action.policer;
+        r.reserve = e.bytes;
+        r.check_key = e.key;
+      end
+    end
+    if (r != null) begin
+      r.outcome_known = 1;
+      r.written = item.dispatch + LookupLat;
+      r.rule_hit = predicted.rule_hit;
+      r.rule = int'(predicted.rule);
+      settle(port);
+    end else if (port >= NumEth && predicted.rule_hit) begin
+      rule_cnt.add(int'(predicted.rule), can_payload(item.req.can));
+    end
+  endfunction
+
+  // HOST ACCESS
+
+  task automatic write_policer(int index, bit [31:0] rate, bit [31:0] burst, bit shadow);
+    table_ok(TablePolicer, TBL_WRITE, 0, index, 0, {256'h0, burst, rate}, 2);
+    model.view[shadow].policer_cfg[index] = {burst, rate};
+  endtask
+
+  // A repaired bucket is empty with its last update somewhere in the command
+  task automatic repair_policer(int index);
+    bit [1:0] resp;
+    tbl_status_e status;
+    bit [319:0] rsp;
+    PolEvent e = new();
+    longint issued = cycle;
+    table_cmd(TablePolicer, TBL_REPAIR, 1, index, 0, 0, '0, 5, resp, status, rsp);
+    if (resp != RespOkay || status != ST_OK) begin
+      fail($sformatf("repair of policer %0d: response %0d status %0d", index, resp, status));
+    end
+    e.kind = EV_REPAIR;
+    e.key = issued;
+    e.key_end = cycle;
+    e.policer = index;
+    e.t_early = time_at(issued);
+    e.t_late = time_at(cycle);
+    pol.add(e);
+  endtask
+
+  // Policers whose views differ lose their state at the flip, until repaired
+  function automatic void police_after_flip();
+    for (int i = 0; i < NumPolicers; i++) begin
+      if (model.view[0].policer_cfg[i] != model.view[1].policer_cfg[i]) begin
+        PolEvent e = new();
+        e.kind = EV_UNKNOWN;
+        e.key = flip_at[$];
+        e.policer = i;
+        pol.add(e);
+      end
+    end
+  endfunction
+
+  task automatic read_policer_state(input int index, output bit [159:0] state,
+                                    output tbl_status_e status);
+    bit [1:0] resp;
+    bit [319:0] rsp;
+    table_cmd(TablePolicer, TBL_READ, 1, index, 0, 0, '0, 0, resp, status, rsp);
+    state = rsp[159:0];
+  endtask
+
+  task automatic read_counter(input int rule, output bit [128:0] value,
+                              output tbl_status_e status);
+    bit [1:0] resp;
+    bit [319:0] rsp;
+    table_cmd(TableCounter, TBL_READ, 0, rule, 0, 0, '0, 0, resp, status, rsp);
+    if (resp != RespOkay) fail($sformatf("rule counter %0d read: response %0d", rule, resp));
+    value = rsp[128:0];
+  endtask
+
+  task automatic check_counters();
+    bit [128:0] value;
+    tbl_status_e status;
+    int wrong = 0;
+    longint packets = 0;
+    for (int i = 0; i < NumRules; i++) begin
+      read_counter(i, value, status);
+      packets += rule_cnt.packets[i];
+      if (status != ST_OK || value[63:0] != rule_cnt.packets[i] ||
+          value[127:64] != rule_cnt.bytes[i] || value[128] != rule_cnt.invalid[i]) begin
+        if (wrong < 6) begin
+          fail($sformatf(
+               "rule counter %0d: status %0d packets %0d bytes %0d invalid %0d, model %0d %0d %0d",
+               i,
+               status,
+               value[63:0],
+               value[127:64],
+               value[128],
+               rule_cnt.packets[i],
+               rule_cnt.bytes[i],
+               rule_cnt.invalid[i]
+               ));
+        end
+        wrong++;
+      end
+    end
+    $display("rule counters: %0d read back, %0d differ, %0d packets counted by the model",
+             NumRules, wrong, packets);
+  endtask
+
+  task automatic check_frame_end_counters();
+    bit [31:0] value;
+    longint accept;
+    for (int p = 0; p < NumEth; p++) begin
+      rd(RegFeOrphan + 16'(4 * p), value, accept);
+      if (value != fe_orphan_expected[p]) begin
+        fail($sformatf("FE_ORPHAN[%0d] = %0d, expected %0d", p, value, fe_orphan_expected[p]));
+      end
+      rd(RegFeMissing + 16'(4 * p), value, accept);
+      if (value != fe_missing_expected[p]) begin
+        fail($sformatf("FE_MISSING[%0d] = %0d, expected %0d", p, value, fe_missing_expected[p]));
+      end
+    end
+  endtask
+
+  // Reserved bytes of every policer that was used, once no frame is open
+  task automatic check_reserved();
+    bit [159:0] state;
+    tbl_status_e status;
+    for (int i = 0; i < NumPolicers; i++) begin
+      if (!policer_used[i] || pol.unknown[i]) continue;
+      read_policer_state(i, state, status);
+      if (status != ST_OK || state[95:64] != 32'(pol.lo[i].reserved)) begin
+        fail($sformatf(
+             "policer %0d state: status %0d reserved %0d, model %0d",
+             i,
+             status,
+             state[95:64],
+             pol.lo[i].reserved
+             ));
+      end
+    end
+  endtask
+
+  // End of every scenario: the checks left, then the counters
+  task automatic police_final();
+    for (int p = 0; p < NumEth; p++) settle(p);
+    pol.flush();
+    police_errors();
+    $display("policer checks: %0d judged (%0d exactly, %0d either way), %0d admitted, %0d exceeded",
+             pol.checks, pol.exact, pol.either, pol.admitted, pol.exceeded);
+    if (!counters_read) return;
+    check_frame_end_counters();
+    check_counters();
+    check_reserved();
+  endtask
+
+  // RULES AND FRAMES OF THE DIRECTED SCENARIOS
+
+  // Ethernet rule on the port and kind fields
+  task automatic police_rule(int index, int port, bit [31:0] action, bit shadow);
+    acl_key_t value;
+    acl_key_t mask;
+    value.bits = '0;
+    mask.bits = '0;
+    mask.bits[90] = 1'b1;  // Ethernet kinds
+    if (port >= 0) begin
+      mask.eth.port  = '1;
+      value.eth.port = PortW'(port);
+    end
+    write_rule(index, value.bits, mask.bits, 1, action, shadow);
+  endtask
+
+  function automatic action_t police_action(int policer);
+    action_t a = '0;
+    a.permit  = 1;
+    a.police  = 1;
+    a.policer = PolicerW'(policer);
+    return a;
+  endfunction
+
+  // First frame of the list with a size in the range
+  function automatic int frame_of_size(int low, int high);
+    foreach (frames[i]) begin
+      if (frames[i].frame_bytes >= low && frames[i].frame_bytes <= high) return i;
+    end
+    return -1;
+  endfunction
+
+  // Frames on quiet ports, first beat in cycle start; fast frames send a beat a cycle and end
+  // three cycles after the last beat
+  task automatic start_frames(bit [31:0] ports, int index, longint start, bit fast);
+    while (cycle + 1 < start) @(posedge clk);
+    @(negedge clk);
+    for (int p = 0; p < NumEth; p++) begin
+      if (!ports[p]) continue;
+      mac_frame[p] = index;
+      mac_start[p] = cycle + 1;
+      mac_beat[p]  = 0;
+      mac_beats[p] = mac_beats_of(index);
+      mac_busy[p]  = 1;
+      mac_snoop[p] = 1;
+      mac_fast[p]  = fast;
+      mac_next[p]  = cycle + 1 + wire_cycles(p, frames[index].frame_bytes + 20);
+    end
+  endtask
+
+  task automatic start_frame(int port, int index, longint start, bit fast);
+    start_frames(32'h1 << port, index, start, fast);
+  endtask
+
+  task automatic wait_quiet();
+    forever begin
+      int left = 0;
+      for (int p = 0; p < NumEth; p++) left += mac_busy[p];
+      if (left == 0) break;
+      @(posedge clk);
+    end
+  endtask
+
+  // Policy of the scenario with the directed rules at the lowest indices
+  task automatic police_policy(bit shadow);
+    Policy p = make_tables();
+    program_policy(p, shadow);
+  endtask
+
+  // Repairs every policer whose state the flip made unknown
+  task automatic repair_all_used(bit shadow);
+    for (int i = 0; i < NumPolicers; i++) begin
+      if (model.view[shadow].policer_cfg[i] != 0) repair_policer(i);
+    end
+  endtask
+
+  // SCENARIO: ACCURACY OVER 1 MS
+
+  task automatic scenario_policer_accuracy();
+    int rates_mbps[2] = '{500, 100};
+    int bursts[2] = '{3000, 1600};
+    longint unsigned start_ns;
+    longint unsigned end_ns;
+    bring_up();
+    police_policy(1);
+    for (int k = 0; k < 2; k++) begin
+      // rate in bytes per ns, 2^-32 units
+      bit [31:0] rate = 32'((longint'(rates_mbps[k]) << 32) / 8000);
+      write_policer(1 + k, rate, bursts[k], 1);
+      police_rule(k, k, police_action(1 + k), 1);
+    end
+    wr(RegIncrLo, IncrTrimmed[31:0]);
+    timebase_write(RegIncrHi, IncrTrimmed[63:32], 0, IncrTrimmed, "INCR +100 ppm");
+    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    police_after_flip();
+    repair_policer(1);
+    repair_policer(2);
+
+    // Full buckets before the window opens
+    run_until(cycle + 60000);
+    traffic_on = 1;
+    window_start = cycle + 400;
+    window_end = window_start + 400000;
+    run_until(window_end + 200);
+    traffic_on = 0;
+    drain_traffic();
+    start_ns = time_at(window_start);
+    end_ns = time_at(window_end);
+    for (int p = 0; p < NumEth; p++) settle(p);
+    for (int k = 0; k < 2; k++) begin
+      bit [63:0] cfg = model.view[1].policer_cfg[1+k];
+      real limit = real'(cfg[31:0]) / 4294967296.0 * real'(end_ns - start_ns) + real'(cfg[63:32]);
+      real tolerance = (limit * 0.001 > real'(max_frame_bytes)) ? limit * 0.001 :
+          real'(max_frame_bytes);
+      real error = real'(window_bytes[1+k]) - limit;
+      $display(
+          "policer %0d at %0d Mb/s: %0d bytes admitted in %0d frames over %0d ns, limit %0.1f, error %0.1f bytes (%0.4f%%), tolerance %0.1f",
+          1 + k, rates_mbps[k], window_bytes[1+k], window_frames[1+k], end_ns - start_ns, limit,
+          error, 100.0 * error / limit, tolerance);
+      if (error > tolerance || error < -tolerance) begin
+        fail($sformatf("policer %0d admitted %0d bytes, limit %0.1f", 1 + k, window_bytes[1+k],
+                       limit));
+      end
+    end
+    wr(RegIncrLo, IncrReset[31:0]);
+    timebase_write(RegIncrHi, IncrReset[63:32], 0, IncrReset, "INCR 2.5 ns");
+  endtask
+
+  // SCENARIO: ONE POLICER FOR EVERY ETHERNET PORT
+
+  task automatic scenario_policer_shared();
+    bit [31:0] rate = 32'((longint'(200) << 32) / 8000);
+    bit [31:0] burst = 1500;
+    longint unsigned start_ns;
+    real limit;
+    int rounds = 120;
+    bring_up();
+    police_policy(1);
+    write_policer(3, rate, burst, 1);
+    police_rule(0, -1, police_action(3), 1);
+    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    police_after_flip();
+    repair_policer(3);
+    start_ns = time_at(cycle);
+
+    // Every port starts a frame in the same cycle
+    for (int n = 0; n < rounds; n++) begin
+      start_frames(EthPorts, $urandom_range(frames.size() - 1), cycle + 20, n % 3 == 0);
+      wait_quiet();
+      run_until(cycle + $urandom_range(600));
+    end
+    drain_traffic();
+    for (int p = 0; p < NumEth; p++) settle(p);
+    limit = real'(rate) / 4294967296.0 * real'(time_at(cycle) - start_ns) + real'(burst);
+    $display("shared policer: %0d bytes admitted, limit %0.1f plus one maximum frame",
+             admitted_bytes[3], limit);
+    if (real'(admitted_bytes[3]) > limit + real'(max_frame_bytes)) begin
+      fail($sformatf("shared policer admitted %0d bytes, limit %0.1f", admitted_bytes[3], limit));
+    end
+    if (admitted_bytes[3] == 0 || pol.exceeded == 0) fail("shared policer never admitted or never exceeded");
+  endtask
+
+  // SCENARIO: CHECK AND CHARGE CLOSE TOGETHER
+
+  // Port 0 ends a frame d cycles after the check of a fast frame on port 1, for every d
+  task automatic scenario_policer_rmw();
+    bit [31:0] rate = 32'((longint'(300) << 32) / 8000);
+    int long_frame = frame_of_size(200, 330);
+    int short_frame = minimum_list[0];
+    int near = 0;
+    bring_up();
+    police_policy(1);
+    write_policer(5, rate, 600, 1);
+    police_rule(0, 0, police_action(5), 1);
+    police_rule(1, 1, police_action(5), 1);
+    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    police_after_flip();
+    repair_policer(5);
+    if (long_frame < 0) begin
+      fail("no frame of 200 to 330 bytes in the frame list");
+      return;
+    end
+    for (int d = -80; d <= 80; d++) begin
+      longint start1 = cycle + 3000;
+      longint complete1 = start1 + longint'(mac_beats_of(short_frame)) - 1;
+      longint check = next_dispatch(1, complete1 + ParserLat) + OfsPolCheck;
+      longint fe0 = check + d;
+      longint start0 = fe0 - wire_cycles(0, 8 + frames[long_frame].frame_bytes);
+      fork
+        start_frame(0, long_frame, start0, 0);
+        start_frame(1, short_frame, start1, 1);
+      join
+      wait_quiet();
+      near++;
+      run_until(cycle + $urandom_range(100));
+    end
+    drain_traffic();
+    $display("check and frame end pairs swept: %0d, offsets -80 to 80 cycles", near);
+  endtask
+
+  function automatic int mac_beats_of(int index);
+    return (frames[index].snoop.size() + 7) / 8;
+  endfunction
+
+  // SCENARIO: FRAME ENDS
+
+  task automatic scenario_frame_end();
+    int frame = frame_of_size(100, 330);
+    bit [159:0] state;
+    tbl_status_e status;
+    bit [31:0] value;
+    longint accept;
+    bring_up();
+    police_policy(1);
+    write_policer(7, 32'((longint'(800) << 32) / 8000), 20000, 1);
+    police_rule(0, -1, police_action(7), 1);
+    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    police_after_flip();
+    repair_policer(7);
+    run_until(cycle + 20000);
+
+    // Normal frames
+    for (int p = 0; p < NumEth; p++) begin
+      start_frame(p, frame, cycle + 10, 0);
+    end
+    wait_quiet();
+
+    // A dropped frame end: the next header closes the frame without a charge
+    fe_mute[0] = 1;
+    start_frame(0, frame, cycle + 10, 0);
+    wait_quiet();
+    run_until(cycle + 400);
+    read_policer_state(7, state, status);
+    $display("reserved with one frame end dropped: %0d bytes", state[95:64]);
+    start_frame(0, frame, cycle + 10, 0);
+    wait_quiet();
+
+    // A duplicated frame end is an orphan
+    fe_dup_gap[1] = 5;
+    start_frame(1, frame, cycle + 10, 0);
+    wait_quiet();
+    run_until(cycle + 50);
+
+    // A frame end in the cycle of the next header belongs to the new header
+    start_frame(2, frame, cycle + 10, 0);
+    wait_quiet();
+    begin
+      longint start = cycle + 10;
+      fe_at[2].push_back(start + longint'(mac_beats_of(minimum_list[0])) - 1);
+      fe_bytes_at[2].push_back(77);
+      start_frame(2, minimum_list[0], start, 1);
+    end
+    wait_quiet();
+    run_until(cycle + 100);
+
+    // A port goes quiet with its reservation open, then the timeout closes it
+    wr(RegHdrTimeout, 3000);
+    hdr_timeout = 3000;
+    fe_mute[3] = 1;
+    start_frame(3, frame, cycle + 10, 0);
+    wait_quiet();
+    run_until(cycle + 600);
+    read_policer_state(7, state, status);
+    if (state[95:64] == 0) fail("no reservation open on a quiet port with its frame end dropped");
+    run_until(cycle + 3000);
+    read_policer_state(7, state, status);
+    if (state[95:64] != 0) fail($sformatf("reservation %0d left after the timeout", state[95:64]));
+
+    // Timeout off: the header stays open until its frame end
+    wr(RegHdrTimeout, 0);
+    hdr_timeout = 0;
+    fe_mute[3] = 1;
+    start_frame(3, frame, cycle + 10, 0);
+    wait_quiet();
+    run_until(cycle + 8000);
+    fe_at[3].push_back(cycle + 5);
+    fe_bytes_at[3].push_back(frames[frame].frame_bytes);
+    run_until(cycle + 200);
+    wr(RegHdrTimeout, 65536);
+    hdr_timeout = 65536;
+    check_frame_end_counters();
+
+    // Frame ends during reset and initialization are ignored
+    for (int p = 0; p < NumEth; p++) begin
+      fe_at[p].push_back(cycle + 3);
+      fe_bytes_at[p].push_back(64);
+    end
+    apply_reset(12);
+    for (int p = 0; p < NumEth; p++) begin
+      fe_at[p].push_back(cycle + 40);
+      fe_bytes_at[p].push_back(64);
+    end
+    bring_up();
+    rd(RegFeOrphan, value, accept);
+    if (value != 0) fail($sformatf("FE_ORPHAN[0] = %0d after frame ends during reset", value));
+    police_policy(1);
+    write_policer(7, 32'((longint'(800) << 32) / 8000), 20000, 1);
+    police_rule(0, -1, police_action(7), 1);
+    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    police_after_flip();
+    repair_policer(7);
+    for (int p = 0; p < NumEth; p++) begin
+      fe_at[p].push_back(cycle + 5);
+      fe_bytes_at[p].push_back(64);
+    end
+    traffic_on = 1;
+    run_until(cycle + longint'(TrafficCycles));
+    drain_traffic();
+  endtask
+
+  // SCENARIO: TOP_ALL_PORTS POLICERS
+  // A few policers of the active view get slow rates, so decisions both pass and exceed
+
+  task automatic police_all_ports_setup(bit shadow);
+    for (int i = 0; i < NumPolicers; i++) begin
+      if ($urandom_range(3) == 0) begin
+        write_policer(i, 32'($urandom_range(32'h0080_0000, 32'h0800_0000)),
+                      32'($urandom_range(200, 3000)), shadow);
+      end
+    end
+  endtask
+
+  task automatic police_all_ports_repair();
+    police_after_flip();
+    repair_all_used(epoch_at(cycle));
+  endtask
+
+  // SCENARIO: UNCORRECTABLE POLICER AND COUNTER WORDS
+
+  bit cfg_ue[2][NumPolicers];  // configuration words left uncorrectable, per view
+
+  // A check that reads an uncorrectable configuration word makes the decision safe
+  function automatic bit police_safe(ref desc_t predicted, input action_t action);
+    globals_t g;
+    if (!(predicted.permit && action.police && action.policer < NumPolicers)) return 0;
+    if (!cfg_ue[predicted.epoch][action.policer]) return 0;
+    g = model.view[predicted.epoch].globals;
+    model.merge(predicted, g.safe_action, g.safe_route);
+    predicted.reason.safe = 1;
+    predicted.reason.no_match = 0;
+    predicted.reason.default_route = 0;
+    return 1;
+  endfunction
+
+  // Two flipped bits of one word: 0 policer state, 1 policer configuration, 2 rule counter
+  task automatic inject_double(int ram, int index, bit view);
+    if (!inject_wired) begin
+      fail("the policer and rule-counter RAMs have no injection point in this testbench");
+      return;
+    end
+    inject_ram = ram;
+    inject_index = index;
+    inject_view = view;
+    while (inject_ram >= 0) @(posedge clk);
+  endtask
+
+  task automatic ecc_rmw_policy();
+    police_policy(1);
+    write_policer(9, 32'((longint'(400) << 32) / 8000), 6000, 1);
+    write_policer(10, 32'((longint'(400) << 32) / 8000), 6000, 1);
+    write_policer(11, 32'((longint'(900) << 32) / 8000), 30000, 1);
+    police_rule(0, 0, police_action(9), 1);
+    police_rule(1, 1, police_action(10), 1);
+    police_rule(2, -1, police_action(11), 1);
+  endtask
+
+  task automatic scenario_ecc_rmw();
+    bit [159:0] state;
+    tbl_status_e status;
+    bit [128:0] value;
+    PolEvent e;
+    bring_up();
+    ecc_rmw_policy();
+    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    police_after_flip();
+    for (int i = 9; i <= 11; i++) repair_policer(i);
+    traffic_on = 1;
+    run_until(cycle + 6000);
+
+    // State word of policer 9 with frames in flight: reservations return to zero
+    e = new();
+    e.kind = EV_UNKNOWN;
+    e.key = cycle;
+    e.policer = 9;
+    pol.add(e);
+    inject_double(0, 9, 0);
+    run_until(cycle + 4000);
+    traffic_on = 0;
+    drain_traffic();
+    read_policer_state(9, state, status);
+    if (status != ST_OK || state[95:64] != 0) begin
+      fail($sformatf("policer 9 after its state word failed: status %0d reserved %0d",
+                     status, state[95:64]));
+    end
+    repair_policer(9);
+
+    // Counter word of rule 2: zeroed, flagged and then counted
+    inject_double(2, 2, 0);
+    rule_cnt.packets[2] = 0;
+    rule_cnt.bytes[2] = 0;
+    rule_cnt.invalid[2] = 1;
+    traffic_on = 1;
+    run_until(cycle + 6000);
+    traffic_on = 0;
+    drain_traffic();
+    for (int p = 0; p < NumEth; p++) settle(p);
+    read_counter(2, value, status);
+    if (status != ST_OK || value[128] != 1 || value[63:0] != rule_cnt.packets[2] ||
+        value[127:64] != rule_cnt.bytes[2]) begin
+      fail($sformatf(
+           "rule counter 2 after its word failed: status %0d packets %0d bytes %0d invalid %0d, model %0d %0d 1",
+           status, value[63:0], value[127:64], value[128], rule_cnt.packets[2], rule_cnt.bytes[2]));
+    end
+    if (rule_cnt.packets[2] == 0) fail("no frame counted on rule 2 after the counter word failed");
+
+    // Configuration word of policer 10 in the active view: safe decisions on port 1
+    inject_double(1, 10, 1);
+    cfg_ue[1][10] = 1;
+    traffic_on = 1;
+    run_until(cycle + longint'(TrafficCycles));
+    traffic_on = 0;
+    drain_traffic();
+    if (safe_seen == 0) fail("no decision met the failed configuration word");
+    $display("safe decisions from the configuration word: %0d", safe_seen);
+  endtask
+
+  int inject_ram = -1;
+  bit inject_wired = 0;
+  int inject_index;
+  bit inject_view;
+  longint safe_seen = 0;

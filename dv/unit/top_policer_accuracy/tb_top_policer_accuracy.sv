@@ -1,0 +1,18 @@
+// Two policers over a 1 ms window with the timebase increment trimmed by 100 ppm.
+module tb_top_policer_accuracy;
+  import wg_pkg::*;
+  import wg_tb_pkg::*;
+
+  wg_top_harness #(
+      .Build(BUILD_SMALL),
+      .Scenario(ScenPolicerAccuracy),
+      .TrafficCycles(0),
+      .CanGap(18800),
+      .EthPorts(32'h3),
+      .CanPorts(32'h0),
+      .MinimumOnly(0),
+      .Watchdog(800000),
+      .ArmLead(42000)
+  ) u_harness ();
+
+endmodule
