@@ -68,8 +68,10 @@ planned name is the one used in ``verification.rst``.
      - Each port keeps an open-header flag. A frame end pairs only with its
        port's open header, an orphan is discarded and counted, and a
        missing one closes the frame and releases its reservation.
-     - ``top_frame_end`` (frame end dropped, duplicated, and offered for a
-       header during reset); not written yet, and frame ends are not built
+     - ``top_frame_end`` (a frame end dropped, repeated, offered during
+       reset and initialization, and in the cycle of the next header;
+       ``FE_ORPHAN`` and ``FE_MISSING`` against the harness), and the
+       frame-end pairing of every harness test
    * - R5
      - Read-modify-writes re-encoded uncorrectable words. A double-bit error
        in a policer token count was refilled and written back with fresh
@@ -83,8 +85,9 @@ planned name is the one used in ``verification.rst``.
      - unit tests ``hash_table`` (uncorrectable words kept through scrub
        and SYNC), ``hash_cuckoo`` (uncorrectable word on a kick path) and
        ``acl_scan`` (scrub leaves a poisoned word poisoned) cover the
-       table part; ``top_ecc_rmw`` for policer state and counters is not
-       written yet
+       table part; ``top_ecc_rmw`` (two flipped bits in a policer state
+       word with frames in flight, in a rule counter word and in a policer
+       configuration word) covers policers and counters
    * - R6
      - The checksum of a hashed table was the XOR of per-entry CRCs, which
        is linear. With {A->3, B->7} expected and {A->7, B->3} in the shadow,
@@ -124,8 +127,8 @@ planned name is the one used in ``verification.rst``.
      - Each admitted frame reserves its expected length until its frame
        end. A frame is admitted while tokens minus reservations are
        positive.
-     - ``top_policer_shared`` (one policer shared by every Ethernet port);
-       not written yet, and policers are not built
+     - ``top_policer_shared`` (one policer shared by every Ethernet port,
+       frames started in one cycle, admitted bytes against the limit)
    * - R10
      - Policer and counter updates raced frame-end charges. A charge read
        policer 7 at ``c`` and wrote at ``c+k``, a check read it at ``c+1``
@@ -134,9 +137,9 @@ planned name is the one used in ``verification.rst``.
      - medium
      - One fixed-depth read-modify-write pipeline per stateful RAM, with
        forwarding from a write to a read of the same index.
-     - ``top_policer_rmw`` (back-to-back check and charge of one index,
-       counter sums against the model); not written yet, and policers and
-       counters are not built
+     - ``top_policer_rmw`` (a frame end swept cycle by cycle across the
+       check of another frame on one policer, counter sums against the
+       model)
    * - L1
      - A cuckoo path that revisits a slot destroyed an active entry. The
        new key's path ran from slot 3 (entry A) to slot 9 (entry B), whose
@@ -188,16 +191,16 @@ planned name is the one used in ``verification.rst``.
      - medium
      - An open header closes after the open-header timeout
        (``HDR_TIMEOUT``), releases its reservation and is counted.
-     - ``top_frame_end`` with a port that goes quiet; not written yet, and
-       the timeout is not built
+     - ``top_frame_end`` (a port goes quiet with its reservation open, and
+       the policer state is read before and after ``HDR_TIMEOUT``)
    * - L6
      - Repairing a policer word left a negative or wrapped reservation
        count. A frame end released a reservation taken before the repair,
        and the count wrapped to about 2^32, so the policer denied everything.
      - medium
      - The reservation count saturates at zero on every release.
-     - ``top_ecc_rmw`` with a frame end after the repair; not written yet,
-       and policers are not built
+     - ``top_ecc_rmw`` (frame ends after a policer state word was repaired
+       to an empty bucket, reserved bytes read back as 0)
    * - E1
      - The shadow was locked only at WALK, and the arm did not wait for the
        command engine. An insert taken in the cycle before the arm landed

@@ -138,6 +138,26 @@ port and compare them with the counts the harness expects. ``top_smoke``,
 ``walk_top`` and the three counterexample tests below have testbenches of
 their own.
 
+The harness also follows every Ethernet frame from its header to its frame
+end with the open-header flag of its port, so it knows which frame each
+frame end pairs with, which frames close without one, and the
+``FE_ORPHAN`` and ``FE_MISSING`` counts. A policer model
+(``dv/model/wg_ref_police_pkg.sv``) judges the admission of every policed
+decision. Its check refills with ``time(t0 + 36)`` from the harness's
+calendar and timebase models. A charge may be applied in any cycle of its
+64-cycle window, so the model keeps a low and a high bound of the tokens,
+which differ only when the bucket fills in between. Charges less than 64
+cycles from a check are tried in every order, and where the orders disagree
+either admission is accepted and the state follows the one seen. A check
+is also left free when a host repair of its policer lies within 64 cycles,
+when its policer index is beyond the build's policers (the specification
+does not say which state such an index reaches), and after a flip between
+views whose configurations differ, until the policer is repaired. Every
+other check must match exactly. At the end of every harness test, every
+rule counter is read with ``TBL_READ`` on table 8, and ``FE_ORPHAN``,
+``FE_MISSING`` and the reserved bytes of every policer that was used are
+compared with the model.
+
 .. list-table::
    :header-rows: 1
 
@@ -188,6 +208,37 @@ their own.
      - a single-bit error in a label word with scrub off, read by one test
        lookup: the decision keeps the stored label, ``ECC_CORR`` counts
        once and ``ECC_UNCORR`` stays 0
+   * - ``top_policer_accuracy``
+     - small
+     - 1 ms (400,000 cycles) of traffic with ``INCR`` trimmed by +100 ppm
+       into policers of 500 Mb/s (port 0), 10 Mb/s (port 1) and 1 Gb/s
+       (ports 2 and 3). The bytes admitted by checks inside the window are
+       compared with the rate times the window's timebase time plus the
+       bucket at its start, within 0.1% or the largest frame of the
+       traffic
+   * - ``top_policer_shared``
+     - small
+     - one 200 Mb/s policer with a 1,500-byte burst for every Ethernet
+       port, 120 rounds of frames started on all ports in one cycle;
+       admitted bytes against rate times time plus burst plus one maximum
+       frame
+   * - ``top_policer_rmw``
+     - small
+     - the frame end of a port 0 frame swept from 80 cycles before to 80
+       cycles after the policer check of a port 1 frame on the same
+       policer, one offset per cycle, then the rule counters
+   * - ``top_frame_end``
+     - small
+     - a dropped frame end, a repeated one, a frame end in the cycle of the
+       next header, a port that goes quiet with its reservation open until
+       ``HDR_TIMEOUT`` closes it, the timeout turned off, frame ends during
+       reset and initialization, and orphans after the open cycle
+   * - ``top_ecc_rmw``
+     - small
+     - two flipped bits in a policer state word with frames in flight
+       (reservations back to 0 once they end), in a rule counter word
+       (zeroed, flagged ``invalid`` and then counted), and in a policer
+       configuration word of the active view (safe decisions)
    * - ``walk_top``
      - small
      - arms through the host port with two label results swapped, one ACL
@@ -212,11 +263,13 @@ Other cases are checked as follows, or are planned:
 * ``top_cuckoo_flip`` and ``top_ecc_winner`` are planned. At unit level,
   ``hash_cuckoo`` checks lookups during every move and ``acl_scan``
   uncorrectable rows before, at and after the winner.
-* ``top_frame_end``, ``top_ecc_rmw`` and ``top_repair`` are planned for the
-  design-review findings listed in ``design_review.rst``.
-* ``top_log``, ``top_policer_accuracy``, ``top_policer_shared`` and
-  ``top_policer_rmw`` wait for the log and policer units, which are not
-  built.
+* ``top_repair`` is planned for the design-review findings listed in
+  ``design_review.rst``.
+* ``top_log`` waits for the log unit, which is not built.
+* The background sweep of the policers cannot be steered from the ports, so
+  ``top_policer_rmw`` meets it only by chance. The model does not depend on
+  the sweep, because refills at any times in between add up to the same
+  tokens.
 
 Protocol model counterexamples
 ------------------------------
@@ -298,9 +351,11 @@ Targets
        ``epoch_flip`` for the controller alone
    * - each policer admits within 0.1% of rate times time plus burst, or
        within one maximum frame, whichever is larger
-     - admitted bytes summed over 1 ms windows for rates of 1, 10, 100 and
-       1,000 Mb/s, with the increment trimmed by +100 and -100 ppm; not
-       measured, because the policers are not built
+     - ``top_policer_accuracy``: admitted bytes summed over one 1 ms
+       window for 10, 500 and 1,000 Mb/s with the increment trimmed by
+       +100 ppm. Rates of 1 and 100 Mb/s and a trim of -100 ppm are not
+       run. At 10 Mb/s the limit is below one maximum frame, so only the
+       per-decision check of the model is tight there
 
 Cover points
 ------------
@@ -318,7 +373,12 @@ yet, so the list below is the plan.
 * uncorrectable word before, at and after the ACL winner, in a label, in a
   route table and in the trie; trie fault and invalid root;
 * full key queue, overrun, lost header;
-* orphan frame end, missing frame end, open-header timeout;
+* orphan frame end, missing frame end, open-header timeout, timeout off,
+  frame end in the cycle of the next header, frame end during reset;
+* policer check and charge less than 64 cycles apart in both orders, check
+  that exceeds, CAN check, reservation released by a close, saturating
+  reservation after a repair, uncorrectable policer state, configuration
+  and counter word;
 * full log FIFO, full ring, error response;
 * W1C against a set, counter clear against an event, read and write of one
   register in one cycle, access in the open cycle, reset in mid-frame;

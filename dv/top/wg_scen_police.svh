@@ -507,47 +507,61 @@
 
   // SCENARIO: ACCURACY OVER 1 MS
 
+  longint unsigned repair_ns[NumPolicers];
+
+  // Ports 0 and 1 each feed a policer of 500 and 10 Mb/s, ports 2 and 3 share one of 1 Gb/s
   task automatic scenario_policer_accuracy();
-    int rates_mbps[2] = '{500, 100};
-    int bursts[2] = '{3000, 1600};
+    int rates_mbps[3] = '{500, 10, 1000};
+    int bursts[3] = '{3000, 1600, 4000};
+    int policer_of[4] = '{1, 2, 3, 3};
     longint unsigned start_ns;
     longint unsigned end_ns;
+    int largest = 0;  // the maximum frame of the traffic
+    foreach (frames[i]) if (frames[i].frame_bytes > largest) largest = frames[i].frame_bytes;
     bring_up();
     police_policy(1);
-    for (int k = 0; k < 2; k++) begin
-      // rate in bytes per ns, 2^-32 units
-      bit [31:0] rate = 32'((longint'(rates_mbps[k]) << 32) / 8000);
+    for (int k = 0; k < 3; k++) begin
+      bit [31:0] rate = 32'((longint'(rates_mbps[k]) << 32) / 8000);  // bytes per ns, 2^-32 units
       write_policer(1 + k, rate, bursts[k], 1);
-      police_rule(k, k, police_action(1 + k), 1);
     end
+    for (int p = 0; p < 4; p++) police_rule(p, p, police_action(policer_of[p]), 1);
     wr(RegIncrLo, IncrTrimmed[31:0]);
     timebase_write(RegIncrHi, IncrTrimmed[63:32], 0, IncrTrimmed, "INCR +100 ppm");
     activate(act_time_at($urandom_range(15), ArmLead), 1);
     police_after_flip();
-    repair_policer(1);
-    repair_policer(2);
+    for (int k = 0; k < 3; k++) begin
+      longint issued = cycle;
+      repair_policer(1 + k);
+      repair_ns[1+k] = (time_at(issued) + time_at(cycle)) / 2;
+    end
 
-    // Full buckets before the window opens
     run_until(cycle + 60000);
     traffic_on = 1;
-    window_start = cycle + 400;
+    window_start = cycle;
     window_end = window_start + 400000;
-    run_until(window_end + 200);
+    run_until(window_end);
     traffic_on = 0;
     drain_traffic();
     start_ns = time_at(window_start);
     end_ns = time_at(window_end);
     for (int p = 0; p < NumEth; p++) settle(p);
-    for (int k = 0; k < 2; k++) begin
+
+    // Tokens at the window start, then rate times time
+    for (int k = 0; k < 3; k++) begin
       bit [63:0] cfg = model.view[1].policer_cfg[1+k];
-      real limit = real'(cfg[31:0]) / 4294967296.0 * real'(end_ns - start_ns) + real'(cfg[63:32]);
-      real tolerance = (limit * 0.001 > real'(max_frame_bytes)) ? limit * 0.001 :
-          real'(max_frame_bytes);
-      real error = real'(window_bytes[1+k]) - limit;
+      real rate = real'(cfg[31:0]) / 4294967296.0;
+      real bucket = rate * real'(start_ns - repair_ns[1+k]);
+      real limit;
+      real tolerance;
+      real error;
+      if (bucket > real'(cfg[63:32])) bucket = real'(cfg[63:32]);
+      limit = rate * real'(end_ns - start_ns) + bucket;
+      tolerance = (limit * 0.001 > real'(largest)) ? limit * 0.001 : real'(largest);
+      error = real'(window_bytes[1+k]) - limit;
       $display(
-          "policer %0d at %0d Mb/s: %0d bytes admitted in %0d frames over %0d ns, limit %0.1f, error %0.1f bytes (%0.4f%%), tolerance %0.1f",
+          "policer %0d at %0d Mb/s: %0d bytes admitted in %0d frames over %0d ns, limit %0.1f (bucket %0.1f at the start), error %0.1f bytes (%0.3f%%), tolerance %0.1f",
           1 + k, rates_mbps[k], window_bytes[1+k], window_frames[1+k], end_ns - start_ns, limit,
-          error, 100.0 * error / limit, tolerance);
+          bucket, error, 100.0 * error / limit, tolerance);
       if (error > tolerance || error < -tolerance) begin
         fail($sformatf("policer %0d admitted %0d bytes, limit %0.1f", 1 + k, window_bytes[1+k],
                        limit));

@@ -1,4 +1,4 @@
-// Two policers over a 1 ms window with the timebase increment trimmed by 100 ppm.
+// Three policers of 10 Mb/s to 1 Gb/s over a 1 ms window with the timebase increment trimmed by 100 ppm.
 module tb_top_policer_accuracy;
   import wg_pkg::*;
   import wg_tb_pkg::*;
@@ -8,7 +8,7 @@ module tb_top_policer_accuracy;
       .Scenario(ScenPolicerAccuracy),
       .TrafficCycles(0),
       .CanGap(18800),
-      .EthPorts(32'h3),
+      .EthPorts(32'hF),
       .CanPorts(32'h0),
       .MinimumOnly(0),
       .Watchdog(800000),
