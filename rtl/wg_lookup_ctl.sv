@@ -20,6 +20,7 @@ module wg_lookup_ctl
     input logic disp_epoch_i,
     input logic disp_test_i,
     input globals_t [1:0] globals_i,
+    input logic [BytesW-1:0] max_frame_i,
 
     // MAC+VLAN labels
     output logic macl_valid_o,
@@ -69,9 +70,14 @@ module wg_lookup_ctl
     output logic [127:0] trie_addr_o,
     output logic trie_epoch_o,
 
+    // Policer check, in t0 + OfsPolCheck
+    output logic pol_chk_valid_o,
+    output pol_check_t pol_chk_o,
+
     // To resolve, in t0 + TrieLat
     output logic ctx_valid_o,
-    output lookup_ctx_t ctx_o
+    output lookup_ctx_t ctx_o,
+    output acl_key_t ctx_key_o
 );
 
   `include "wg_assert.svh"
@@ -85,10 +91,18 @@ module wg_lookup_ctl
   localparam logic [PhaseW-1:0] PhaseAclKey = PhaseW'(OfsAclKey);
   localparam logic [PhaseW-1:0] PhaseAclRes = PhaseW'((OfsAclStart + AclLat) % SlotCycles);
   localparam logic [PhaseW-1:0] PhaseTrieRes = PhaseW'((OfsTrieStart + TrieLat) % SlotCycles);
+  localparam int unsigned SlotsBeforeCheck = OfsPolCheck / SlotCycles;
+  localparam logic [PhaseW-1:0] PhasePolCheck = PhaseW'(OfsPolCheck % SlotCycles);
 
   // The capture offsets above must land inside the first slot, away from the boundary.
   if (OfsHashDst + HashLat >= SlotCycles || OfsAclKey >= SlotCycles) begin : gen_bad_offsets
     $error("lookup offsets leave the first slot");
+  end
+
+  // The check reads the ACL result from the context entry that captured it.
+  if (OfsPolCheck <= OfsAclStart + AclLat - 1 || SlotsBeforeCheck != SlotsBeforeAcl ||
+      SlotsBeforeCheck > SlotsBeforeTrie) begin : gen_bad_check_offset
+    $error("policer check offset does not follow the ACL result");
   end
 
   lookup_ctx_t [CtxDepth-1:0] ctx_q;
@@ -312,13 +326,37 @@ module wg_lookup_ctl
   end
 
   assign acl_start_o = acl_start_q;
-  assign acl_key_o = acl_key_q;
+  assign acl_key_o   = acl_key_q;
   assign acl_epoch_o = acl_epoch_q;
+
+  // POLICER CHECK
+
+  // Only the fields that decide the check are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  lookup_ctx_t check_ctx;
+  action_t check_action;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic check_is_can;
+
+  assign check_ctx = ctx_q[SlotsBeforeCheck];
+  assign check_action = check_ctx.acl.hit ? check_ctx.acl.action :
+      globals_i[check_ctx.epoch].default_action;
+  assign check_is_can = is_can(check_ctx.req.kind);
+
+  assign pol_chk_valid_o = (phase_i == PhasePolCheck) && check_ctx.valid && !check_ctx.test &&
+      !check_ctx.ue && !check_ctx.acl.safe && check_action.permit && check_action.police;
+  assign pol_chk_o.policer = check_action.policer;
+  assign pol_chk_o.view = check_ctx.epoch;
+  assign pol_chk_o.can = check_is_can;
+  assign pol_chk_o.bytes = check_is_can ? can_payload_bytes(
+      check_ctx.req.kind, check_ctx.req.can.rtr, check_ctx.req.can.dlc
+  ) : (check_ctx.req.eth.length_hint != '0) ? check_ctx.req.eth.length_hint : max_frame_i;
 
   // TO RESOLVE
 
   assign ctx_valid_o = (phase_i == PhaseTrieRes) && ctx_q[SlotsBeforeTrie].valid;
   assign ctx_o = ctx_q[SlotsBeforeTrie];
+  assign ctx_key_o = build_key(ctx_q[SlotsBeforeTrie]);
 
   // ASSERTIONS
 

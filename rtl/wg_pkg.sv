@@ -588,6 +588,30 @@ package wg_pkg;
     logic [BytesW-1:0] bytes;
   } cnt_update_t;
 
+  // Payload bytes of a CAN frame, charged to its policer and counted by its rule
+  function automatic logic [BytesW-1:0] can_payload_bytes(frame_kind_e kind, logic rtr,
+                                                          logic [10:0] dlc);
+    if (rtr) begin
+      return '0;
+    end
+    if (kind == KIND_CAN_XL) begin
+      return BytesW'(dlc) + BytesW'(1);
+    end
+    if (kind == KIND_CAN_CC || dlc <= 11'd8) begin
+      return (dlc > 11'd8) ? BytesW'(8) : BytesW'(dlc);
+    end
+    // FD codes above 15 saturate like CC codes above 8
+    case (dlc)
+      11'd9: return BytesW'(12);
+      11'd10: return BytesW'(16);
+      11'd11: return BytesW'(20);
+      11'd12: return BytesW'(24);
+      11'd13: return BytesW'(32);
+      11'd14: return BytesW'(48);
+      default: return BytesW'(64);
+    endcase
+  endfunction
+
   // Outcome of one traffic lookup, beside its release write in t0 + LookupLat
   typedef struct packed {
     logic [PortW-1:0] port;

@@ -215,6 +215,11 @@ module wg_top
   trie_res_t trie_res;
   logic ctx_valid;
   lookup_ctx_t ctx;
+  acl_key_t ctx_key;
+  logic pol_chk_valid;
+  pol_check_t pol_chk;
+  logic [15:0] max_frame;
+  logic [31:0] hdr_timeout;
 
   wg_lookup_ctl #(
       .Build(Build)
@@ -227,6 +232,7 @@ module wg_top
       .disp_epoch_i     (disp_epoch),
       .disp_test_i      (disp_test),
       .globals_i        (globals),
+      .max_frame_i      (max_frame),
       .macl_valid_o     (macl_valid),
       .macl_key_o       (macl_key),
       .macl_epoch_o     (macl_epoch),
@@ -261,8 +267,11 @@ module wg_top
       .trie_family_o    (trie_family),
       .trie_addr_o      (trie_addr),
       .trie_epoch_o     (trie_epoch),
+      .pol_chk_valid_o  (pol_chk_valid),
+      .pol_chk_o        (pol_chk),
       .ctx_valid_o      (ctx_valid),
-      .ctx_o            (ctx)
+      .ctx_o            (ctx),
+      .ctx_key_o        (ctx_key)
   );
 
   // TABLES
@@ -486,22 +495,39 @@ module wg_top
   desc_t test_result;
   logic [NumPorts-1:0] overrun;
   logic [NumPorts-1:0] lost;
+  logic pol_commit;
+  logic pol_res_valid;
+  pol_result_t pol_res;
+  logic dec_valid;
+  decision_t dec;
 
   wg_resolve #(
       .Build(Build)
   ) u_resolve (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
+      .pol_chk_valid_i (pol_chk_valid),
+      .pol_chk_i       (pol_chk),
       .ctx_valid_i     (ctx_valid),
       .ctx_i           (ctx),
+      .ctx_key_i       (ctx_key),
       .trie_res_valid_i(trie_res_valid),
       .trie_res_i      (trie_res),
       .globals_i       (globals),
+      .pol_commit_o    (pol_commit),
+      .pol_res_valid_i (pol_res_valid),
+      .pol_res_i       (pol_res),
       .wr_valid_o      (res_wr_valid),
       .wr_o            (res_wr),
+      .dec_valid_o     (dec_valid),
+      .dec_o           (dec),
       .test_valid_o    (test_result_valid),
       .test_desc_o     (test_result)
   );
+
+  // The policer is not built yet, so no check is answered
+  assign pol_res_valid = 1'b0;
+  assign pol_res = '0;
 
   wg_release #(
       .Build(Build)
@@ -604,12 +630,6 @@ module wg_top
   logic [NumIrq-1:0] irq_clear;
   logic [NumIrq-1:0] irq_enable;
   logic [NumIrq-1:0] irq_status;
-
-  // Frame size and header timeout feed units that are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [15:0] max_frame;
-  logic [31:0] hdr_timeout;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wg_host_regs #(
       .Build(Build)
@@ -728,7 +748,8 @@ module wg_top
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   assign unused_inputs = ^{eth_fe_valid_i, eth_fe_bytes_i, eth_fe_fcs_ok_i, m_axi_awready_i,
-                           m_axi_wready_i, m_axi_bid_i, m_axi_bresp_i, m_axi_bvalid_i};
+                           m_axi_wready_i, m_axi_bid_i, m_axi_bresp_i, m_axi_bvalid_i,
+                           hdr_timeout, pol_commit, dec_valid, dec};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS

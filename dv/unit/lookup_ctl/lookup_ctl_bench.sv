@@ -32,6 +32,7 @@ module lookup_ctl_bench
   logic disp_epoch;
   logic disp_test;
   globals_t [1:0] globals;
+  logic [BytesW-1:0] max_frame;
 
   logic macl_valid;
   logic [MacVlanKeyW-1:0] macl_key;
@@ -67,8 +68,11 @@ module lookup_ctl_bench
   logic trie_family;
   logic [127:0] trie_addr;
   logic trie_epoch;
+  logic pol_chk_valid;
+  pol_check_t pol_chk;
   logic ctx_valid;
   lookup_ctx_t ctx;
+  acl_key_t ctx_key;
 
   wg_lookup_ctl #(
       .Build(Build)
@@ -81,6 +85,7 @@ module lookup_ctl_bench
       .disp_epoch_i     (disp_epoch),
       .disp_test_i      (disp_test),
       .globals_i        (globals),
+      .max_frame_i      (max_frame),
       .macl_valid_o     (macl_valid),
       .macl_key_o       (macl_key),
       .macl_epoch_o     (macl_epoch),
@@ -115,8 +120,11 @@ module lookup_ctl_bench
       .trie_family_o    (trie_family),
       .trie_addr_o      (trie_addr),
       .trie_epoch_o     (trie_epoch),
+      .pol_chk_valid_o  (pol_chk_valid),
+      .pol_chk_o        (pol_chk),
       .ctx_valid_o      (ctx_valid),
-      .ctx_o            (ctx)
+      .ctx_o            (ctx),
+      .ctx_key_o        (ctx_key)
   );
 
   // LOOKUP RECORD
@@ -156,6 +164,10 @@ module lookup_ctl_bench
   int unsigned seen_ue_only[NumTables];
   int unsigned seen_ue_set;
   int unsigned seen_other_mac;
+  int unsigned seen_check_eth;
+  int unsigned seen_check_max_frame;
+  int unsigned seen_check_can;
+  int unsigned seen_check_refused;
 
   function automatic void fail(string reason);
     $display("TEST FAILED: %s build, cycle %0d: %s", Build.name(), cycle, reason);
@@ -235,6 +247,16 @@ module lookup_ctl_bench
     return ue;
   endfunction
 
+  // Payload bytes of the CAN kinds, and the reservation of an Ethernet frame
+  function automatic int unsigned model_bytes(lookup_req_t req, int unsigned frame_max);
+    int unsigned fd_table[16] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 12, 16, 20, 24, 32, 48, 64};
+    if (!is_can_kind(req.kind)) return (req.eth.length_hint != 0) ? req.eth.length_hint : frame_max;
+    if (req.can.rtr) return 0;
+    if (req.kind == KIND_CAN_XL) return int'(req.can.dlc) + 1;
+    if (req.kind == KIND_CAN_CC) return (req.can.dlc > 8) ? 8 : int'(req.can.dlc);
+    return (req.can.dlc > 15) ? 64 : fd_table[req.can.dlc];
+  endfunction
+
   // STIMULUS
 
   function automatic logic [ReqW-1:0] random_bits();
@@ -268,8 +290,10 @@ module lookup_ctl_bench
       req.flags = '0;
       req.can.xlf = req.kind == KIND_CAN_XL;
       req.can.fdf = req.kind == KIND_CAN_FD;
+      if ($urandom_range(3) != 0) req.can.dlc = 11'($urandom_range(15));
     end else begin
       req.can = '0;
+      if ($urandom_range(3) == 0) req.eth.length_hint = '0;
       // Frames to the router MAC of either view
       case ($urandom_range(
           3
@@ -341,6 +365,8 @@ module lookup_ctl_bench
     due_fdb.delete(now);
     due_can.delete(now);
     due_acl.delete(now);
+
+    if ($urandom_range(30) == 0) max_frame <= BytesW'($urandom);
 
     // Globals change between dispatches
     if (now % SlotCycles != 0 && $urandom_range(40) == 0) begin
@@ -477,17 +503,20 @@ module lookup_ctl_bench
     Lookup dst;
     Lookup scan;
     Lookup final_item;
+    Lookup policed;
     bit eth;
     src = null;
     dst = null;
     scan = null;
     final_item = null;
+    policed = null;
     foreach (flight[i]) begin
       case (now - flight[i].t0)
         0: src = flight[i];
         1: dst = flight[i];
         longint'(OfsAclStart): scan = flight[i];
         longint'(OfsTrieStart + TrieLat): final_item = flight[i];
+        longint'(OfsPolCheck): policed = flight[i];
         default: ;
       endcase
     end
@@ -560,9 +589,44 @@ module lookup_ctl_bench
       due_acl[now+AclLat] = scan.acl;
     end
 
+    // Policer check
+    begin
+      bit want;
+      action_t action;
+      want = 0;
+      if (policed != null) begin
+        action = policed.acl.hit ? policed.acl.action : globals[policed.epoch].default_action;
+        want = !policed.test && !model_ue(policed) && !policed.acl.safe && action.permit &&
+            action.police;
+        if (!want) seen_check_refused++;
+      end
+      if (pol_chk_valid !== want) fail($sformatf("policer check %b, model %b", pol_chk_valid, want));
+      if (want) begin
+        if (pol_chk.policer !== action.policer || pol_chk.view !== policed.epoch ||
+            pol_chk.can !== is_can_kind(policed.req.kind) ||
+            pol_chk.bytes !== BytesW'(model_bytes(policed.req, max_frame))) begin
+          fail($sformatf(
+               "policer check %h, model policer %0d view %b bytes %0d",
+               pol_chk,
+               action.policer,
+               policed.epoch,
+               model_bytes(
+                   policed.req, max_frame
+               )
+               ));
+        end
+        if (is_can_kind(policed.req.kind)) seen_check_can++;
+        else if (policed.req.eth.length_hint == 0) seen_check_max_frame++;
+        else seen_check_eth++;
+      end
+    end
+
     // Context to resolve
     if (ctx_valid !== (final_item != null)) fail($sformatf("context valid %b", ctx_valid));
     if (final_item != null) begin
+      if (ctx_key.bits !== model_key(final_item)) begin
+        fail($sformatf("context key %h, model %h", ctx_key.bits, model_key(final_item)));
+      end
       check_ctx(final_item);
       void'(flight.pop_front());
     end
@@ -579,6 +643,11 @@ module lookup_ctl_bench
     seen_test = 0;
     seen_ue_set = 0;
     seen_other_mac = 0;
+    seen_check_eth = 0;
+    seen_check_max_frame = 0;
+    seen_check_can = 0;
+    seen_check_refused = 0;
+    max_frame = BytesW'(1522);
     foreach (seen_route[i]) seen_route[i] = 0;
     foreach (seen_kind[i]) seen_kind[i] = 0;
     foreach (seen_epoch[i]) seen_epoch[i] = 0;
@@ -627,9 +696,15 @@ module lookup_ctl_bench
     if (seen_test == 0 || seen_epoch[0] == 0 || seen_epoch[1] == 0 || seen_other_mac == 0) begin
       fail("test lookups, an epoch or the other view's router MAC never seen");
     end
+    if (seen_check_eth == 0 || seen_check_max_frame == 0 || seen_check_can == 0 ||
+        seen_check_refused == 0) begin
+      fail("a policer check case was never drawn");
+    end
     $display("%s build: %0d lookups checked (FDB %0d, CAN %0d, trie %0d, test %0d)", Build.name(),
              checked, seen_route[ROUTE_FDB], seen_route[ROUTE_CAN], seen_route[ROUTE_TRIE],
              seen_test);
+    $display("%s build: policer checks of %0d Ethernet, %0d unknown length, %0d CAN frames",
+             Build.name(), seen_check_eth, seen_check_max_frame, seen_check_can);
     done = 1'b1;
   endtask
 

@@ -1,10 +1,13 @@
-// Unit test of resolve against a model of the merge rules.
+// Unit test of resolve against a model of the merge rules and the policer outcome.
 module tb_resolve;
   import wg_pkg::*;
 
   localparam int unsigned Lookups = 20000;
   localparam int unsigned Watchdog = (Lookups + 8) * 2 * SlotCycles;
   localparam int unsigned CtxPhase = (OfsTrieStart + TrieLat) % SlotCycles;
+  localparam int unsigned CheckPhase = OfsPolCheck % SlotCycles;
+  localparam int unsigned CommitDelay = OfsPolCommit - (OfsTrieStart + TrieLat);
+  localparam int unsigned ResultDelay = OfsPolResult - (OfsTrieStart + TrieLat);
   localparam int unsigned Delay = LookupLat - (OfsTrieStart + TrieLat);
   localparam int unsigned ReqW = $bits(lookup_req_t);
   localparam int unsigned ReqWords = (ReqW + 31) / 32;
@@ -13,8 +16,16 @@ module tb_resolve;
 
   logic clk;
   logic rst_n;
+  logic pol_chk_valid;
+  pol_check_t pol_chk;
   logic ctx_valid;
   lookup_ctx_t ctx;
+  acl_key_t ctx_key;
+  logic pol_commit;
+  logic pol_res_valid;
+  pol_result_t pol_res;
+  logic dec_valid;
+  decision_t dec;
   logic trie_res_valid;
   trie_res_t trie_res;
   globals_t [1:0] globals;
@@ -28,13 +39,21 @@ module tb_resolve;
   ) u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
+      .pol_chk_valid_i (pol_chk_valid),
+      .pol_chk_i       (pol_chk),
       .ctx_valid_i     (ctx_valid),
       .ctx_i           (ctx),
+      .ctx_key_i       (ctx_key),
       .trie_res_valid_i(trie_res_valid),
       .trie_res_i      (trie_res),
       .globals_i       (globals),
+      .pol_commit_o    (pol_commit),
+      .pol_res_valid_i (pol_res_valid),
+      .pol_res_i       (pol_res),
       .wr_valid_o      (wr_valid),
       .wr_o            (wr),
+      .dec_valid_o     (dec_valid),
+      .dec_o           (dec),
       .test_valid_o    (test_valid),
       .test_desc_o     (test_desc)
   );
@@ -52,9 +71,24 @@ module tb_resolve;
     logic [PortW-1:0] port;
     logic [HandleW-1:0] handle;
     desc_t desc;
+    decision_t dec;
+    logic commit_due;                 // a commit of 1 is expected
+    logic result_due;                 // the policer answers this lookup
+    pol_result_t result;
   } expect_t;
 
   expect_t pending[$];
+  expect_t next_lookup;
+  logic next_ready;
+  lookup_ctx_t next_ctx;
+  trie_res_t next_trie;
+  acl_key_t next_key;
+  int unsigned seen_checks;
+  int unsigned seen_exceed;
+  int unsigned seen_cfg_ue;
+  int unsigned seen_charged;
+  int unsigned seen_cancel;
+  int unsigned seen_can_bytes;
   longint unsigned cycle;
   int unsigned sent;
   int unsigned checked;
@@ -113,6 +147,34 @@ module tb_resolve;
     desc.reason.safe = safe;
     desc.reason.lookup_fault = by_trie && trie.fault;
     desc.reason.parse = lookup.req.flags;
+    return desc;
+  endfunction
+
+  // Payload bytes by the rule of the CAN frame kinds
+  function automatic int unsigned model_payload(frame_kind_e kind, logic rtr, logic [10:0] dlc);
+    int unsigned fd_table[16] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 12, 16, 20, 24, 32, 48, 64};
+    if (rtr) return 0;
+    if (kind == KIND_CAN_XL) return int'(dlc) + 1;
+    if (kind == KIND_CAN_CC) return (dlc > 8) ? 8 : int'(dlc);
+    return (dlc > 15) ? 64 : fd_table[dlc];
+  endfunction
+
+  function automatic logic is_can_kind(frame_kind_e kind);
+    return kind inside {KIND_CAN_CC, KIND_CAN_FD, KIND_CAN_XL};
+  endfunction
+
+  // Applies the action and route to the descriptor fields they set
+  function automatic desc_t model_apply(desc_t base, action_t action, route_res_t route);
+    desc_t desc;
+    desc = base;
+    desc.permit = action.permit;
+    desc.egress = action.permit ? route.egress : '0;
+    desc.tunnel = (action.tunnel != 0) ? action.tunnel : route.tunnel;
+    desc.queue = (action.queue != 0) ? action.queue : route.queue;
+    desc.remark_en = action.remark_en;
+    desc.remark_dscp = action.remark_dscp;
+    desc.mirror = action.mirror;
+    desc.log = action.log;
     return desc;
   endfunction
 
@@ -206,28 +268,74 @@ module tb_resolve;
     return value;
   endfunction
 
+  // A lookup is drawn at its check cycle, 8 cycles before its context, and the globals change
+  // only in slots with no lookup in flight, as the epoch protection guarantees.
   task automatic drive(longint unsigned now);
+    pol_chk_valid <= 1'b0;
+    pol_chk <= pol_check_t'($urandom);
     ctx_valid <= 1'b0;
     ctx <= {random_bits(), random_bits()};
+    ctx_key <= {$urandom, $urandom, $urandom, $urandom};
     trie_res_valid <= 1'b0;
     trie_res <= trie_res_t'({$urandom, $urandom});
+    pol_res_valid <= 1'b0;
+    pol_res <= pol_result_t'($urandom);
 
-    // Globals change only while no lookup is between merge and write
-    if (now % SlotCycles inside {[6 : 11]} && $urandom_range(3) == 0) begin
+    if (now % SlotCycles == CheckPhase + 4 && !next_ready && pending.size() == 0 &&
+        $urandom_range(1) == 0) begin
       globals[$urandom_range(1)] <= random_globals();
     end
 
-    if (now % SlotCycles == CtxPhase && sent < Lookups && $urandom_range(4) != 0) begin
+    // Policer outcome of the lookup in flight
+    if (pending.size() > 0 && pending[$].result_due &&
+        now == pending[$].due - (Delay - ResultDelay)) begin
+      pol_res_valid <= 1'b1;
+      pol_res <= pending[$].result;
+    end
+
+    if (now % SlotCycles == CheckPhase && sent < Lookups && $urandom_range(4) != 0) begin
+      action_t action;
+      logic eligible;
+      pol_check_t chk;
+      next_ctx = random_ctx();
+      next_trie = random_trie();
+      next_key = {$urandom, $urandom, $urandom, $urandom};
+      action = next_ctx.acl.hit ? next_ctx.acl.action :
+          globals[next_ctx.epoch].default_action;
+      eligible = !next_ctx.test && !next_ctx.ue && !next_ctx.acl.safe && action.permit &&
+          action.police;
+      chk = pol_check_t'($urandom);
+      chk.policer = action.policer;
+      chk.view = next_ctx.epoch;
+      chk.can = is_can_kind(next_ctx.req.kind);
+      if (eligible) begin
+        pol_chk_valid <= 1'b1;
+        pol_chk <= chk;
+      end
+      next_lookup = '{default: '0};
+      next_lookup.result_due = eligible;
+      next_lookup.dec.policer = chk.policer;
+      next_lookup.dec.reserve = chk.bytes;
+      next_lookup.dec.charged = !chk.can;
+      next_ready = 1'b1;
+    end
+
+    if (now % SlotCycles == CtxPhase && next_ready) begin
       lookup_ctx_t lookup;
       trie_res_t trie;
       expect_t item;
       globals_t g[2];
-      lookup = random_ctx();
-      trie   = random_trie();
-      g[0]   = globals[0];
-      g[1]   = globals[1];
+      desc_t desc;
+      action_t action;
+      lookup = next_ctx;
+      trie = next_trie;
+      item = next_lookup;
+      next_ready = 1'b0;
+      g[0] = globals[0];
+      g[1] = globals[1];
       ctx_valid <= 1'b1;
       ctx <= lookup;
+      ctx_key <= next_key;
       if (lookup.route_sel == ROUTE_TRIE) begin
         trie_res_valid <= 1'b1;
         trie_res <= trie;
@@ -236,7 +344,50 @@ module tb_resolve;
       item.test = lookup.test;
       item.port = lookup.req.port;
       item.handle = lookup.req.handle;
-      item.desc = model_desc(lookup, trie, g);
+      desc = model_desc(lookup, trie, g);
+      if (desc.reason.safe) begin
+        action = g[lookup.epoch].safe_action;
+      end else begin
+        action = lookup.acl.hit ? lookup.acl.action : g[lookup.epoch].default_action;
+      end
+
+      // Policer outcome: a check of a decision turned safe is cancelled
+      item.commit_due = item.result_due && !desc.reason.safe;
+      if (item.result_due) begin
+        item.result.admit = 1'($urandom);
+        item.result.cfg_ue = ($urandom_range(5) == 0);
+        seen_checks++;
+      end
+      if (item.result_due && !item.commit_due) seen_cancel++;
+      if (item.commit_due && item.result.cfg_ue) begin
+        desc.reason.no_match = 1'b0;
+        desc.reason.default_route = 1'b0;
+        desc.reason.safe = 1'b1;
+        action = g[lookup.epoch].safe_action;
+        desc = model_apply(desc, action, g[lookup.epoch].safe_route);
+        seen_cfg_ue++;
+      end else if (item.commit_due && !item.result.admit) begin
+        desc.permit = 1'b0;
+        desc.egress = '0;
+        desc.reason.policer_exceed = 1'b1;
+        seen_exceed++;
+      end
+      if (!(item.commit_due && !item.result.cfg_ue && item.result.admit && item.dec.charged))
+      begin
+        item.dec.charged = 1'b0;
+        item.dec.policer = '0;
+        item.dec.reserve = '0;
+      end
+      if (item.dec.charged) seen_charged++;
+      item.desc = desc;
+      item.dec.port = lookup.req.port;
+      item.dec.handle = lookup.req.handle;
+      item.dec.desc = desc;
+      item.dec.key = next_key;
+      item.dec.action = action;
+      item.dec.can_bytes = is_can_kind(lookup.req.kind) ?
+          BytesW'(model_payload(lookup.req.kind, lookup.req.can.rtr, lookup.req.can.dlc)) : '0;
+      if (item.dec.can_bytes > 8) seen_can_bytes++;
       pending.push_back(item);
       sent++;
       if (item.desc.reason.safe) seen_safe++;
@@ -258,6 +409,11 @@ module tb_resolve;
     bit due;
     due = pending.size() > 0 && pending[0].due == now;
     if (wr_valid !== (due && !pending[0].test)) fail($sformatf("wr_valid %b", wr_valid));
+    if (dec_valid !== (due && !pending[0].test)) fail($sformatf("dec_valid %b", dec_valid));
+    if (pol_commit !== (pending.size() > 0 && pending[0].commit_due &&
+                        now == pending[0].due - (Delay - CommitDelay))) begin
+      fail($sformatf("commit %b", pol_commit));
+    end
     if (test_valid !== (due && pending[0].test)) fail($sformatf("test_valid %b", test_valid));
     if (!due) return;
     if (pending[0].test) begin
@@ -276,6 +432,9 @@ module tb_resolve;
       end
       if (wr.desc !== pending[0].desc) begin
         fail($sformatf("descriptor %h, model %h", wr.desc, pending[0].desc));
+      end
+      if (dec !== pending[0].dec) begin
+        fail($sformatf("decision %h, model %h", dec, pending[0].dec));
       end
     end
     void'(pending.pop_front());
@@ -297,6 +456,18 @@ module tb_resolve;
     seen_permit = 0;
     seen_own_tunnel = 0;
     seen_route_tunnel = 0;
+    seen_checks = 0;
+    seen_exceed = 0;
+    seen_cfg_ue = 0;
+    seen_charged = 0;
+    seen_cancel = 0;
+    seen_can_bytes = 0;
+    next_ready = 1'b0;
+    pol_chk_valid = 1'b0;
+    pol_chk = '0;
+    pol_res_valid = 1'b0;
+    pol_res = '0;
+    ctx_key = '0;
     ctx_valid = 1'b0;
     ctx = '0;
     trie_res_valid = 1'b0;
@@ -316,11 +487,15 @@ module tb_resolve;
     end
     if (checked != Lookups) fail($sformatf("%0d of %0d lookups checked", checked, Lookups));
     if (seen_safe == 0 || seen_no_match == 0 || seen_default_route == 0 || seen_fault == 0 ||
-        seen_test == 0 || seen_permit == 0 || seen_own_tunnel == 0 || seen_route_tunnel == 0) begin
+        seen_test == 0 || seen_permit == 0 || seen_own_tunnel == 0 || seen_route_tunnel == 0 ||
+        seen_checks == 0 || seen_exceed == 0 || seen_cfg_ue == 0 || seen_charged == 0 ||
+        seen_cancel == 0 || seen_can_bytes == 0) begin
       fail("a merge case was never drawn");
     end
     $display("%0d lookups: %0d safe, %0d no match, %0d default route, %0d fault, %0d test",
              checked, seen_safe, seen_no_match, seen_default_route, seen_fault, seen_test);
+    $display("%0d checks: %0d exceed, %0d cfg ue, %0d charged, %0d cancelled", seen_checks,
+             seen_exceed, seen_cfg_ue, seen_charged, seen_cancel);
     $display("TEST PASSED");
     $finish;
   end
