@@ -29,6 +29,7 @@ LINT_TOPS := \
   wg_trie \
   wg_resolve \
   wg_release \
+  wg_frame_end \
   wg_host_regs \
   wg_top
 
