@@ -30,6 +30,7 @@ LINT_TOPS := \
   wg_resolve \
   wg_release \
   wg_frame_end \
+  wg_rule_counters \
   wg_host_regs \
   wg_top
 

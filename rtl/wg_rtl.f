@@ -34,6 +34,7 @@ rtl/wg_resolve.sv
 rtl/wg_release_queue.sv
 rtl/wg_release.sv
 rtl/wg_frame_end.sv
+rtl/wg_rule_counters.sv
 rtl/wg_host_cmd.sv
 rtl/wg_host_counters.sv
 rtl/wg_host_globals.sv
