@@ -27,6 +27,7 @@ LINT_TOPS := \
   wg_hash_table \
   wg_acl_scan \
   wg_trie \
+  wg_policer \
   wg_resolve \
   wg_release \
   wg_host_regs \

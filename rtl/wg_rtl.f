@@ -2,6 +2,7 @@
 rtl/wg_pkg.sv
 rtl/wg_secded_pkg.sv
 rtl/wg_hash_pkg.sv
+rtl/wg_policer_pkg.sv
 rtl/wg_secded_enc.sv
 rtl/wg_secded_dec.sv
 rtl/wg_fakeram_tile.sv
@@ -30,6 +31,9 @@ rtl/wg_acl_scan.sv
 rtl/wg_trie_walk.sv
 rtl/wg_trie_maint.sv
 rtl/wg_trie.sv
+rtl/wg_policer_pipe.sv
+rtl/wg_policer_maint.sv
+rtl/wg_policer.sv
 rtl/wg_resolve.sv
 rtl/wg_release_queue.sv
 rtl/wg_release.sv
