@@ -2,7 +2,7 @@
 module wg_host_cmd
   import wg_pkg::*;
 #(
-    parameter int unsigned NumTables = 7  // tables with a command port, ids 0 up
+    parameter int unsigned NumTables = NumTableIds  // tables with a command port, ids 0 up
 ) (
     input logic clk_i,
     // Assertions sample the reset as their disable condition
@@ -100,17 +100,19 @@ module wg_host_cmd
   tbl_rsp_t rsp_sel;
 
   assign table_built = 32'(table_q) < NumTables;
-  assign shadow = op_q inside {TBL_WRITE, TBL_FILL, TBL_INSERT, TBL_DELETE} &&
+  assign shadow = op_q inside {TBL_WRITE, TBL_FILL, TBL_INSERT, TBL_DELETE, TBL_REPAIR} &&
       32'(table_q) <= LastShadowTable;
 
-  // Policers and rule counters have no unit yet, so their ids are refused like unlisted ones.
-  // A repair could rewrite a word of the active view, so it is refused for every table.
+  // A repair could rewrite a word of the active view, so it is refused for every table that
+  // versions its words or banks them by view. Policer state and rule counters have no view.
   always_comb begin
     listed = 1'b0;
     if (table_built) begin
       unique case (op_q)
         TBL_NOP, TBL_READ: listed = 1'b1;
-        TBL_WRITE, TBL_FILL: listed = 32'(table_q) == TableAcl || 32'(table_q) == TableTrie;
+        TBL_WRITE, TBL_FILL:
+        listed = 32'(table_q) inside {TableAcl, TableTrie, TablePolicer, TableCounter};
+        TBL_REPAIR: listed = 32'(table_q) inside {TablePolicer, TableCounter};
         TBL_INSERT, TBL_DELETE, TBL_FIND:
         listed = 32'(table_q) >= TableFirstHash && 32'(table_q) <= TableLastHash;
         default: listed = 1'b0;

@@ -3,6 +3,7 @@ module wg_host_counters
   import wg_pkg::*;
 #(
     parameter int unsigned NumPorts  = 26,
+    parameter int unsigned NumEth    = 10,
     parameter int unsigned NumTables = 9
 ) (
     input logic clk_i,
@@ -21,24 +22,29 @@ module wg_host_counters
     input logic [ NumPorts-1:0] keyq_ovf_i,
     input logic [ NumPorts-1:0] overrun_i,
     input logic [ NumPorts-1:0] lost_i,
+    input logic [   NumEth-1:0] fe_orphan_i,
+    input logic [   NumEth-1:0] fe_missing_i,
     input logic [NumTables-1:0] ecc_corr_i,
     input logic [NumTables-1:0] ecc_uncorr_i
 );
 
   `include "wg_assert.svh"
 
-  localparam int unsigned NumGroups = 5;
-  localparam int unsigned NumCounters = 3 * NumPorts + 2 * NumTables;
+  localparam int unsigned NumGroups = 7;
+  localparam int unsigned NumCounters = 3 * NumPorts + 2 * NumEth + 2 * NumTables;
   localparam int unsigned CountW = 32;
 
-  // Group bases and sizes: key queue, overrun, lost, ECC corrected, ECC uncorrectable
+  // Group bases and sizes: key queue, overrun, lost, orphan and missing frame ends, ECC corrected,
+  // ECC uncorrectable
   localparam logic [NumGroups-1:0][15:0] GroupBase = {
-    16'h12C0, 16'h1280, 16'h1100, 16'h1080, 16'h1000
+    16'h12C0, 16'h1280, 16'h1200, 16'h1180, 16'h1100, 16'h1080, 16'h1000
   };
   localparam int unsigned GroupSize[NumGroups] = '{
       NumPorts,
       NumPorts,
       NumPorts,
+      NumEth,
+      NumEth,
       NumTables,
       NumTables
   };
@@ -47,14 +53,18 @@ module wg_host_counters
       NumPorts,
       2 * NumPorts,
       3 * NumPorts,
-      3 * NumPorts + NumTables
+      3 * NumPorts + NumEth,
+      3 * NumPorts + 2 * NumEth,
+      3 * NumPorts + 2 * NumEth + NumTables
   };
 
   logic [NumCounters-1:0][CountW-1:0] count_q;
   logic [NumCounters-1:0] event_in;
   logic [NumCounters-1:0] clear;
 
-  assign event_in = {ecc_uncorr_i, ecc_corr_i, lost_i, overrun_i, keyq_ovf_i};
+  assign event_in = {
+    ecc_uncorr_i, ecc_corr_i, fe_missing_i, fe_orphan_i, lost_i, overrun_i, keyq_ovf_i
+  };
 
   // Counter index of an address, or NumCounters when none
   function automatic int unsigned counter_of(logic [15:0] addr);

@@ -5,7 +5,8 @@ module wg_host_regs
     parameter build_e Build = BUILD_LARGE,
     localparam int unsigned NumPorts = num_ports(Build),
     localparam int unsigned NumEth = num_eth(Build),
-    localparam int unsigned NumTables = 7
+    localparam int unsigned NumTables = NumTableIds,
+    localparam int unsigned NumWalks = TableCounter  // tables with a checksum walk, ids 0 up
 ) (
     input logic clk_i,
     // Assertions sample the reset as their disable condition
@@ -58,13 +59,13 @@ module wg_host_regs
     output globals_t     [      1:0] globals_o,
 
     // Checksum walk
-    input  logic                           walk_start_i,
-    input  logic [NumTables-1:0]           walk_done_i,
-    input  logic [NumTables-1:0][CrcW-1:0] walk_crc_i,
-    input  logic [NumTables-1:0]           walk_ue_i,
-    output logic                           walk_done_o,
-    output logic                           walk_ok_o,
-    output logic                           walk_ue_o,
+    input  logic                          walk_start_i,
+    input  logic [NumWalks-1:0]           walk_done_i,
+    input  logic [NumWalks-1:0][CrcW-1:0] walk_crc_i,
+    input  logic [NumWalks-1:0]           walk_ue_i,
+    output logic                          walk_done_o,
+    output logic                          walk_ok_o,
+    output logic                          walk_ue_o,
 
     // Timebase
     input  logic [TimeW-1:0] time_i,
@@ -96,6 +97,8 @@ module wg_host_regs
     input logic [NumPorts-1:0] keyq_ovf_i,
     input logic [NumPorts-1:0] overrun_i,
     input logic [NumPorts-1:0] lost_i,
+    input logic [  NumEth-1:0] fe_orphan_i,
+    input logic [  NumEth-1:0] fe_missing_i,
 
     // Settings for later units
     output logic        scrub_en_o,
@@ -605,14 +608,10 @@ module wg_host_regs
       .result_i      (test_result_i)
   );
 
-  logic [NumTableIds-1:0] ecc_corr_all;
-  logic [NumTableIds-1:0] ecc_uncorr_all;
-  assign ecc_corr_all   = NumTableIds'(ecc_corr_i);
-  assign ecc_uncorr_all = NumTableIds'(ecc_uncorr_i);
-
   wg_host_counters #(
       .NumPorts (NumPorts),
-      .NumTables(NumTableIds)
+      .NumEth   (NumEth),
+      .NumTables(NumTables)
   ) u_counters (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -623,8 +622,10 @@ module wg_host_regs
       .keyq_ovf_i  (keyq_ovf_i),
       .overrun_i   (overrun_i),
       .lost_i      (lost_i),
-      .ecc_corr_i  (ecc_corr_all),
-      .ecc_uncorr_i(ecc_uncorr_all)
+      .fe_orphan_i (fe_orphan_i),
+      .fe_missing_i(fe_missing_i),
+      .ecc_corr_i  (ecc_corr_i),
+      .ecc_uncorr_i(ecc_uncorr_i)
   );
 
   wg_host_globals u_globals (
@@ -645,7 +646,7 @@ module wg_host_regs
 
   wg_host_walk #(
       .Build    (Build),
-      .NumTables(NumTables)
+      .NumTables(NumWalks)
   ) u_walk (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),

@@ -2,8 +2,11 @@
 module wg_host_walk
   import wg_pkg::*;
 #(
+    // Build is taken by every unit, this one has no build-dependent size
+    /* verilator lint_off UNUSEDPARAM */
     parameter build_e Build = BUILD_LARGE,
-    parameter int unsigned NumTables = 7,  // tables with a walk engine, ids 0 up
+    /* verilator lint_on UNUSEDPARAM */
+    parameter int unsigned NumTables = 8,  // tables with a walk engine, ids 0 up
     localparam int unsigned NumCrc = 9
 ) (
     input logic clk_i,
@@ -35,28 +38,11 @@ module wg_host_walk
 
   `include "wg_assert.svh"
 
-  localparam int unsigned CrcPolicers = 7;
   localparam int unsigned CrcGlobals = 8;
-  localparam int unsigned PolicerBytes = 8;
-  localparam int unsigned NumPolicers = build_cfg(Build).num_policers;
-  localparam logic [CrcW-1:0] Poly = 32'hEDB8_8320;
 
-  if (NumTables != CrcPolicers) begin : gen_bad_tables
-    $error("wg_host_walk: the policers are expected to be the first table without a walk");
+  if (NumTables != CrcGlobals) begin : gen_bad_tables
+    $error("wg_host_walk: every table before the globals has a walk");
   end
-
-  // The policers are not built, so their slot holds the checksum of the boot image, a zero
-  // configuration in every policer.
-  function automatic logic [CrcW-1:0] zero_image_crc(int unsigned bytes);
-    logic [CrcW-1:0] crc;
-    crc = '1;
-    for (int unsigned bit_index = 0; bit_index < 8 * bytes; bit_index++) begin
-      crc = (crc >> 1) ^ (crc[0] ? Poly : '0);
-    end
-    return ~crc;
-  endfunction
-
-  localparam logic [CrcW-1:0] PolicerBootCrc = zero_image_crc(PolicerBytes * NumPolicers);
 
   // GATHER
 
@@ -69,8 +55,6 @@ module wg_host_walk
     crc = '0;
     done[NumTables-1:0] = table_done_i;
     crc[NumTables-1:0] = table_crc_i;
-    done[CrcPolicers] = 1'b1;
-    crc[CrcPolicers] = PolicerBootCrc;
     done[CrcGlobals] = globals_done_i;
     crc[CrcGlobals] = globals_crc_i;
     any_ue = |table_ue_i;

@@ -20,6 +20,7 @@ module wg_release
     // Lookup results
     input logic wr_valid_i,
     input release_wr_t wr_i,
+    output logic wr_taken_o,  // the result reached its entry before due
 
     // Safe decision of the active epoch
     input logic epoch_i,
@@ -80,6 +81,7 @@ module wg_release
   logic  [NumPorts-1:0] wr_port;
   logic  [NumPorts-1:0] port_valid_q;
   logic  [NumPorts-1:0] missing_q;
+  logic  [NumPorts-1:0] wr_taken;
   desc_t [NumPorts-1:0] port_desc_q;
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_port
@@ -99,6 +101,7 @@ module wg_release
         .wr_valid_i(wr_port[p]),
         .wr_handle_i(wr_i.handle),
         .wr_desc_i(wr_i.desc),
+        .wr_taken_o(wr_taken[p]),
         .desc_valid_o(port_valid_q[p]),
         .desc_o(port_desc_q[p]),
         .missing_o(missing_q[p])
@@ -108,6 +111,8 @@ module wg_release
     assign desc_o[p] = missing_q[p] ? safe_desc : port_desc_q[p];
     assign overrun_o[p] = missing_q[p];
   end
+
+  assign wr_taken_o = |wr_taken;
 
   // ASSERTIONS
 

@@ -77,7 +77,8 @@ module wg_top
   `include "wg_assert.svh"
 
   localparam build_cfg_t Cfg = build_cfg(Build);
-  localparam int unsigned NumTables = 7;
+  localparam int unsigned NumTables = NumTableIds;
+  localparam int unsigned NumWalks = TableCounter;  // rule counters have no checksum
 
   // RESET AND OPEN
 
@@ -285,9 +286,9 @@ module wg_top
   logic [NumTables-1:0] ecc_uncorr;
   logic scrub_en;
   logic walk_start;
-  logic [NumTables-1:0] walk_done;
-  logic [NumTables-1:0][CrcW-1:0] walk_crc;
-  logic [NumTables-1:0] walk_ue;
+  logic [NumWalks-1:0] walk_done;
+  logic [NumWalks-1:0][CrcW-1:0] walk_crc;
+  logic [NumWalks-1:0] walk_ue;
 
   wg_acl_scan #(
       .Build(Build)
@@ -500,6 +501,7 @@ module wg_top
   pol_result_t pol_res;
   logic dec_valid;
   decision_t dec;
+  logic res_wr_taken;
 
   wg_resolve #(
       .Build(Build)
@@ -525,10 +527,6 @@ module wg_top
       .test_desc_o     (test_result)
   );
 
-  // The policer is not built yet, so no check is answered
-  assign pol_res_valid = 1'b0;
-  assign pol_res = '0;
-
   wg_release #(
       .Build(Build)
   ) u_release (
@@ -540,6 +538,7 @@ module wg_top
       .alloc_handle_o(alloc_handle),
       .wr_valid_i    (res_wr_valid),
       .wr_i          (res_wr),
+      .wr_taken_o    (res_wr_taken),
       .epoch_i       (epoch),
       .globals_i     (globals),
       .desc_valid_o  (desc_valid_o),
@@ -623,6 +622,103 @@ module wg_top
       .reject_reason_o(reject_reason)
   );
 
+  // POLICERS, FRAME ENDS AND RULE COUNTERS
+
+  logic chg_valid;
+  logic chg_ready;
+  pol_charge_t chg;
+  logic cnt_valid;
+  logic cnt_ready;
+  cnt_update_t cnt;
+  logic [NumEth-1:0] fe_orphan;
+  logic [NumEth-1:0] fe_missing;
+  logic pol_ue_evt_valid;
+  ue_loc_t pol_ue_evt;
+  logic cnt_ue_evt_valid;
+  ue_loc_t cnt_ue_evt;
+
+  wg_policer #(
+      .Build(Build)
+  ) u_policer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .epoch_i       (epoch),
+      .time_i        (time_now),
+      .chk_valid_i   (pol_chk_valid),
+      .chk_i         (pol_chk),
+      .chk_commit_i  (pol_commit),
+      .res_valid_o   (pol_res_valid),
+      .res_o         (pol_res),
+      .chg_valid_i   (chg_valid),
+      .chg_ready_o   (chg_ready),
+      .chg_i         (chg),
+      .cmd_valid_i   (cmd_valid[TablePolicer]),
+      .cmd_ready_o   (cmd_ready[TablePolicer]),
+      .cmd_i         (cmd),
+      .rsp_valid_o   (rsp_valid[TablePolicer]),
+      .rsp_o         (rsp[TablePolicer]),
+      .scrub_en_i    (scrub_en),
+      .walk_start_i  (walk_start),
+      .walk_done_o   (walk_done[TablePolicer]),
+      .walk_crc_o    (walk_crc[TablePolicer]),
+      .walk_ue_o     (walk_ue[TablePolicer]),
+      .init_done_o   (init_done[TablePolicer]),
+      .ecc_corr_o    (ecc_corr[TablePolicer]),
+      .ecc_uncorr_o  (ecc_uncorr[TablePolicer]),
+      .ue_evt_valid_o(pol_ue_evt_valid),
+      .ue_evt_o      (pol_ue_evt)
+  );
+
+  wg_frame_end #(
+      .Build(Build)
+  ) u_frame_end (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .open_i        (open),
+      .hdr_timeout_i (hdr_timeout),
+      .hdr_done_i    (hdr_done[NumEth-1:0]),
+      .lost_i        (lost[NumEth-1:0]),
+      .alloc_handle_i(alloc_handle[NumEth-1:0]),
+      .fe_valid_i    (eth_fe_valid_i),
+      .fe_bytes_i    (eth_fe_bytes_i),
+      .dec_valid_i   (dec_valid),
+      .dec_i         (dec),
+      .release_i     (desc_valid_o[NumEth-1:0]),
+      .overrun_i     (overrun[NumEth-1:0]),
+      .chg_valid_o   (chg_valid),
+      .chg_ready_i   (chg_ready),
+      .chg_o         (chg),
+      .cnt_valid_o   (cnt_valid),
+      .cnt_ready_i   (cnt_ready),
+      .cnt_o         (cnt),
+      .fe_orphan_o   (fe_orphan),
+      .fe_missing_o  (fe_missing)
+  );
+
+  // A CAN decision counts only when it reaches its release entry in time
+  wg_rule_counters #(
+      .Build(Build)
+  ) u_rule_counters (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .dec_valid_i   (dec_valid && res_wr_taken),
+      .dec_i         (dec),
+      .cnt_valid_i   (cnt_valid),
+      .cnt_ready_o   (cnt_ready),
+      .cnt_i         (cnt),
+      .cmd_valid_i   (cmd_valid[TableCounter]),
+      .cmd_ready_o   (cmd_ready[TableCounter]),
+      .cmd_i         (cmd),
+      .rsp_valid_o   (rsp_valid[TableCounter]),
+      .rsp_o         (rsp[TableCounter]),
+      .scrub_en_i    (scrub_en),
+      .init_done_o   (init_done[TableCounter]),
+      .ecc_corr_o    (ecc_corr[TableCounter]),
+      .ecc_uncorr_o  (ecc_uncorr[TableCounter]),
+      .ue_evt_valid_o(cnt_ue_evt_valid),
+      .ue_evt_o      (cnt_ue_evt)
+  );
+
   // HOST REGISTERS AND INTERRUPTS
 
   logic [NumIrq-1:0] irq_set;
@@ -704,6 +800,8 @@ module wg_top
       .keyq_ovf_i         (keyq_ovf),
       .overrun_i          (overrun),
       .lost_i             (lost),
+      .fe_orphan_i        (fe_orphan),
+      .fe_missing_i       (fe_missing),
       .scrub_en_o         (scrub_en),
       .max_frame_o        (max_frame),
       .hdr_timeout_o      (hdr_timeout),
@@ -744,12 +842,12 @@ module wg_top
   assign m_axi_wvalid_o = 1'b0;
   assign m_axi_bready_o = 1'b1;
 
-  // Frame ends are read only by the policers, rule counters and log engine, none built yet
+  // The FCS status changes no charge, and the log engine is not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{eth_fe_valid_i, eth_fe_bytes_i, eth_fe_fcs_ok_i, m_axi_awready_i,
-                           m_axi_wready_i, m_axi_bid_i, m_axi_bresp_i, m_axi_bvalid_i,
-                           hdr_timeout, pol_commit, dec_valid, dec};
+  assign unused_inputs = ^{eth_fe_fcs_ok_i, m_axi_awready_i, m_axi_wready_i, m_axi_bid_i,
+                           m_axi_bresp_i, m_axi_bvalid_i, pol_ue_evt_valid, pol_ue_evt,
+                           cnt_ue_evt_valid, cnt_ue_evt};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS

@@ -1,43 +1,2 @@
-+incdir+rtl
-rtl/wg_pkg.sv
-rtl/wg_secded_pkg.sv
-rtl/wg_hash_pkg.sv
-rtl/wg_secded_enc.sv
-rtl/wg_secded_dec.sv
-rtl/wg_fakeram_tile.sv
-rtl/wg_ram_1p.sv
-rtl/wg_ecc_ram.sv
-rtl/wg_fifo.sv
-rtl/wg_crc32.sv
-rtl/wg_rst_sync.sv
-rtl/wg_eth_parser_finish.sv
-rtl/wg_eth_parser.sv
-rtl/wg_can_keygen.sv
-rtl/wg_calendar.sv
-rtl/wg_epoch_ctrl.sv
-rtl/wg_lookup_ctl.sv
-rtl/wg_crc_walk.sv
-rtl/wg_hash_func.sv
-rtl/wg_hash_lookup.sv
-rtl/wg_hash_cuckoo.sv
-rtl/wg_hash_maint.sv
-rtl/wg_hash_table.sv
-rtl/wg_acl_best.sv
-rtl/wg_acl_maint.sv
-rtl/wg_acl_scan.sv
-rtl/wg_trie_walk.sv
-rtl/wg_trie_maint.sv
-rtl/wg_trie.sv
-rtl/wg_resolve.sv
-rtl/wg_release_queue.sv
-rtl/wg_release.sv
-rtl/wg_timebase.sv
-rtl/wg_irq.sv
-rtl/wg_host_cmd.sv
-rtl/wg_host_test.sv
-rtl/wg_host_counters.sv
-rtl/wg_host_globals.sv
-rtl/wg_host_walk.sv
-rtl/wg_host_regs.sv
-rtl/wg_top.sv
+-f rtl/wg_rtl.f
 dv/unit/top_smoke/tb_top_smoke.sv
