@@ -2,10 +2,7 @@
 module wg_lookup_ctl
   import wg_pkg::*;
 #(
-    // Build is taken by every unit, this one has no build-dependent size
-    /* verilator lint_off UNUSEDPARAM */
     parameter build_e Build = BUILD_LARGE
-    /* verilator lint_on UNUSEDPARAM */
 ) (
     input logic clk_i,
     // Assertions sample the reset as their disable condition
@@ -92,6 +89,7 @@ module wg_lookup_ctl
   localparam logic [PhaseW-1:0] PhaseAclRes = PhaseW'((OfsAclStart + AclLat) % SlotCycles);
   localparam logic [PhaseW-1:0] PhaseTrieRes = PhaseW'((OfsTrieStart + TrieLat) % SlotCycles);
   localparam int unsigned SlotsBeforeCheck = OfsPolCheck / SlotCycles;
+  localparam int unsigned NumPolicers = build_cfg(Build).num_policers;
   localparam logic [PhaseW-1:0] PhasePolCheck = PhaseW'(OfsPolCheck % SlotCycles);
 
   // The capture offsets above must land inside the first slot, away from the boundary.
@@ -330,6 +328,7 @@ module wg_lookup_ctl
   assign acl_epoch_o = acl_epoch_q;
 
   // POLICER CHECK
+  // An action that names a policer beyond the build's pool is not policed.
 
   // Only the fields that decide the check are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -344,7 +343,8 @@ module wg_lookup_ctl
   assign check_is_can = is_can(check_ctx.req.kind);
 
   assign pol_chk_valid_o = (phase_i == PhasePolCheck) && check_ctx.valid && !check_ctx.test &&
-      !check_ctx.ue && !check_ctx.acl.safe && check_action.permit && check_action.police;
+      !check_ctx.ue && !check_ctx.acl.safe && check_action.permit && check_action.police &&
+      (32'(check_action.policer) < NumPolicers);
   assign pol_chk_o.policer = check_action.policer;
   assign pol_chk_o.view = check_ctx.epoch;
   assign pol_chk_o.can = check_is_can;

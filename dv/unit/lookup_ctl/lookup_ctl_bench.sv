@@ -597,7 +597,7 @@ module lookup_ctl_bench
       if (policed != null) begin
         action = policed.acl.hit ? policed.acl.action : globals[policed.epoch].default_action;
         want = !policed.test && !model_ue(policed) && !policed.acl.safe && action.permit &&
-            action.police;
+            action.police && action.policer < build_cfg(Build).num_policers;
         if (!want) seen_check_refused++;
       end
       if (pol_chk_valid !== want) fail($sformatf("policer check %b, model %b", pol_chk_valid, want));
