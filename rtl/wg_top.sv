@@ -77,7 +77,8 @@ module wg_top
   `include "wg_assert.svh"
 
   localparam build_cfg_t Cfg = build_cfg(Build);
-  localparam int unsigned NumTables = 7;
+  localparam int unsigned NumTables = NumTableIds;
+  localparam int unsigned NumWalks = TableCounter;  // rule counters have no checksum
 
   // RESET AND OPEN
 
@@ -215,6 +216,11 @@ module wg_top
   trie_res_t trie_res;
   logic ctx_valid;
   lookup_ctx_t ctx;
+  acl_key_t ctx_key;
+  logic pol_chk_valid;
+  pol_check_t pol_chk;
+  logic [15:0] max_frame;
+  logic [31:0] hdr_timeout;
 
   wg_lookup_ctl #(
       .Build(Build)
@@ -227,6 +233,7 @@ module wg_top
       .disp_epoch_i     (disp_epoch),
       .disp_test_i      (disp_test),
       .globals_i        (globals),
+      .max_frame_i      (max_frame),
       .macl_valid_o     (macl_valid),
       .macl_key_o       (macl_key),
       .macl_epoch_o     (macl_epoch),
@@ -261,8 +268,11 @@ module wg_top
       .trie_family_o    (trie_family),
       .trie_addr_o      (trie_addr),
       .trie_epoch_o     (trie_epoch),
+      .pol_chk_valid_o  (pol_chk_valid),
+      .pol_chk_o        (pol_chk),
       .ctx_valid_o      (ctx_valid),
-      .ctx_o            (ctx)
+      .ctx_o            (ctx),
+      .ctx_key_o        (ctx_key)
   );
 
   // TABLES
@@ -276,9 +286,9 @@ module wg_top
   logic [NumTables-1:0] ecc_uncorr;
   logic scrub_en;
   logic walk_start;
-  logic [NumTables-1:0] walk_done;
-  logic [NumTables-1:0][CrcW-1:0] walk_crc;
-  logic [NumTables-1:0] walk_ue;
+  logic [NumWalks-1:0] walk_done;
+  logic [NumWalks-1:0][CrcW-1:0] walk_crc;
+  logic [NumWalks-1:0] walk_ue;
 
   wg_acl_scan #(
       .Build(Build)
@@ -486,19 +496,33 @@ module wg_top
   desc_t test_result;
   logic [NumPorts-1:0] overrun;
   logic [NumPorts-1:0] lost;
+  logic pol_commit;
+  logic pol_res_valid;
+  pol_result_t pol_res;
+  logic dec_valid;
+  decision_t dec;
+  logic res_wr_taken;
 
   wg_resolve #(
       .Build(Build)
   ) u_resolve (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
+      .pol_chk_valid_i (pol_chk_valid),
+      .pol_chk_i       (pol_chk),
       .ctx_valid_i     (ctx_valid),
       .ctx_i           (ctx),
+      .ctx_key_i       (ctx_key),
       .trie_res_valid_i(trie_res_valid),
       .trie_res_i      (trie_res),
       .globals_i       (globals),
+      .pol_commit_o    (pol_commit),
+      .pol_res_valid_i (pol_res_valid),
+      .pol_res_i       (pol_res),
       .wr_valid_o      (res_wr_valid),
       .wr_o            (res_wr),
+      .dec_valid_o     (dec_valid),
+      .dec_o           (dec),
       .test_valid_o    (test_result_valid),
       .test_desc_o     (test_result)
   );
@@ -514,6 +538,7 @@ module wg_top
       .alloc_handle_o(alloc_handle),
       .wr_valid_i    (res_wr_valid),
       .wr_i          (res_wr),
+      .wr_taken_o    (res_wr_taken),
       .epoch_i       (epoch),
       .globals_i     (globals),
       .desc_valid_o  (desc_valid_o),
@@ -597,6 +622,103 @@ module wg_top
       .reject_reason_o(reject_reason)
   );
 
+  // POLICERS, FRAME ENDS AND RULE COUNTERS
+
+  logic chg_valid;
+  logic chg_ready;
+  pol_charge_t chg;
+  logic cnt_valid;
+  logic cnt_ready;
+  cnt_update_t cnt;
+  logic [NumEth-1:0] fe_orphan;
+  logic [NumEth-1:0] fe_missing;
+  logic pol_ue_evt_valid;
+  ue_loc_t pol_ue_evt;
+  logic cnt_ue_evt_valid;
+  ue_loc_t cnt_ue_evt;
+
+  wg_policer #(
+      .Build(Build)
+  ) u_policer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .epoch_i       (epoch),
+      .time_i        (time_now),
+      .chk_valid_i   (pol_chk_valid),
+      .chk_i         (pol_chk),
+      .chk_commit_i  (pol_commit),
+      .res_valid_o   (pol_res_valid),
+      .res_o         (pol_res),
+      .chg_valid_i   (chg_valid),
+      .chg_ready_o   (chg_ready),
+      .chg_i         (chg),
+      .cmd_valid_i   (cmd_valid[TablePolicer]),
+      .cmd_ready_o   (cmd_ready[TablePolicer]),
+      .cmd_i         (cmd),
+      .rsp_valid_o   (rsp_valid[TablePolicer]),
+      .rsp_o         (rsp[TablePolicer]),
+      .scrub_en_i    (scrub_en),
+      .walk_start_i  (walk_start),
+      .walk_done_o   (walk_done[TablePolicer]),
+      .walk_crc_o    (walk_crc[TablePolicer]),
+      .walk_ue_o     (walk_ue[TablePolicer]),
+      .init_done_o   (init_done[TablePolicer]),
+      .ecc_corr_o    (ecc_corr[TablePolicer]),
+      .ecc_uncorr_o  (ecc_uncorr[TablePolicer]),
+      .ue_evt_valid_o(pol_ue_evt_valid),
+      .ue_evt_o      (pol_ue_evt)
+  );
+
+  wg_frame_end #(
+      .Build(Build)
+  ) u_frame_end (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .open_i        (open),
+      .hdr_timeout_i (hdr_timeout),
+      .hdr_done_i    (hdr_done[NumEth-1:0]),
+      .lost_i        (lost[NumEth-1:0]),
+      .alloc_handle_i(alloc_handle[NumEth-1:0]),
+      .fe_valid_i    (eth_fe_valid_i),
+      .fe_bytes_i    (eth_fe_bytes_i),
+      .dec_valid_i   (dec_valid),
+      .dec_i         (dec),
+      .release_i     (desc_valid_o[NumEth-1:0]),
+      .overrun_i     (overrun[NumEth-1:0]),
+      .chg_valid_o   (chg_valid),
+      .chg_ready_i   (chg_ready),
+      .chg_o         (chg),
+      .cnt_valid_o   (cnt_valid),
+      .cnt_ready_i   (cnt_ready),
+      .cnt_o         (cnt),
+      .fe_orphan_o   (fe_orphan),
+      .fe_missing_o  (fe_missing)
+  );
+
+  // A CAN decision counts only when it reaches its release entry in time
+  wg_rule_counters #(
+      .Build(Build)
+  ) u_rule_counters (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .dec_valid_i   (dec_valid && res_wr_taken),
+      .dec_i         (dec),
+      .cnt_valid_i   (cnt_valid),
+      .cnt_ready_o   (cnt_ready),
+      .cnt_i         (cnt),
+      .cmd_valid_i   (cmd_valid[TableCounter]),
+      .cmd_ready_o   (cmd_ready[TableCounter]),
+      .cmd_i         (cmd),
+      .rsp_valid_o   (rsp_valid[TableCounter]),
+      .rsp_o         (rsp[TableCounter]),
+      .scrub_en_i    (scrub_en),
+      .init_done_o   (init_done[TableCounter]),
+      .ecc_corr_o    (ecc_corr[TableCounter]),
+      .ecc_uncorr_o  (ecc_uncorr[TableCounter]),
+      .ue_evt_valid_o(cnt_ue_evt_valid),
+      .ue_evt_o      (cnt_ue_evt)
+  );
+
   // HOST REGISTERS AND INTERRUPTS
 
   logic [NumIrq-1:0] irq_set;
@@ -604,12 +726,6 @@ module wg_top
   logic [NumIrq-1:0] irq_clear;
   logic [NumIrq-1:0] irq_enable;
   logic [NumIrq-1:0] irq_status;
-
-  // Frame size and header timeout feed units that are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [15:0] max_frame;
-  logic [31:0] hdr_timeout;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wg_host_regs #(
       .Build(Build)
@@ -684,6 +800,8 @@ module wg_top
       .keyq_ovf_i         (keyq_ovf),
       .overrun_i          (overrun),
       .lost_i             (lost),
+      .fe_orphan_i        (fe_orphan),
+      .fe_missing_i       (fe_missing),
       .scrub_en_o         (scrub_en),
       .max_frame_o        (max_frame),
       .hdr_timeout_o      (hdr_timeout),
@@ -724,11 +842,12 @@ module wg_top
   assign m_axi_wvalid_o = 1'b0;
   assign m_axi_bready_o = 1'b1;
 
-  // Frame ends are read only by the policers, rule counters and log engine, none built yet
+  // The FCS status changes no charge, and the log engine is not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{eth_fe_valid_i, eth_fe_bytes_i, eth_fe_fcs_ok_i, m_axi_awready_i,
-                           m_axi_wready_i, m_axi_bid_i, m_axi_bresp_i, m_axi_bvalid_i};
+  assign unused_inputs = ^{eth_fe_fcs_ok_i, m_axi_awready_i, m_axi_wready_i, m_axi_bid_i,
+                           m_axi_bresp_i, m_axi_bvalid_i, pol_ue_evt_valid, pol_ue_evt,
+                           cnt_ue_evt_valid, cnt_ue_evt};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
