@@ -594,6 +594,16 @@ timeout. Once both are known it sends one charge or close to the policer
 and one update to the rule counters, each through a round-robin arbiter
 over the ports.
 
+A record waits in place until its sends are taken. A header that takes a
+release entry whose record still has a send pending moves that send to a
+one-entry spill register of its port first. Because the overrun pulse of a
+port does not name its entry, the unit follows each port's release head
+from ``release_i``. A charged decision that matches no waiting record (its
+entry overran, or the decision came in its due cycle) gives its reservation
+back through a close from a shared register, which the charge arbiter
+serves as one more source. Both arbiters register their output, so a send
+leaves at least one cycle after the event that completes its record.
+
 .. list-table::
    :header-rows: 1
 
@@ -613,9 +623,9 @@ over the ports.
    * - ``dec_valid_i``, ``dec_i`` (``decision_t``)
      - in
      - outcome of a traffic lookup in t0 + 52
-   * - ``overrun_i[NumEth]``
+   * - ``release_i[NumEth]``, ``overrun_i[NumEth]``
      - in
-     - the entry's due cycle passed without a result
+     - a descriptor leaves (``desc_valid_o``), and it is an overrun
    * - ``chg_valid_o``, ``chg_ready_i``, ``chg_o`` (``pol_charge_t``)
      - out
      - to the policer
@@ -632,10 +642,52 @@ decision in t0 + 52 (at most one a slot) and are always taken. Ethernet
 updates come from ``wg_frame_end`` through ``cnt_valid_i``, ``cnt_ready_o``
 and ``cnt_i``. Host commands use the command port of table 8.
 
+The word is ``{invalid, bytes, packets}``, 129 bits. An item is issued in
+cycle s, its RAM read is in s, its new word is formed in s + 2 and written
+in s + 3. The single port writes in that last stage, so no read is issued
+in a cycle with a write. The new word is formed from the words of the two
+items ahead when they hold the same counter, because its read missed their
+writes. Issue order is the buffered CAN update, the Ethernet update, the
+command's next item, then scrub, which reads one word every 16 cycles while
+``SCRUB_EN`` is set and writes back only a corrected or uncorrectable word.
+A ``TBL_FILL`` issues one write item a cycle. ``TBL_SYNC`` from the epoch
+controller is answered at once, as the counters have no view.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``dec_valid_i``, ``dec_i`` (``decision_t``)
+     - in
+     - decision of t0 + 52; the top passes it only when the release line
+       took the result (``wr_taken_o``), so a late CAN decision counts
+       nothing
+   * - ``cnt_valid_i``, ``cnt_ready_o``, ``cnt_i`` (``cnt_update_t``)
+     - in/out
+     - Ethernet update from ``wg_frame_end``
+   * - command port, table 8
+     - in/out
+     - as every table, with ``scrub_en_i``, ``init_done_o``, ``ecc_corr_o``,
+       ``ecc_uncorr_o`` and ``ue_evt_valid_o``, ``ue_evt_o`` (``ue_loc_t``)
+
 Lookup control takes ``max_frame_i`` for the reservation of a frame without
-a length hint and drives ``pol_chk_valid_o`` and ``pol_chk_o``. Resolve takes
-``pol_res_valid_i`` and ``pol_res_i``, drives ``pol_commit_o`` and, beside
-its release write, ``dec_valid_o`` and ``dec_o``.
+a length hint and drives ``pol_chk_valid_o`` and ``pol_chk_o``. It skips the
+check of an action whose policer index is beyond the build's pool. With the
+context in t0 + 44 it also gives ``ctx_key_o``, the ACL key rebuilt from the
+context's request and labels.
+
+Resolve takes the check itself (``pol_chk_valid_i``, ``pol_chk_i``) to keep
+the reservation that the policer added, ``ctx_key_i``, ``pol_res_valid_i``
+and ``pol_res_i``. It drives ``pol_commit_o`` and, beside its release write,
+``dec_valid_o`` and ``dec_o``. Lookups are a slot apart and resolve spans 8
+cycles, so the decision is held in one register while a valid bit shifts to
+the write offset. The policer outcome is merged into that register in
+t0 + 50. ``decision_t.policer`` and ``reserve`` are 0 unless ``charged``.
+
+``wg_release`` also drives ``wr_taken_o``, high when a result write finds
+its entry before due.
 
 Log
 ~~~

@@ -250,8 +250,14 @@ or by the open-header timeout. The events are:
        0
 
 A frame end that arrives before its header's result exists is held by the
-port and charged once the result is known. The FCS status does not change
-any charge or count.
+port and charged once the result is known, from the cycle after the
+decision is written (``t0 + 53``). The timeout closes a header that
+completed in cycle ``c`` in cycle ``c + HDR_TIMEOUT``, unless a frame end
+arrives in that cycle or earlier. A frame whose decision is not written
+before its due cycle overruns, and if its check admitted it, its
+reservation is released at once as by a close. Frame ends that arrive
+before the open cycle are ignored and counted nowhere. The FCS status does
+not change any charge or count.
 
 Key queues and the calendar
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1410,6 +1416,9 @@ Each table counts its ECC events as follows.
 * Trie: ``ECC_CORR`` counts the words that scrub writes back corrected.
   ``ECC_UNCORR`` counts the uncorrectable words read by scrub and by
   lookups.
+* Rule counters: every read of a counter word by an update, a command or
+  scrub counts, except a read whose word is replaced by a newer write
+  already in flight. A corrected word is written back.
 
 Tables
 ------
@@ -1792,9 +1801,7 @@ item outside the shadow view keeps its full length, a membership byte of 0
 followed by all-zero content bytes, so the checksum depends only on the view.
 Each hashed table is summed over its own entries, so the checksum does not
 depend on placement. Every field is little-endian, the router MAC included,
-and the two roots follow the results (IPv4 first). Until the policers are
-built, checksum 7 is that of their boot image, ``8 * NumPolicers`` zero
-bytes, and it is compared like the others.
+and the two roots follow the results (IPv4 first).
 
 When all walks are done the nine checksums are compared with ``EXP_CRC``.
 The mismatch mask holds the result of that compare for a checksum or an
@@ -1821,8 +1828,9 @@ bytes, signed; reserved bytes ``V``; last update ``U``).
   0, to ``V``. A frame that is not admitted changes nothing more.
 * Check of a CAN frame: refill, then admit as above, and an admitted frame
   subtracts its payload bytes from ``T`` at once. Payload bytes are 0 for
-  ``rtr``, ``dlc + 1`` for XL, ``min(dlc, 8)`` for CC, and the FD table
-  (9: 12, 10: 16, 11: 20, 12: 24, 13: 32, 14: 48, 15: 64) otherwise.
+  ``rtr``, ``dlc + 1`` for XL, ``min(dlc, 8)`` for CC, and for FD ``dlc``
+  up to 8, then the table (9: 12, 10: 16, 11: 20, 12: 24, 13: 32, 14: 48,
+  15: 64), and 64 above 15.
 * Charge at the frame end of an admitted Ethernet frame: refill, subtract
   the frame-end byte count from ``T`` (which may go negative), and subtract
   the frame's reservation from ``V``. A frame closed without a frame end
@@ -1832,7 +1840,10 @@ bytes, signed; reserved bytes ``V``; last update ``U``).
   makes the decision safe, and that check changes no state.
 
 A decision with ``reason.safe`` is never policed, whatever the police bit
-of ``SAFE_ACTION``. The check of a lookup dispatched in cycle ``t0`` refills
+of ``SAFE_ACTION``. An action that names a policer at or beyond the build's
+number of policers (``POOLS[31:16]``) is not policed either. The
+reservation of a frame without a length hint is the ``MAX_FRAME`` value of
+cycle ``t0 + 36``. The check of a lookup dispatched in cycle ``t0`` refills
 with ``time(t0 + 36)``. A charge or close is applied with the time of a
 cycle no earlier than the frame end (or the close) and no earlier than the
 cycle in which the frame's decision is written (``t0 + 52``), and less than
@@ -1850,9 +1861,15 @@ An Ethernet frame whose descriptor has ``rule_hit`` adds one packet and its
 frame-end byte count at its frame end (applied under the timing rule of a
 charge, see `Policers`_). A CAN frame with ``rule_hit`` adds one packet and
 its payload bytes when its decision is written, ``t0 + 52``, which is before
-its descriptor leaves. Test lookups, overruns, lost
-headers and frames closed without a frame end count nothing. An
+its descriptor leaves. A decision written in its due cycle or later is an
+overrun. Test lookups, overruns, lost
+headers and frames closed without a frame end count nothing. A rule index
+at or beyond the number of counters (``POOLS[31:16]``, below the rule count
+only in the formal build) counts nothing. An
 uncorrectable counter word is zeroed, flagged ``invalid`` and then updated.
+A ``TBL_READ`` that meets one answers ``ST_UE`` with the zeroed word and
+``invalid`` set, and leaves the word that way. The word is reported to the
+log when a command or scrub finds it, not when an update does.
 Host access to a counter and an update of it are serialized in either order.
 
 Log

@@ -9,25 +9,17 @@ Features not built yet
 
    * - feature
      - reason
-   * - policers
-     - later in the build order. The ``police`` bit has no effect,
-       ``policer_exceed`` is never set, and a command to table 7 answers
-       SLVERR with ``ST_BAD_INDEX``
-   * - rule counters
-     - later in the build order. A command to table 8 answers SLVERR with
-       ``ST_BAD_INDEX``
-   * - frame-end handling and the open-header timeout
-     - they serve only policers and counters, which come first. Frame-end
-       pulses are ignored, ``FE_ORPHAN`` and ``FE_MISSING`` read 0, and
-       ``MAX_FRAME`` and ``HDR_TIMEOUT`` are stored only
    * - log engine
      - later in the build order. The AXI4 master stays idle and accepts
        every response. The ``LOG`` registers are storage with their SLVERR
        rules, ``LOG_HEAD``, ``LOG_STATUS`` and ``LOG_OVF`` read 0, and the
-       three log interrupts are never raised
-   * - repair
+       three log interrupts are never raised. The uncorrectable-word
+       reports of the policers and rule counters (``ue_evt_valid_o``) are
+       left unconnected in ``wg_top`` until it is built
+   * - repair of tables 0-6
      - the per-view poison flag that a repair needs is not built, so the
-       host's repair command is refused. An uncorrectable ACL row is
+       host's repair command is refused for tables 0-6. Policer state and
+       rule counters have no view and take it. An uncorrectable ACL row is
        replaced through the shadow bank and a flip. An uncorrectable word
        of a hashed table or the trie stays until the next reset, and an
        insert whose buckets hold one answers ``ST_UE``
@@ -63,8 +55,16 @@ Verification not run yet
    * - item
      - reason
    * - line and branch coverage
-     - it is measured once every unit runs at the top level, and the
-       policers, counters and log are not built yet
+     - it is measured once every unit runs at the top level, and the log is
+       not built yet
+   * - ``top_ecc_rmw``
+     - the top-level testbench has no way yet to flip bits in the policer
+       and rule-counter RAMs, so the test stops at its first injection and
+       is listed in ``dv/known_failing.txt``. The unit tests
+       ``rule_counters`` and the policer's own tests cover those cases
+   * - the formal build of the frame-end unit and the rule counters
+     - they are linted and elaborated in the large and small builds only,
+       like the other units, and have no proof yet
    * - formal proofs at the top level
      - the proofs cover the calendar, the release line, the epoch
        controller and the ACL scan as units. That every decision belongs
@@ -98,6 +98,17 @@ Design notes
      - all met 2.5 ns before placement (``make synth-units``). They are
        the first to check after placement, and registering the output of
        each is the planned fix if one fails
+   * - the frame-end unit keeps one spill register per port for the sends
+       of a record whose release entry is taken again before the policer
+       or the counters took them
+     - a second such record on one port before the first spill leaves
+       would need the policer to refuse charges for about a calendar
+       round. An assertion (``SpillFree_A``) watches for it, and nothing
+       recovers the send
+   * - a decision is matched to its frame by the 4-bit release handle
+     - a decision later than three reuses of its entry would match a newer
+       frame. Lookups are late by at most two calendar rounds, far less
+       than that
    * - SYNC and the write pass of a trie fill handle one word at a time,
        about 3 cycles a word, so a SYNC of the large trie takes about
        130,000 cycles
