@@ -138,6 +138,7 @@ module wg_policer_pipe
   end
 
   // S2: WORDS, FLAGS AND ELAPSED TIME
+
   logic [TimeW-1:0] last_in;
   logic ue_in;
   bucket_t bucket_in;
@@ -151,6 +152,7 @@ module wg_policer_pipe
   logic [ElapsedW-1:0] elapsed_q;
   logic [RateW-1:0] rate_q;
   logic [Apply+1:3][BurstW-1:0] burst_q;
+
   assign last_in = fwd_hit_q ? fwd_last_q : state_i.last;
   assign ue_in = fwd_hit_q ? fwd_ue_q : state_double_i;
   assign bucket_in = early_hit_q ? early_bucket_q : '{
@@ -252,26 +254,42 @@ module wg_policer_pipe
 
   // S7: APPLY, LOW WORD
   // The op two cycles ahead may be of the same policer and completes in this cycle, so its
-  // bucket is taken here; the match was found one stage earlier.
+  // bucket is taken here. The match is found one stage earlier.
+
+  localparam int unsigned SumW = WordW + 3;
 
   logic apply_hit_q;
   bucket_t bucket7;
   logic [TokenW-1:0] tokens0;
   logic [ReservedW-1:0] reserved0;
   logic [WordW:0] low_sum;
+  logic signed [SumW-1:0] tokens_wide;
+  logic signed [SumW-1:0] product_wide;
+  logic signed [SumW-1:0] burst_wide;
+  logic signed [SumW-1:0] reserved_wide;
   logic [ReservedW:0] reserved_plus;
   logic [ReservedW:0] reserved_minus;
+
   assign bucket7 = apply_hit_q ? done_bucket : bucket_q[Apply];
   assign tokens0 = flags_q[Apply].empty ? '0 : bucket7.tokens;
   assign reserved0 = flags_q[Apply].empty ? '0 : bucket7.reserved;
   assign low_sum = {1'b0, tokens0[WordW-1:0]} + {1'b0, product_q[WordW-1:0]};
+  assign tokens_wide = {{(SumW - WordW) {tokens0[TokenW-1]}}, tokens0[TokenW-1:WordW]};
+  assign product_wide = {{(SumW - ProductHiW) {1'b0}}, product_q[ProductW-1:WordW]};
+  assign burst_wide = {{(SumW - BurstW) {1'b0}}, burst_q[Apply]};
+  assign reserved_wide = {{(SumW - ReservedW) {1'b0}}, reserved0};
   assign reserved_plus = {1'b0, reserved0} + (ReservedW + 1)'(op_q[Apply].bytes);
   assign reserved_minus = {1'b0, reserved0} - (ReservedW + 1)'(op_q[Apply].reserve);
 
+  // The high word is summed here without the low word's carry, next to its differences from
+  // the burst, the reservation and the byte count. s8 adds the carry to each.
   logic [WordW-1:0] low_q;
   logic carry_q;
-  logic signed [WordW-1:0] tokens_hi_q;
-  logic [ProductHiW-1:0] product_hi_q;
+  logic low_nonzero_q;
+  logic [WordW-1:0] high_q;
+  logic signed [SumW-1:0] cap_diff_q;
+  logic signed [SumW-1:0] reserve_diff_q;
+  logic [WordW-1:0] high_minus_q;
   logic [ReservedW-1:0] reserved_q;
   logic [ReservedW-1:0] reserved_plus_q;
   logic [ReservedW-1:0] reserved_minus_q;
@@ -283,8 +301,11 @@ module wg_policer_pipe
         (op_q[Last-1].policer == op_q[Apply-1].policer);
     low_q <= low_sum[WordW-1:0];
     carry_q <= low_sum[WordW];
-    tokens_hi_q <= tokens0[TokenW-1:WordW];
-    product_hi_q <= product_q[ProductW-1:WordW];
+    low_nonzero_q <= low_sum[WordW-1:0] != '0;
+    high_q <= WordW'(tokens_wide) + WordW'(product_wide);
+    cap_diff_q <= tokens_wide + product_wide - burst_wide;
+    reserve_diff_q <= tokens_wide + product_wide - reserved_wide - SumW'(1);
+    high_minus_q <= WordW'(tokens_wide) + WordW'(product_wide) - WordW'(op_q[Apply].bytes);
     reserved_q <= reserved0;
     reserved_plus_q <= reserved_plus[ReservedW] ? '1 : reserved_plus[ReservedW-1:0];
     reserved_minus_q <= reserved_minus[ReservedW] ? '0 : reserved_minus[ReservedW-1:0];
@@ -294,14 +315,12 @@ module wg_policer_pipe
 
   // S8: APPLY, HIGH WORD
   // Tokens stay far above -2^63 in every case, because at most a few dozen admitted frames
-  // are outstanding, so the high word is not saturated below.
+  // are outstanding. The high word is therefore not saturated below.
 
-  localparam int unsigned SumW = WordW + 3;
-  logic signed [SumW-1:0] high_sum;
+  logic [WordW-1:0] high_sum;
   logic signed [SumW-1:0] cap_diff;
   logic signed [SumW-1:0] reserve_diff;
   logic [WordW-1:0] high_minus;
-  logic low_nonzero;
   logic saturate;
   logic admit_raw;
   logic check_ok;
@@ -309,24 +328,11 @@ module wg_policer_pipe
   logic add_reserve;
   logic [WordW-1:0] tokens_hi_new;
   bucket_t bucket_new;
-  assign low_nonzero = low_q != '0;
-  assign high_sum = $signed(
-      {{(SumW - WordW) {tokens_hi_q[WordW-1]}}, tokens_hi_q}
-  ) + $signed(
-      SumW'(product_hi_q)
-  ) + $signed(
-      SumW'(carry_q)
-  );
-  assign cap_diff = high_sum - $signed(SumW'(burst_q[Apply+1]));
-  assign reserve_diff = high_sum - $signed(
-      SumW'(reserved_q)
-  ) - $signed(
-      SumW'(1)
-  ) + $signed(
-      SumW'(low_nonzero)
-  );
-  assign high_minus = WordW'(tokens_hi_q) + WordW'(product_hi_q) + WordW'(carry_q) -
-      WordW'(op_q[Apply+1].bytes);
+
+  assign high_sum = high_q + WordW'(carry_q);
+  assign cap_diff = cap_diff_q + SumW'(carry_q);
+  assign reserve_diff = reserve_diff_q + SumW'(carry_q) + SumW'(low_nonzero_q);
+  assign high_minus = high_minus_q + WordW'(carry_q);
 
   always_comb begin
     saturate = flags_q[Apply+1].refill && (cap_diff >= 0);
@@ -338,7 +344,7 @@ module wg_policer_pipe
     if (saturate) begin
       tokens_hi_new = take_bytes ? burst_minus_q : burst_q[Apply+1];
     end else begin
-      tokens_hi_new = take_bytes ? high_minus : WordW'(high_sum);
+      tokens_hi_new = take_bytes ? high_minus : high_sum;
     end
     bucket_new.tokens = {tokens_hi_new, saturate ? '0 : low_q};
     if (add_reserve) begin

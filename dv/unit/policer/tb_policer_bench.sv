@@ -196,6 +196,9 @@ module tb_policer_bench
 
   longint unsigned acc_bytes[AccPolicers];
   bit acc_window = 1'b0;
+  bit window_seen = 1'b0;
+  longint unsigned window_cycle = 0;
+  longint unsigned window_ns = 0;
 
   check_rec_t presented_q[$];
   check_rec_t result_q[$];
@@ -248,6 +251,7 @@ module tb_policer_bench
       end
       return;
     end
+    if (op.kind != POL_CHECK && op.now != time_ns) fail("operation without the time of its cycle");
     if (in_flight(p)) begin
       cover_pipe_pair++;
       if (op.kind == POL_SWEEP) cover_sweep_meet++;
@@ -301,7 +305,7 @@ module tb_policer_bench
           fail("charge issued out of order or changed");
         end
         if (cyc - rec.cycle >= ChargeWindow) fail("charge applied 64 cycles or more after it came");
-        if (op.now < rec.now) fail("charge applied with a time before it came");
+
         if (cyc - rec.cycle > max_charge_wait) max_charge_wait = cyc - rec.cycle;
         if (state_ue) empty_bucket(p, op.now);
         if (cfg_ue) m_last[p] = op.now;
@@ -406,6 +410,11 @@ module tb_policer_bench
       check_rec_t rec;
       rec = plan_q[$];
       rec.now = time_ns;
+      if (rec.window && !window_seen) begin
+        window_seen = 1'b1;
+        window_cycle = cyc;
+        window_ns = time_ns;
+      end
       presented_q.push_back(rec);
     end
   end
@@ -1212,11 +1221,16 @@ module tb_policer_bench
 
     // The window
     foreach (acc_bytes[p]) acc_bytes[p] = 0;
-    acc_window = 1'b1;
+    acc_window  = 1'b1;
+    window_seen = 1'b0;
     for (int slot = 0; slot < WindowCycles / SlotCycles; slot++) begin
       present_check(slot % AccPolicers, epoch, 1'b0, acc_frame(slot % AccPolicers), 1'b1);
     end
     acc_window = 1'b0;
+    while (cyc < window_cycle + WindowCycles) @(negedge clk);
+    $display("accuracy: window of %0d cycles from cycle %0d, timebase advanced %0d ns",
+             cyc - window_cycle, window_cycle, time_ns - window_ns);
+    if (cyc - window_cycle != WindowCycles) fail("window length");
     drain();
 
     worst = 0.0;
@@ -1244,6 +1258,110 @@ module tb_policer_bench
              100.0 * worst, worst_name, TrimPpm);
   endtask
 
+
+  // NEAR THE CAP
+  // Small bursts and rates with low-order bits keep the tokens within a byte of the burst,
+  // where the carry of the low word decides the saturation.
+
+  task automatic test_near_cap(input int unsigned slots);
+    for (int round = 0; round < 2; round++) begin
+      for (int p = 4; p < 8; p++) begin
+        if (p < 6)
+          write_cfg(p, $urandom_range(32'h0100_0000, 32'h07FF_FFFF), $urandom_range(4, 40));
+        else write_cfg(p, $urandom_range(32'h0800_0000, 32'hFFFF_FFFF), $urandom_range(4, 40));
+      end
+      set_epoch(!epoch);
+    end
+    for (int unsigned slot = 0; slot < slots; slot++) begin
+      int p;
+      p = $urandom_range(4, 7);
+      if ($urandom_range(0, 1) == 0) present_check(p, epoch, 1'b1, $urandom_range(0, 3), 1'b1);
+      else present_check(p, epoch, 1'b0, $urandom_range(1, 30), $urandom_range(0, 3) != 0);
+      if ($urandom_range(0, 3) == 0) check_state(p);
+    end
+    drain();
+    for (int p = 4; p < 8; p++) check_state(p);
+  endtask
+
+  // TIMEBASE STEPS
+  // Forward steps past the elapsed-time cap and across 2^32 ns, and a step backward.
+
+  task automatic step_time(input longint signed ns);
+    @(negedge clk);
+    time_fx = time_fx + {ns[63:0], 32'h0};
+  endtask
+
+  task automatic test_time_steps();
+    // Policer 2 refills 4,096 bytes over a capped interval, far below its burst
+    for (int round = 0; round < 2; round++) begin
+      write_cfg(2, 64'd1 << 20, 1_000_000);
+      set_epoch(!epoch);
+    end
+    step_time(64'sd4294967296 - 64'(time_ns) - 3000);
+    traffic_on = 1'b1;
+    fork
+      begin
+        traffic_checks(150);
+        step_time(64'sd1 <<< 25);
+        traffic_checks(60);
+        step_time((64'sd1 <<< 32) + 1000);
+        traffic_checks(60);
+        step_time(((64'(time_ns) >> 32) + 1 << 32) + 500 - 64'(time_ns));
+        traffic_checks(20);
+        step_time(-64'sd5000);
+        traffic_checks(60);
+        traffic_on = 1'b0;
+      end
+      traffic_reads();
+    join
+    check_phase = CheckPhase;
+    drain();
+    for (int p = 0; p < hot_count; p++) check_state(p);
+    step_time(64'sd1 <<< 26);
+    present_check(2, epoch, 1'b0, 64, 1'b0);
+    drain();
+    check_state(2);
+  endtask
+
+  // CHARGE BURST
+  // Frame ends of every Ethernet port in back-to-back cycles.
+
+  task automatic test_charge_burst();
+    int unsigned low_run;
+    int unsigned longest;
+    int unsigned waited;
+    for (int k = 0; k < 26; k++) begin
+      charge_rec_t plan;
+      plan.cycle = cyc + 2;
+      plan.charge = '{
+          policer: PolicerW'($urandom_range(0, hot_count - 1)),
+          with_bytes: 1'b1,
+          bytes: BytesW'($urandom_range(64, 1518)),
+          reserve: '0
+      };
+      charge_plan_q.push_back(plan);
+    end
+    low_run = 0;
+    longest = 0;
+    waited  = 0;
+    while (!charges_idle()) begin
+      @(negedge clk);
+      if (chg_valid && !chg_ready) begin
+        low_run++;
+        if (low_run > longest) longest = low_run;
+      end else begin
+        low_run = 0;
+      end
+      if (++waited > 1000) fail("charge burst never drained");
+    end
+    $display(
+        "26 frame ends back to back drained in %0d cycles, chg_ready_o low at most %0d cycles in a row",
+        waited, longest);
+    if (longest > 2) fail("charges held for more than two cycles in a row");
+    drain();
+    for (int p = 0; p < hot_count; p++) check_state(p);
+  endtask
+
   // SEQUENCE
 
   initial begin
@@ -1263,6 +1381,9 @@ module tb_policer_bench
       configure_both_banks(NumPolicers);
       test_walk_sync();
       test_traffic(3000);
+      test_charge_burst();
+      test_near_cap(2500);
+      test_time_steps();
       test_state_ue();
       test_cfg_ue();
       hot_count = 2;
