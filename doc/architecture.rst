@@ -586,6 +586,56 @@ operations on one policer, so no operation is dropped or waits on another.
        ``init_done_o``, ``ecc_corr_o``, ``ecc_uncorr_o`` and
        ``ue_evt_valid_o``, ``ue_evt_o`` (``ue_loc_t``)
 
+The pipeline (``wg_policer_pipe``) reads the configuration word (address
+``{view, policer}``) and the 160-bit state word of an operation in the same
+cycle s0 and writes the state word back in s9. An operation issues only
+when no other issued in the cycle before and none in the cycle nine earlier,
+so the state RAM's one port serves both the read and the write, and two
+operations of one policer are always at least two cycles apart. That
+leaves two cycles for the token loop of s7 and s8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - s0
+     - both RAMs read
+   * - s1
+     - last update and error state of the youngest older operation of the
+       same policer still in flight (s3 to s9) selected
+   * - s2
+     - words corrected; flags (writes, empty bucket, refill) fixed; capped
+       elapsed time from a 32-bit subtract and high-word compares
+   * - s3 to s6
+     - rate x elapsed as four partial products (16 x 16 and 16 x 9 bits)
+       summed over three stages
+   * - s7
+     - low token word plus product; the high word and its differences from
+       the burst, the reservation and the byte count, without the carry
+   * - s8
+     - carry added; burst limit, admit, byte and reservation updates
+   * - s9
+     - state word written; check outcome and host reply handed on
+   * - s1 to s7
+     - a stage takes the bucket of an operation of the same policer that
+       writes in this cycle, because it read the RAM before that write
+
+A check is held from t0 + 36 and issues in t0 + 38, or in t0 + 39 when a
+state write takes t0 + 38. Its s8 therefore falls after the commit of
+t0 + 45, which is registered, and the outcome is held until t0 + 50. No
+other operation issues while a check waits. Charges and closes enter a
+FIFO of 8 and issue when nothing of higher priority does (check, host state
+access, sweep). The sweep refills one policer every 64 cycles, which covers
+256 policers in 41 us, far inside 2^20 ns. A 26-charge burst drains in 56
+cycles with ``chg_ready_o`` low for at most one cycle in a row
+(``policer`` unit test).
+
+``wg_policer_maint`` writes the boot image, then serves host commands, SYNC,
+the checksum walk and scrub of both configuration banks, one word at a time
+in cycles without a pipeline read. Host state reads and repairs go through
+the pipeline.
+
 ``wg_frame_end`` keeps the open-header flag of every Ethernet port and one
 record per release entry. A record learns its outcome from the decision
 (``decision_t``) written beside its release entry, or learns that it has

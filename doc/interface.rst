@@ -1410,6 +1410,10 @@ Each table counts its ECC events as follows.
 * Trie: ``ECC_CORR`` counts the words that scrub writes back corrected.
   ``ECC_UNCORR`` counts the uncorrectable words read by scrub and by
   lookups.
+* Policers: a configuration word counts when scrub reads it, once per word
+  and pass. A state word counts each time a check, charge, close, sweep step
+  or host read takes it from the RAM. A repair counts nothing. A state word
+  is rewritten corrected by every operation but a host read.
 
 Tables
 ------
@@ -1830,6 +1834,13 @@ bytes, signed; reserved bytes ``V``; last update ``U``).
 * An uncorrectable state word is repaired to an empty bucket before use, so
   that check exceeds. An uncorrectable configuration word read by a check
   makes the decision safe, and that check changes no state.
+* A charge, close or sweep step whose configuration word is uncorrectable
+  skips the refill and the burst limit, sets ``U = t`` and applies the rest
+  of its update.
+* A check of a policer index at or above the build's count answers like an
+  uncorrectable configuration word. A charge of such an index is ignored.
+* A burst of 2^31 bytes or more acts as 2^31 - 1 bytes, so that ``T``
+  always fits its 64 signed bits.
 
 A decision with ``reason.safe`` is never policed, whatever the police bit
 of ``SAFE_ACTION``. The check of a lookup dispatched in cycle ``t0`` refills

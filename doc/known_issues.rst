@@ -10,9 +10,10 @@ Features not built yet
    * - feature
      - reason
    * - policers
-     - later in the build order. The ``police`` bit has no effect,
-       ``policer_exceed`` is never set, and a command to table 7 answers
-       SLVERR with ``ST_BAD_INDEX``
+     - the unit (``wg_policer``) is built and passes its unit tests, but
+       it is not connected in ``wg_top`` yet. The ``police`` bit has no
+       effect, ``policer_exceed`` is never set, and a command to table 7
+       answers SLVERR with ``ST_BAD_INDEX``
    * - rule counters
      - later in the build order. A command to table 8 answers SLVERR with
        ``ST_BAD_INDEX``

@@ -117,6 +117,27 @@ Unit tests
      - arm-walk checksums of the ACL, the IPv4 label table and the trie
        against zlib values from a case file, two walks in a row equal, a
        double error in a shadow trie node reported
+   * - ``policer``, ``policer_large``
+     - ``wg_policer``
+     - every outcome and host state read against a token-bucket model
+       applied in the policer's issue order, with each operation's time
+       checked (the check's of t0 + 36, a charge's within 64 cycles);
+       boot image, commands and their status, walk checksum against a
+       bitwise CRC-32, SYNC over an uncorrectable word, checks and frame
+       ends of one policer a cycle apart and within 64 cycles, sweeps
+       meeting them, a 26-charge burst, tokens within a byte of the burst,
+       timebase steps over the elapsed-time cap, across 2^32 ns and
+       backward, state words flipped while idle and with a check and a
+       charge in flight, single-bit flips, uncorrectable configuration
+       words in checks, charges, host reads and scrub, reservations back
+       to 0 once every frame has ended (small build, four seeds; the large
+       build on one seed)
+   * - ``policer_accuracy_plus``, ``policer_accuracy_minus``
+     - ``wg_policer``
+     - eight policers (1, 10, 100 and 1,000 Mb/s, each with 64-byte and
+       1,518-byte frames offered above the rate) over a full 1 ms window of
+       400,000 cycles, with the timebase increment trimmed by +100 and
+       -100 ppm; every outcome also checked against the model
    * - ``fv_calendar``, ``fv_release``, ``fv_epoch_ctrl``, ``fv_acl_scan``
      - proof harnesses in ``formal/``
      - random stimulus within each harness's environment, with the
@@ -215,8 +236,9 @@ Other cases are checked as follows, or are planned:
 * ``top_frame_end``, ``top_ecc_rmw`` and ``top_repair`` are planned for the
   design-review findings listed in ``design_review.rst``.
 * ``top_log``, ``top_policer_accuracy``, ``top_policer_shared`` and
-  ``top_policer_rmw`` wait for the log and policer units, which are not
-  built.
+  ``top_policer_rmw`` wait for the log unit and for the policers to be
+  connected in ``wg_top``. The policer unit itself is checked by
+  ``policer`` and the two accuracy tests.
 
 Protocol model counterexamples
 ------------------------------
@@ -299,8 +321,13 @@ Targets
    * - each policer admits within 0.1% of rate times time plus burst, or
        within one maximum frame, whichever is larger
      - admitted bytes summed over 1 ms windows for rates of 1, 10, 100 and
-       1,000 Mb/s, with the increment trimmed by +100 and -100 ppm; not
-       measured, because the policers are not built
+       1,000 Mb/s, with the increment trimmed by +100 and -100 ppm, in
+       ``policer_accuracy_plus`` and ``policer_accuracy_minus`` (``make
+       test``). The largest error is 1,393 bytes, at 1 Mb/s with 1,518-byte
+       frames, which is 92% of the one-frame allowance. It comes from the
+       admission rule, which lets a whole frame through on any positive
+       balance. At 1,000 Mb/s the error is -36 bytes (-0.03%) with
+       64-byte frames. Not yet measured through ``wg_top``
 
 Cover points
 ------------
