@@ -1419,6 +1419,10 @@ Each table counts its ECC events as follows.
 * Rule counters: every read of a counter word by an update, a command or
   scrub counts, except a read whose word is replaced by a newer write
   already in flight. A corrected word is written back.
+* Policers: a configuration word counts when scrub reads it, once per word
+  and pass. A state word counts each time a check, charge, close, sweep step
+  or host read takes it from the RAM. A repair counts nothing. A state word
+  is rewritten corrected by every operation but a host read.
 
 Tables
 ------
@@ -1838,6 +1842,13 @@ bytes, signed; reserved bytes ``V``; last update ``U``).
 * An uncorrectable state word is repaired to an empty bucket before use, so
   that check exceeds. An uncorrectable configuration word read by a check
   makes the decision safe, and that check changes no state.
+* A charge, close or sweep step whose configuration word is uncorrectable
+  skips the refill and the burst limit, sets ``U = t`` and applies the rest
+  of its update.
+* A policer index at or above the build's count is never checked (below),
+  and a charge of such an index is ignored.
+* A burst of 2^31 bytes or more acts as 2^31 - 1 bytes, so that ``T``
+  always fits its 64 signed bits.
 
 A decision with ``reason.safe`` is never policed, whatever the police bit
 of ``SAFE_ACTION``. An action that names a policer at or beyond the build's

@@ -117,6 +117,27 @@ Unit tests
      - arm-walk checksums of the ACL, the IPv4 label table and the trie
        against zlib values from a case file, two walks in a row equal, a
        double error in a shadow trie node reported
+   * - ``policer``, ``policer_large``
+     - ``wg_policer``
+     - every outcome and host state read against a token-bucket model
+       applied in the policer's issue order, with each operation's time
+       checked (the check's of t0 + 36, a charge's within 64 cycles);
+       boot image, commands and their status, walk checksum against a
+       bitwise CRC-32, SYNC over an uncorrectable word, checks and frame
+       ends of one policer a cycle apart and within 64 cycles, sweeps
+       meeting them, a 26-charge burst, tokens within a byte of the burst,
+       timebase steps over the elapsed-time cap, across 2^32 ns and
+       backward, state words flipped while idle and with a check and a
+       charge in flight, single-bit flips, uncorrectable configuration
+       words in checks, charges, host reads and scrub, reservations back
+       to 0 once every frame has ended (small build, four seeds; the large
+       build on one seed)
+   * - ``policer_accuracy_plus``, ``policer_accuracy_minus``
+     - ``wg_policer``
+     - eight policers (1, 10, 100 and 1,000 Mb/s, each with 64-byte and
+       1,518-byte frames offered above the rate) over a full 1 ms window of
+       400,000 cycles, with the timebase increment trimmed by +100 and
+       -100 ppm; every outcome also checked against the model
    * - ``fv_calendar``, ``fv_release``, ``fv_epoch_ctrl``, ``fv_acl_scan``
      - proof harnesses in ``formal/``
      - random stimulus within each harness's environment, with the
@@ -270,6 +291,8 @@ Other cases are checked as follows, or are planned:
   ``top_policer_rmw`` meets it only by chance. The model does not depend on
   the sweep, because refills at any times in between add up to the same
   tokens.
+* The policer unit itself is checked by ``policer`` and the two accuracy
+  tests ``policer_accuracy_plus`` and ``policer_accuracy_minus``.
 
 Protocol model counterexamples
 ------------------------------
@@ -355,7 +378,14 @@ Targets
        window for 10, 500 and 1,000 Mb/s with the increment trimmed by
        +100 ppm. Rates of 1 and 100 Mb/s and a trim of -100 ppm are not
        run. At 10 Mb/s the limit is below one maximum frame, so only the
-       per-decision check of the model is tight there
+       per-decision check of the model is tight there. At unit level, admitted bytes are summed over 1 ms
+       windows for rates of 1, 10, 100 and 1,000 Mb/s, with the increment
+       trimmed by +100 and -100 ppm, in ``policer_accuracy_plus`` and
+       ``policer_accuracy_minus`` (``make test``). The largest error is
+       1,393 bytes, at 1 Mb/s with 1,518-byte frames, which is 92% of the
+       one-frame allowance. It comes from the admission rule, which lets a
+       whole frame through on any positive balance. At 1,000 Mb/s the error
+       is -36 bytes (-0.03%) with 64-byte frames
 
 Cover points
 ------------
