@@ -66,9 +66,11 @@ hand-written SystemVerilog, targeting ASAP7.
   error response.
 - SECDED on every table RAM, with continuous scrub. RAMs over 4,096 bits map
   to ASAP7 fakeram macros.
+- Token-bucket policers checked in the lookup pipeline, charged with each
+  Ethernet frame's end or closed by the next header or a timeout, and 64-bit
+  packet and byte counters per ACL rule.
 
-Policers, rule counters, frame-end charges, the log master and repair are
-not built yet. These and other open points are listed in
+The log master and the repair of tables 0-6 are not built yet. These and other open points are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
