@@ -70,8 +70,9 @@ planned name is the one used in ``verification.rst``.
        missing one closes the frame and releases its reservation.
      - ``top_frame_end`` (a frame end dropped, repeated, offered during
        reset and initialization, and in the cycle of the next header;
-       ``FE_ORPHAN`` and ``FE_MISSING`` against the harness), and the
-       frame-end pairing of every harness test
+       ``FE_ORPHAN`` and ``FE_MISSING`` against the harness), the
+       frame-end pairing of every harness test, and the unit test
+       ``frame_end`` (every port at once against an event model)
    * - R5
      - Read-modify-writes re-encoded uncorrectable words. A double-bit error
        in a policer token count was refilled and written back with fresh
@@ -87,7 +88,8 @@ planned name is the one used in ``verification.rst``.
        ``acl_scan`` (scrub leaves a poisoned word poisoned) cover the
        table part; ``top_ecc_rmw`` (two flipped bits in a policer state
        word with frames in flight, in a rule counter word and in a policer
-       configuration word) covers policers and counters
+       configuration word) covers policers and counters, and the unit test
+       ``rule_counters`` a counter word met by a read, an update and scrub
    * - R6
      - The checksum of a hashed table was the XOR of per-entry CRCs, which
        is linear. With {A->3, B->7} expected and {A->7, B->3} in the shadow,
