@@ -79,12 +79,32 @@ Unit tests
      - large and small builds side by side against table models: the key,
        epoch and start of every label, route, trie and ACL read, and the
        context handed to resolve, with an uncorrectable word injected at
-       each of the eight table reads; FDB, CAN, trie and test lookups
+       each of the eight table reads; FDB, CAN, trie and test lookups; the
+       policer check of t0 + 36 (who is checked, the policer, the view, the
+       CAN payload, the length hint or ``MAX_FRAME``) and the ACL key handed
+       with the context
    * - ``resolve``
      - ``wg_resolve``
      - 20,000 lookups against a model of the merge rules: safe action, no
        match, default route, trie fault, own and route tunnel, test lookups,
-       globals changed between lookups
+       globals changed between lookups; the commit of t0 + 45, an exceed,
+       an uncorrectable configuration word and a check cancelled by a trie
+       word merged into the write, and the decision record beside it
+   * - ``frame_end``
+     - ``wg_frame_end``
+     - 60,000 cycles of every Ethernet port at once against an event model
+       of the frame-end rules: orphans, missing frame ends, the timeout,
+       frame ends in the cycle of a header, frame ends held for their
+       decision, lost headers, overruns and late decisions, with both
+       outputs stalled at random; every charge and count sent once and
+       within 64 cycles
+   * - ``rule_counters``
+     - ``wg_rule_counters``
+     - 40,000 cycles of CAN and Ethernet updates, with back-to-back updates
+       of one rule, and random table 8 commands, a read matching a value
+       the counter held during the read; then a read of every counter, an
+       uncorrectable word met by a read and by an update, a corrected
+       word, and scrub finding both kinds
    * - ``release``
      - ``wg_release``
      - exact due cycle, results before and at due, overrun descriptor of
