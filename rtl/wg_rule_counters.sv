@@ -342,9 +342,12 @@ module wg_rule_counters
   end
 
   // MODIFY
-  // The read missed the writes of the two items ahead, so their words are forwarded.
+  // The read missed the writes of the two items ahead, so their words are forwarded. The address
+  // compares are made a stage early to keep them off the adder's path.
 
   logic forward;
+  logic fwd_near_q;  // the item one ahead writes this counter
+  logic fwd_far_q;  // the item two ahead wrote this counter
   word_t old_word;
   logic read_single;
   logic read_double;
@@ -354,10 +357,10 @@ module wg_rule_counters
   always_comb begin
     forward  = 1'b0;
     old_word = ram_rdata;
-    if (s3_q.valid && s3_q.we && s3_q.addr == s2_q.addr) begin
+    if (fwd_near_q) begin
       forward  = 1'b1;
       old_word = s3_q.word;
-    end else if (s4_q.valid && s4_q.we && s4_q.addr == s2_q.addr) begin
+    end else if (fwd_far_q) begin
       forward  = 1'b1;
       old_word = s4_q.word;
     end
@@ -410,6 +413,8 @@ module wg_rule_counters
     if (!rst_ni) begin
       s3_q <= '0;
       s4_q <= '0;
+      fwd_near_q <= 1'b0;
+      fwd_far_q <= 1'b0;
       rsp_valid_q <= 1'b0;
       rsp_q <= '0;
       corr_q <= 1'b0;
@@ -419,6 +424,8 @@ module wg_rule_counters
     end else begin
       s3_q <= s3_d;
       s4_q <= s3_q;
+      fwd_near_q <= s3_d.valid && s3_d.we && (s2_q.addr == s1_q.addr);
+      fwd_far_q <= s3_q.valid && s3_q.we && (s3_q.addr == s1_q.addr);
       corr_q <= read_single;
       uncorr_q <= read_double;
       ue_evt_q <= read_double && s2_q.op inside {OP_READ, OP_SCRUB};
@@ -454,5 +461,11 @@ module wg_rule_counters
   `WG_ASSERT(CountHeld_A, cnt_valid_i && !cnt_ready_o |=> cnt_valid_i && $stable(cnt_i))
   `WG_ASSERT(OneResponse_A, rsp_valid_o |-> cmd_state_q inside {CMD_IDLE, CMD_WAIT})
   `WG_ASSERT(CommandLastInFlight_A, cmd_state_q == CMD_WAIT |-> !(cmd_take))
+  `WG_ASSERT(ForwardNear_A, fwd_near_q |-> s3_q.valid && s3_q.we && s3_q.addr == s2_q.addr)
+  `WG_ASSERT(ForwardFar_A, fwd_far_q |-> s4_q.valid && s4_q.we && s4_q.addr == s2_q.addr)
+  `WG_ASSERT(ForwardNearSeen_A,
+             s2_q.valid && s3_q.valid && s3_q.we && s3_q.addr == s2_q.addr |-> fwd_near_q)
+  `WG_ASSERT(ForwardFarSeen_A,
+             s2_q.valid && s4_q.valid && s4_q.we && s4_q.addr == s2_q.addr |-> fwd_far_q)
 
 endmodule
