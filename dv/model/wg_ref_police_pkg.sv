@@ -20,25 +20,31 @@ package wg_ref_police_pkg;
   // POLICER STATE BOUNDS
   // The charge of a frame end is applied at a cycle the specification leaves open within
   // 64 cycles, so tokens are held as a bound pair. The low bound applies a charge at its
-  // latest time and never moves the last update backward. The high bound applies it at its
-  // earliest time and sets the last update to the time given, as the refill rule reads, so
-  // it also holds the credit of a check applied after a later charge. Without a bucket that
-  // fills up in between, both bounds are equal.
+  // latest time, the high bound at its earliest. Refills by several operations at any times
+  // in between add up to the same tokens unless the bucket fills, so the bounds part only
+  // when it does. The last update never moves backward: operations on one policer are taken
+  // to apply with non-decreasing times, and a time older than the last update refills
+  // nothing.
 
   typedef struct {
     token_t tokens;
     longint unsigned last;
     longint reserved;
+    bit full;  // the last refill reached the burst
   } bound_t;
 
   function automatic bound_t refill(bound_t b, bit [31:0] rate, bit [31:0] burst,
-                                    longint unsigned t, bit literal);
+                                    longint unsigned t);
     longint unsigned elapsed = (t >= b.last) ? t - b.last : 0;
-    token_t full = token_t'(burst) <<< 32;
+    token_t top = token_t'(burst) <<< 32;
     if (elapsed > ElapsedCap) elapsed = ElapsedCap;
     b.tokens = b.tokens + token_t'(rate) * token_t'(elapsed);
-    if (b.tokens > full) b.tokens = full;
-    if (literal || t > b.last) b.last = t;
+    b.full = 0;
+    if (b.tokens >= top) begin
+      b.tokens = top;
+      b.full = 1;
+    end
+    if (t > b.last) b.last = t;
     return b;
   endfunction
 
@@ -85,6 +91,7 @@ package wg_ref_police_pkg;
     longint either;
     longint admitted;
     longint exceeded;
+    bit debug = 0;
 
     function new(int count);
       num = count;
@@ -99,7 +106,7 @@ package wg_ref_police_pkg;
     // Empty buckets, last update at time 0
     function void boot();
       for (int p = 0; p < num; p++) begin
-        lo[p] = '{tokens: 0, last: 0, reserved: 0};
+        lo[p] = '{tokens: 0, last: 0, reserved: 0, full: 0};
         hi[p] = lo[p];
         unknown[p] = 0;
         repair_end[p] = -1000;
@@ -114,12 +121,24 @@ package wg_ref_police_pkg;
       events.insert(at, e);
     endfunction
 
-    function void fold(ref bound_t l, ref bound_t h, input PolEvent c);
-      l = refill(l, c.rate, c.burst, c.t_late, 0);
-      h = refill(h, c.rate, c.burst, c.t_early, 1);
+    // A charge folded after a later refill that filled the bucket may have come first, and
+    // then its bytes had that time to refill: the high bound keeps that credit
+    function void fold(ref bound_t l, ref bound_t h, input PolEvent c, input longint unsigned limit);
+      longint unsigned late = (c.t_late < limit) ? c.t_late : limit;
+      token_t top = token_t'(c.burst) <<< 32;
+      bit early = c.t_early < h.last && h.full;
+      longint unsigned credit = early ? h.last - c.t_early : 0;
+      l = refill(l, c.rate, c.burst, late);
+      h = refill(h, c.rate, c.burst, c.t_early);
       if (c.with_bytes) begin
         l.tokens = l.tokens - (token_t'(c.bytes) <<< 32);
         h.tokens = h.tokens - (token_t'(c.bytes) <<< 32);
+        l.full = 0;
+        h.full = 0;
+      end
+      if (credit > 0) begin
+        h.tokens = h.tokens + token_t'(c.rate) * token_t'(credit);
+        if (h.tokens > top) h.tokens = top;
       end
       l.reserved = (l.reserved > c.reserve) ? l.reserved - c.reserve : 0;
       h.reserved = (h.reserved > c.reserve) ? h.reserved - c.reserve : 0;
@@ -129,7 +148,7 @@ package wg_ref_police_pkg;
     function void fold_before(int p, longint limit);
       while (pending[p].size() > 0 && pending[p][0].key < limit) begin
         PolEvent c = pending[p].pop_front();
-        if (!unknown[p]) fold(lo[p], hi[p], c);
+        if (!unknown[p]) fold(lo[p], hi[p], c, c.t_late);
       end
     endfunction
 
@@ -143,9 +162,9 @@ package wg_ref_police_pkg;
         bound_t l = lo[e.policer];
         bound_t h = hi[e.policer];
         int answer;
-        foreach (near[i]) if (subset[i]) fold(l, h, near[i]);
-        l = refill(l, e.rate, e.burst, e.t_early, 0);
-        h = refill(h, e.rate, e.burst, e.t_early, 1);
+        foreach (near[i]) if (subset[i]) fold(l, h, near[i], e.t_early);
+        l = refill(l, e.rate, e.burst, e.t_early);
+        h = refill(h, e.rate, e.burst, e.t_early);
         if (l.tokens > (token_t'(l.reserved) <<< 32)) answer = 1;
         else if (h.tokens <= (token_t'(h.reserved) <<< 32)) answer = 0;
         else answer = 2;
@@ -188,6 +207,7 @@ package wg_ref_police_pkg;
       end
       verdict = judge(e, near);
       checks++;
+      if (verdict == 2 && debug) $display("either: %s policer %0d near %0d unknown %0d lo %0d hi %0d res %0d", e.what, p, near.size(), unknown[p], lo[p].tokens >>> 32, hi[p].tokens >>> 32, lo[p].reserved);
       if (verdict == 2) either++;
       else exact++;
       if (verdict != 2 && verdict != int'(e.observed)) begin
@@ -208,8 +228,8 @@ package wg_ref_police_pkg;
 
       // The state follows the decision that was seen
       if (unknown[p]) return;
-      lo[p] = refill(lo[p], e.rate, e.burst, e.t_early, 0);
-      hi[p] = refill(hi[p], e.rate, e.burst, e.t_early, 1);
+      lo[p] = refill(lo[p], e.rate, e.burst, e.t_early);
+      hi[p] = refill(hi[p], e.rate, e.burst, e.t_early);
       if (!e.observed) return;
       if (e.can) begin
         lo[p].tokens = lo[p].tokens - (token_t'(e.bytes) <<< 32);
@@ -232,8 +252,8 @@ package wg_ref_police_pkg;
           end
           EV_REPAIR: begin
             fold_before(p, e.key + 1);
-            lo[p] = '{tokens: 0, last: e.t_late, reserved: 0};
-            hi[p] = '{tokens: 0, last: e.t_early, reserved: 0};
+            lo[p] = '{tokens: 0, last: e.t_late, reserved: 0, full: 0};
+            hi[p] = '{tokens: 0, last: e.t_early, reserved: 0, full: 0};
             unknown[p] = e.spoiled;
             repair_end[p] = e.key_end;
           end

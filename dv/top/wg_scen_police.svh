@@ -13,6 +13,7 @@
   localparam longint PoliceLag = longint'(Cfg.delay_can) + 1000;
 
   Policers pol = new(NumPolicers);
+  initial pol.debug = $test$plusargs("police_debug");
   Counters rule_cnt = new(NumRules);
   FrameRec open_rec[NumEth];
   FrameRec recs[NumEth][$];
@@ -222,6 +223,10 @@
       end
     end
     if (item.dropped || item.late) begin
+      if (pol.debug) begin
+        $display("overrun: port %0d complete %0d written %0d dispatch %0d dropped %0d", port,
+                 item.complete, item.written, item.dispatch, item.dropped);
+      end
       if (r != null) begin
         r.outcome_known = 1;
         r.no_outcome = 1;
@@ -397,19 +402,38 @@
     end
   endtask
 
-  // Reserved bytes of every policer that was used, once no frame is open
+  // Tokens and reserved bytes of every policer that was used, once no frame is open. The
+  // stored tokens belong to the stored last update, to which the model's bounds are refilled.
   task automatic check_reserved();
     bit [159:0] state;
     tbl_status_e status;
     for (int i = 0; i < NumPolicers; i++) begin
+      bound_t low;
+      bound_t high;
+      bit [63:0] cfg;
+      token_t tokens;
+      longint unsigned last;
       if (!policer_used[i] || pol.unknown[i]) continue;
       read_policer_state(i, state, status);
-      if (status != ST_OK || state[95:64] != 32'(pol.lo[i].reserved)) begin
+      cfg = policer_cfg(epoch_at(cycle), i);
+      tokens = token_t'(signed'(state[63:0]));
+      last = state[159:96];
+      low = refill(pol.lo[i], cfg[31:0], cfg[63:32], last);
+      high = refill(pol.hi[i], cfg[31:0], cfg[63:32], last);
+      if (low.last > last) low.tokens -= token_t'(cfg[31:0]) * token_t'(low.last - last);
+      $display("policer %0d: tokens %0d at %0d ns, model %0d..%0d, reserved %0d", i, tokens >>> 32,
+               last, low.tokens >>> 32, high.tokens >>> 32, state[95:64]);
+      if (status != ST_OK || state[95:64] != 32'(pol.lo[i].reserved) || tokens < low.tokens ||
+          tokens > high.tokens) begin
         fail($sformatf(
-             "policer %0d state: status %0d reserved %0d, model %0d",
+             "policer %0d state: status %0d tokens %0d reserved %0d at %0d ns, model tokens %0d..%0d reserved %0d",
              i,
              status,
+             tokens >>> 32,
              state[95:64],
+             last,
+             low.tokens >>> 32,
+             high.tokens >>> 32,
              pol.lo[i].reserved
              ));
       end
@@ -573,12 +597,16 @@
 
   // SCENARIO: ONE POLICER FOR EVERY ETHERNET PORT
 
+  // Every fourth round starts with a full bucket and the largest frame on every port, so
+  // the burst covers some of the ports' reservations but not all
   task automatic scenario_policer_shared();
-    bit [31:0] rate = 32'((longint'(200) << 32) / 8000);
-    bit [31:0] burst = 1500;
+    bit [31:0] rate = 32'((longint'(400) << 32) / 8000);
+    bit [31:0] burst = 1600;
     longint unsigned start_ns;
     real limit;
     int rounds = 120;
+    int largest = 0;
+    foreach (frames[i]) if (frames[i].frame_bytes > frames[largest].frame_bytes) largest = i;
     bring_up();
     police_policy(1);
     write_policer(3, rate, burst, 1);
@@ -588,11 +616,15 @@
     repair_policer(3);
     start_ns = time_at(cycle);
 
-    // Every port starts a frame in the same cycle
     for (int n = 0; n < rounds; n++) begin
-      start_frames(EthPorts, $urandom_range(frames.size() - 1), cycle + 20, n % 3 == 0);
+      if (n % 4 == 0) begin
+        run_until(cycle + 13000);
+        start_frames(EthPorts, largest, cycle + 20, 0);
+      end else begin
+        start_frames(EthPorts, $urandom_range(frames.size() - 1), cycle + 20, n % 3 == 0);
+      end
       wait_quiet();
-      run_until(cycle + $urandom_range(600));
+      run_until(cycle + 300 + $urandom_range(600));
     end
     drain_traffic();
     for (int p = 0; p < NumEth; p++) settle(p);
@@ -602,7 +634,9 @@
     if (real'(admitted_bytes[3]) > limit + real'(max_frame_bytes)) begin
       fail($sformatf("shared policer admitted %0d bytes, limit %0.1f", admitted_bytes[3], limit));
     end
-    if (admitted_bytes[3] == 0 || pol.exceeded == 0) fail("shared policer never admitted or never exceeded");
+    if (admitted_bytes[3] == 0 || pol.exceeded == 0) begin
+      fail("shared policer never admitted or never exceeded");
+    end
   endtask
 
   // SCENARIO: CHECK AND CHARGE CLOSE TOGETHER
@@ -754,13 +788,21 @@
   endtask
 
   // SCENARIO: TOP_ALL_PORTS POLICERS
-  // A few policers of the active view get slow rates, so decisions both pass and exceed
+  // Policers 0-7 get rates of 16 to 250 Mb/s, and half of the permitting rules police
+  // through one of them, so decisions both pass and exceed
 
   task automatic police_all_ports_setup(bit shadow);
-    for (int i = 0; i < NumPolicers; i++) begin
-      if ($urandom_range(3) == 0) begin
-        write_policer(i, 32'($urandom_range(32'h0080_0000, 32'h0800_0000)),
-                      32'($urandom_range(200, 3000)), shadow);
+    for (int i = 0; i < 8; i++) begin
+      write_policer(i, 32'($urandom_range(32'h0080_0000, 32'h0800_0000)),
+                    32'($urandom_range(200, 3000)), shadow);
+    end
+    for (int i = 0; i < NumRules; i++) begin
+      action_t action = model.view[shadow].acl_action[i];
+      if (model.view[shadow].acl_valid[i] && action.permit && $urandom_range(1)) begin
+        action.police  = 1;
+        action.policer = PolicerW'($urandom_range(7));
+        write_rule(i, model.view[shadow].acl_value[i], model.view[shadow].acl_mask[i], 1, action,
+                   shadow);
       end
     end
   endtask
@@ -773,6 +815,12 @@
   // SCENARIO: UNCORRECTABLE POLICER AND COUNTER WORDS
 
   bit cfg_ue[2][NumPolicers];  // configuration words left uncorrectable, per view
+  int inject_ram = -1;
+  bit inject_wired = 0;
+  string inject_error = "";
+  int inject_index;
+  bit inject_view;
+  longint safe_seen = 0;
 
   // A check that reads an uncorrectable configuration word makes the decision safe
   function automatic bit police_safe(ref desc_t predicted, input action_t action);
@@ -797,6 +845,7 @@
     inject_index = index;
     inject_view = view;
     while (inject_ram >= 0) @(posedge clk);
+    if (inject_error != "") fail(inject_error);
   endtask
 
   task automatic ecc_rmw_policy();
@@ -828,8 +877,23 @@
     e.key = cycle;
     e.policer = 9;
     pol.add(e);
-    inject_double(0, 9, 0);
-    run_until(cycle + 4000);
+    begin
+      bit [31:0] uncorr_old;
+      bit [31:0] uncorr_new;
+      longint accept;
+      int tries = 0;
+      rd(RegEccUncorr + 4 * TablePolicer, uncorr_old, accept);
+      do begin
+        inject_double(0, 9, 0);
+        run_until(cycle + 2000);
+        rd(RegEccUncorr + 4 * TablePolicer, uncorr_new, accept);
+        tries++;
+      end while (uncorr_new == uncorr_old && tries < 5);
+      $display("policer state word: %0d injections, ECC_UNCORR[7] %0d to %0d", tries, uncorr_old,
+               uncorr_new);
+      if (uncorr_new == uncorr_old) fail("no uncorrectable policer state word was seen");
+    end
+    run_until(cycle + 2000);
     traffic_on = 0;
     drain_traffic();
     read_policer_state(9, state, status);
@@ -859,6 +923,11 @@
     if (rule_cnt.packets[2] == 0) fail("no frame counted on rule 2 after the counter word failed");
 
     // Configuration word of policer 10 in the active view: safe decisions on port 1
+    e = new();
+    e.kind = EV_UNKNOWN;
+    e.key = cycle;
+    e.policer = 10;
+    pol.add(e);
     inject_double(1, 10, 1);
     cfg_ue[1][10] = 1;
     traffic_on = 1;
@@ -869,8 +938,42 @@
     $display("safe decisions from the configuration word: %0d", safe_seen);
   endtask
 
-  int inject_ram = -1;
-  bit inject_wired = 0;
-  int inject_index;
-  bit inject_view;
-  longint safe_seen = 0;
+
+  // The banked configuration RAM holds one word per policer and view, in an order the
+  // specification leaves open. Of the two possible places, the one whose word differs from
+  // that of a zero configuration is taken. Word 100 holds a zero configuration in both
+  // orders, because only policers 9 to 11 are configured.
+  if (Scenario == ScenEccRmw && Build == BUILD_SMALL) begin : g_police_inject
+    initial inject_wired = 1;
+    always @(negedge clk) begin
+      if (inject_ram >= 0) begin
+        inject_error = "";
+        case (inject_ram)
+          0: u_dut.u_policer.u_state_ram.u_ram.mem[inject_index][1:0] ^= 2'b11;
+          1: begin
+            int banked;
+            int paired;
+            bit banked_set;
+            bit paired_set;
+            banked = int'(inject_view) * NumPolicers + inject_index;
+            paired = 2 * inject_index + int'(inject_view);
+            banked_set = u_dut.u_policer.u_cfg_ram.u_ram.mem[banked] !=
+                u_dut.u_policer.u_cfg_ram.u_ram.mem[100];
+            paired_set = u_dut.u_policer.u_cfg_ram.u_ram.mem[paired] !=
+                u_dut.u_policer.u_cfg_ram.u_ram.mem[100];
+            if (banked_set && !paired_set) begin
+              u_dut.u_policer.u_cfg_ram.u_ram.mem[banked][1:0] ^= 2'b11;
+            end else if (paired_set && !banked_set) begin
+              u_dut.u_policer.u_cfg_ram.u_ram.mem[paired][1:0] ^= 2'b11;
+            end else begin
+              inject_error = $sformatf("configuration word of the policer not found: %h %h %h",
+                  u_dut.u_policer.u_cfg_ram.u_ram.mem[banked], u_dut.u_policer.u_cfg_ram.u_ram.mem[paired],
+                  u_dut.u_policer.u_cfg_ram.u_ram.mem[100]);
+            end
+          end
+          default: u_dut.u_rule_counters.u_ram.u_ram.mem[inject_index][1:0] ^= 2'b11;
+        endcase
+        inject_ram = -1;
+      end
+    end
+  end
