@@ -777,8 +777,8 @@ Overrun descriptor
 ~~~~~~~~~~~~~~~~~~
 
 An overrun descriptor is built from the safe action and safe route of the
-epoch active in the due cycle, merged as in step 3 above, with ``epoch`` the
-active epoch, ``rule_hit`` 0, ``rule`` 0, ``reason.overrun`` and
+epoch active in the cycle before the due cycle, merged as in step 3 above,
+with ``epoch`` that epoch, ``rule_hit`` 0, ``rule`` 0, ``reason.overrun`` and
 ``reason.safe`` set and every other reason bit 0.
 
 Registers

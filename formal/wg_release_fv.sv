@@ -100,6 +100,24 @@ module wg_release_fv
     end
   end
 
+  // The overrun descriptor takes the epoch of the cycle before due and globals one cycle older
+
+  logic epoch_last_q;
+  globals_t [1:0] globals_last_q;
+  globals_t [1:0] globals_last2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_last_q <= 1'b0;
+      globals_last_q <= '0;
+      globals_last2_q <= '0;
+    end else begin
+      epoch_last_q <= epoch_i;
+      globals_last_q <= globals_i;
+      globals_last2_q <= globals_last_q;
+    end
+  end
+
   // CHECKS
 
   logic quiet_ok;
@@ -113,8 +131,8 @@ module wg_release_fv
   assign result_ok = !(due && allocated_q && written_q) ||
       (!overrun[WatchPort] && desc[WatchPort] == result_q);
   assign safe_ok = !(due && allocated_q && !written_q) ||
-      (overrun[WatchPort] && desc[WatchPort].reason.safe && desc[WatchPort].epoch == epoch_i &&
-       desc[WatchPort].permit == globals_i[epoch_i].safe_action.permit);
+      (overrun[WatchPort] && desc[WatchPort].reason.safe && desc[WatchPort].epoch == epoch_last_q &&
+       desc[WatchPort].permit == globals_last2_q[epoch_last_q].safe_action.permit);
   assign lost_ok = lost[WatchPort] == (open_i && hdr_done_i[WatchPort] && !alloc_ok[WatchPort]);
 
   // QUEUE STATE

@@ -46,33 +46,48 @@ module wg_release
   end
 
   // SAFE DECISION
-  // Taken from the epoch of the due cycle itself, after the output register, because the epoch
-  // register may flip exactly at due.
+  // One registered overrun descriptor per view, so every desc_o bit leaves a flop. The active
+  // view's globals never change while it is active, so the cycle of lag is never seen.
 
+  desc_t [1:0] safe_desc_d;
+  desc_t [1:0] safe_desc_q;
   desc_t safe_desc;
-  // Policer fields have no meaning for a decision without a lookup
-  /* verilator lint_off UNUSEDSIGNAL */
-  action_t safe_action;
-  /* verilator lint_on UNUSEDSIGNAL */
-  route_res_t safe_route;
-
-  assign safe_action = globals_i[epoch_i].safe_action;
-  assign safe_route  = globals_i[epoch_i].safe_route;
 
   always_comb begin
-    safe_desc = '0;
-    safe_desc.permit = safe_action.permit;
-    safe_desc.egress = safe_action.permit ? safe_route.egress : '0;
-    safe_desc.tunnel = (safe_action.tunnel != '0) ? safe_action.tunnel : safe_route.tunnel;
-    safe_desc.queue = (safe_action.queue != '0) ? safe_action.queue : safe_route.queue;
-    safe_desc.remark_en = safe_action.remark_en;
-    safe_desc.remark_dscp = safe_action.remark_dscp;
-    safe_desc.mirror = safe_action.mirror;
-    safe_desc.log = safe_action.log;
-    safe_desc.epoch = epoch_i;
-    safe_desc.reason.overrun = 1'b1;
-    safe_desc.reason.safe = 1'b1;
+    // Policer fields have no meaning for a decision without a lookup
+    /* verilator lint_off UNUSEDSIGNAL */
+    action_t safe_action;
+    /* verilator lint_on UNUSEDSIGNAL */
+    route_res_t safe_route;
+
+    for (int v = 0; v < 2; v++) begin
+      safe_action = globals_i[v].safe_action;
+      safe_route = globals_i[v].safe_route;
+      safe_desc_d[v] = '0;
+      safe_desc_d[v].permit = safe_action.permit;
+      safe_desc_d[v].egress = safe_action.permit ? safe_route.egress : '0;
+      safe_desc_d[v].tunnel = (safe_action.tunnel != '0) ? safe_action.tunnel : safe_route.tunnel;
+      safe_desc_d[v].queue = (safe_action.queue != '0) ? safe_action.queue : safe_route.queue;
+      safe_desc_d[v].remark_en = safe_action.remark_en;
+      safe_desc_d[v].remark_dscp = safe_action.remark_dscp;
+      safe_desc_d[v].mirror = safe_action.mirror;
+      safe_desc_d[v].log = safe_action.log;
+      safe_desc_d[v].epoch = 1'(v);
+      safe_desc_d[v].reason.overrun = 1'b1;
+      safe_desc_d[v].reason.safe = 1'b1;
+    end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      safe_desc_q <= '0;
+    end else begin
+      safe_desc_q <= safe_desc_d;
+    end
+  end
+
+  // The queues load their output register in the cycle before due, under that cycle's epoch
+  assign safe_desc = safe_desc_q[epoch_i];
 
   // PORT QUEUES
 
@@ -99,13 +114,14 @@ module wg_release
         .wr_valid_i(wr_port[p]),
         .wr_handle_i(wr_i.handle),
         .wr_desc_i(wr_i.desc),
+        .safe_desc_i(safe_desc),
         .desc_valid_o(port_valid_q[p]),
         .desc_o(port_desc_q[p]),
         .missing_o(missing_q[p])
     );
 
     assign desc_valid_o[p] = port_valid_q[p];
-    assign desc_o[p] = missing_q[p] ? safe_desc : port_desc_q[p];
+    assign desc_o[p] = port_desc_q[p];
     assign overrun_o[p] = missing_q[p];
   end
 

@@ -22,6 +22,9 @@ module wg_release_queue
     input logic [HandleW-1:0] wr_handle_i,
     input desc_t wr_desc_i,
 
+    // Overrun descriptor of the epoch of the cycle before due
+    input desc_t safe_desc_i,
+
     // Release, registered into the due cycle
     output logic  desc_valid_o,
     output desc_t desc_o,
@@ -119,7 +122,13 @@ module wg_release_queue
       desc_valid_o <= fire;
       missing_o <= fire && !forward && !written_q[head_q];
       if (fire) begin
-        desc_o <= forward ? wr_desc_i : result_q[head_q];
+        if (forward) begin
+          desc_o <= wr_desc_i;
+        end else if (written_q[head_q]) begin
+          desc_o <= result_q[head_q];
+        end else begin
+          desc_o <= safe_desc_i;
+        end
       end
     end
   end

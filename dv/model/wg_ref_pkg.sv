@@ -387,7 +387,7 @@ package wg_ref_pkg;
       desc.log = action.log;
     endfunction
 
-    // Overrun descriptor under the epoch active in the due cycle
+    // Overrun descriptor under the epoch active in the cycle before due
     function desc_t overrun(bit epoch);
       desc_t desc = '0;
       merge(desc, view[epoch].globals.safe_action, view[epoch].globals.safe_route);

@@ -386,7 +386,7 @@ module wg_top_harness
     if (delay > delay_max[cls]) delay_max[cls] = delay;
     decisions[cls]++;
     if (item.dropped || item.late) begin
-      predicted = model.overrun(epoch_at(cycle));
+      predicted = model.overrun(epoch_at(cycle - 1));
       overruns_expected++;
       overrun_expected[port]++;
     end else if (!item.evaluated) begin

@@ -24,6 +24,11 @@ module release_bench
   logic wr_valid;
   release_wr_t wr;
   logic epoch;
+  // The overrun descriptor takes the epoch of the cycle before due, and its globals one more
+  // cycle earlier
+  logic epoch_last;
+  globals_t [1:0] globals_last;
+  globals_t [1:0] globals_last2;
   globals_t [1:0] globals;
   logic [NumPorts-1:0] desc_valid;
   desc_t [NumPorts-1:0] desc;
@@ -252,7 +257,7 @@ module release_bench
     for (int unsigned p = 0; p < NumPorts; p++) begin
       if (entries[p].size() > 0 && entries[p][0].due == cycle) begin
         entry = entries[p].pop_front();
-        want  = entry.written ? entry.result : safe_decision(epoch, globals);
+        want  = entry.written ? entry.result : safe_decision(epoch_last, globals_last2);
         if (desc_valid[p] !== 1'b1)
           fail($sformatf("cycle %0d port %0d: no descriptor at due", cycle, p));
         if (desc[p] !== want) begin
@@ -344,6 +349,9 @@ module release_bench
     epoch = 1'b0;
     globals[0] = random_globals();
     globals[1] = random_globals();
+    epoch_last = epoch;
+    globals_last = globals;
+    globals_last2 = globals;
     open_until = 0;
     closed_until = 0;
     n_desc = 0;
@@ -367,6 +375,9 @@ module release_bench
       drive(cycle);
       #1;
       step(cycle);
+      globals_last2 = globals_last;
+      globals_last = globals;
+      epoch_last = epoch;
       @(negedge clk);
     end
 
