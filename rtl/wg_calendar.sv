@@ -137,6 +137,49 @@ module wg_calendar
     end
   end
 
+  // SERVED PORT
+  // The owner of the coming boundary is registered in the cycle before it, so the slot decode
+  // stays out of the key select. The CAN index advances only at a CAN boundary, so its value
+  // in the last phase names the port the next CAN slot serves.
+
+  logic [SlotIdxW-1:0] slot_next;
+  logic [NumPorts-1:0] serve_next;
+  logic [NumPorts-1:0] serve_q;
+
+  assign slot_next = (slot_q == LastSlot) ? '0 : slot_q + 1'b1;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_serve_next
+    if (p < NumEth) begin : gen_owned
+      localparam logic [NumSlots-1:0] Owned = port_slots(p);
+      assign serve_next[p] = Owned[slot_next];
+    end else begin : gen_can
+      assign serve_next[p] = CanSlots[slot_next] && (can_idx_q == CanIdxW'(p - NumEth));
+    end
+  end
+
+  function automatic logic [NumPorts-1:0] first_serve();
+    logic [NumPorts-1:0] value;
+    value = '0;
+    for (int unsigned p = 0; p < NumPorts; p++) begin
+      if (p < NumEth) begin
+        value[p] = port_slots(p)[0];
+      end else begin
+        value[p] = CanSlots[0] && (p == NumEth);
+      end
+    end
+    return value;
+  endfunction
+
+  localparam logic [NumPorts-1:0] FirstServe = first_serve();
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      serve_q <= FirstServe;
+    end else if (phase_q == LastPhase) begin
+      serve_q <= serve_next;
+    end
+  end
+
   // KEY QUEUES
 
   logic [NumPorts-1:0] serve;
@@ -147,12 +190,7 @@ module wg_calendar
   lookup_req_t [NumPorts-1:0] next_q;  // second key
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_queue
-    if (p < NumEth) begin : gen_owned
-      localparam logic [NumSlots-1:0] Owned = port_slots(p);
-      assign serve[p] = Owned[slot_q];
-    end else begin : gen_can
-      assign serve[p] = can_slot && (can_idx_q == CanIdxW'(p - NumEth));
-    end
+    assign serve[p] = serve_q[p];
 
     // A full queue still takes a key in the cycle its head leaves.
     assign pop[p] = boundary && serve[p] && (count_q[p] != '0);
@@ -218,6 +256,14 @@ module wg_calendar
   `WG_ASSERT(DispatchAtBoundary_A, disp_valid_o |-> boundary)
   `WG_ASSERT(OneDispatch_A, $onehot0({pop, test_take}))
   `WG_ASSERT(TestInSpare_A, test_take |-> spare_slot)
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_serve_check
+    if (p < NumEth) begin : gen_owned
+      localparam logic [NumSlots-1:0] Owned = port_slots(p);
+      `WG_ASSERT(ServeOwner_A, boundary |-> serve_q[p] == Owned[slot_q])
+    end else begin : gen_can
+      `WG_ASSERT(ServeCan_A, boundary |-> serve_q[p] == (can_slot && can_idx_q == CanIdxW'(p - NumEth)))
+    end
+  end
   `WG_ASSERT(CanAdvance_A, boundary && can_slot |=> can_idx_q != $past(can_idx_q) || NumCan == 1)
 
   for (genvar p = 0; p < NumPorts; p++) begin : gen_queue_check
