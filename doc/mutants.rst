@@ -9,10 +9,11 @@ that turns one on.
 Drawing
 -------
 
-The lines were drawn once by ``dv/scripts/draw_mutants.py`` with seed 2718.
-The script reads every ``rtl/wg_*.sv`` except the shared package and the
-top-level wiring, and keeps the statement lines that hold an operator from its
-fixed list. Comments, declarations, port and parameter lists, loop headers,
+Rows M01 to M30 were drawn once by ``dv/scripts/draw_mutants.py`` with seed
+2718 over every unit. A later draw adds rows only, from the files named on
+its command line, and skips lines that already have a row. The script reads
+every ``rtl/wg_*.sv`` except the shared package and the top-level wiring, and
+keeps the statement lines that hold an operator from its fixed list. Comments, declarations, port and parameter lists, loop headers,
 assertions, elaboration checks and code under ``ifndef SYNTHESIS`` are left
 out. The reset condition ``if (!rst_ni)`` is left out too, because inverting
 it holds a unit in reset and every test catches that.
