@@ -31,23 +31,33 @@ module wg_secded_dec #(
   // CORRECTION
 
   logic [ DataW-1:0] flip;
-  logic [CheckW-1:0] check_hit;
 
   for (genvar bit_index = 0; bit_index < DataW; bit_index++) begin : gen_flip
     assign flip[bit_index] = (syndrome == Columns[bit_index][CheckW-1:0]);
   end
 
-  for (genvar row = 0; row < CheckW; row++) begin : gen_check_hit
-    assign check_hit[row] = (syndrome == CheckW'(1 << row));
-  end
-
   assign data_o   = code_i[DataW-1:0] ^ flip;
 
   // FLAGS
-  // An odd syndrome that matches no column is an unused pattern of three or
-  // more flips, so it is reported as uncorrectable.
+  // An odd syndrome that matches no column is an unused pattern of three or more flips, so
+  // it is reported as uncorrectable. The flag is read from a table indexed by the syndrome,
+  // which synthesis builds as one small function instead of an OR over every column compare.
 
-  assign single_o = (|flip) | (|check_hit);
+  function automatic logic [(1 << CheckW)-1:0] single_table();
+    logic [(1 << CheckW)-1:0] table_bits;
+    table_bits = '0;
+    for (int unsigned bit_index = 0; bit_index < DataW; bit_index++) begin
+      table_bits[Columns[bit_index][CheckW-1:0]] = 1'b1;
+    end
+    for (int unsigned row = 0; row < CheckW; row++) begin
+      table_bits[1 << row] = 1'b1;
+    end
+    return table_bits;
+  endfunction
+
+  localparam logic [(1 << CheckW)-1:0] SingleTable = single_table();
+
+  assign single_o = SingleTable[syndrome];
   assign double_o = (|syndrome) & ~single_o;
 
 endmodule
