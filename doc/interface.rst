@@ -1354,17 +1354,22 @@ Log ring
      - ``LOG_STATUS``
      - RO
      - 0
-     - [0] ``RUN``, [1] ``BUSERR``, [7:4] writes outstanding, [12:8] FIFO
-       level
+     - [0] ``RUN``, [1] ``BUSERR``, [7:4] writes outstanding (0-4),
+       [12:8] FIFO level (0-16)
    * - 0x071C
      - ``LOG_OVF``
      - WC
      - 0
      - records dropped, saturating
 
-A write to ``LOG_BASE`` or ``LOG_SIZE`` while ``ENABLE`` is 1, a size outside
-2 to 65536 or a ``LOG_TAIL`` at or above the size gets SLVERR. Writing
-``LOG_SIZE`` sets head and tail to 0.
+``RUN`` reads 1 while ``ENABLE`` is 1 or a write is outstanding, and
+``STATUS.LOG_RUN`` is the same bit. A write to ``LOG_BASE`` or ``LOG_SIZE``
+while ``RUN`` is 1, a size outside 2 to 65536 or a ``LOG_TAIL`` at or above
+the size gets SLVERR. Writing ``LOG_SIZE`` sets head and tail to 0.
+``LOG_HEAD`` moves only as described in `Log`_. A write of ``LOG_CTRL``
+with ``ENABLE`` = 1 clears ``BUSERR``. ``LOG_OVF`` counts the dropped
+records and saturates at 0xFFFFFFFF. The status fields and ``LOG_HEAD`` are
+those of the cycle in which the read is accepted.
 
 Event counters
 ~~~~~~~~~~~~~~
@@ -1860,9 +1865,11 @@ Log
 
 Deny-with-log decisions (``permit`` 0 and ``log`` 1), policer exceeds, safe
 decisions, overruns, lost headers and uncorrectable words found outside
-lookups each make one 32-byte record. A decision that meets several causes
-makes one record with the first of safe, overrun, policer exceed and deny.
-No record is made while ``LOG_CTRL.ENABLE`` is 0.
+lookups each make one 32-byte record. A traffic decision makes at most one
+record, with the first of safe, policer exceed and deny as its cause. An
+overrun makes an overrun record only, although its descriptor is safe as
+well. Test lookups make no record. An event makes a record only when
+``LOG_CTRL.ENABLE`` is 1 in the event's cycle.
 
 .. list-table:: Log record
    :header-rows: 1
@@ -1870,40 +1877,105 @@ No record is made while ``LOG_CTRL.ENABLE`` is 0.
    * - bytes
      - field
    * - 0-7
-     - timebase in ns when the record is made (between header completion
-       and descriptor)
+     - ``TIME`` in the event's cycle (table below)
    * - 8-23
-     - the ACL key; for an uncorrectable word, byte 8 table id, byte 9
-       target, bytes 10-11 index; 0 for a lost header
+     - the ACL key of a decision; for an uncorrectable word, byte 8 table
+       id, byte 9 target, bytes 10-11 index and the rest 0; 0 for an overrun
+       and a lost header
    * - 24
-     - port
+     - port; 0 for an uncorrectable word
    * - 25
-     - rule index
+     - the decision's rule index; 0 for the other causes
    * - 26
      - cause: 1 deny, 2 policer exceed, 3 safe, 4 overrun, 5 lost, 6
        uncorrectable word
    * - 27
      - [0] epoch, [1] permit, [2] rule_hit, [3] safe, [4] policer_exceed,
-       [5] no_match
+       [5] no_match, all of the descriptor; 0 for a lost header and an
+       uncorrectable word
    * - 28-31
-     - the action word applied
+     - the action word applied: the decision's action (the safe action for a
+       safe decision), the safe action of the epoch active in the due cycle
+       for an overrun, 0 for the other causes
 
-Records enter a FIFO of 16. The master takes them in order and writes record
-``h`` (``h`` = ``LOG_HEAD``) to ``LOG_BASE + 32 * h`` as one 2-beat burst:
-``awlen`` 1, ``awsize`` 4 (16 bytes), ``awburst`` INCR, ``awid`` 0, all
-``wstrb`` set, record byte 0 in ``wdata[7:0]`` of the first beat. Up to 4
-writes are outstanding. The head advances by one, modulo ``LOG_SIZE``, for
-each OKAY response, in order. The ring is full when one more write would
-make the head (counting outstanding writes) equal to ``LOG_TAIL``. A record
-that meets a full FIFO, or a full ring when it is taken from the FIFO, is
-dropped, counted in ``LOG_OVF`` and raises ``IRQ_LOG_OVF``.
+.. list-table:: Event cycle
+   :header-rows: 1
 
-An error response (SLVERR or DECERR) stops the engine: ``ENABLE`` is
+   * - cause
+     - event cycle
+   * - deny, policer exceed, safe
+     - t0 + 52 of the lookup
+   * - overrun
+     - the due cycle, in which the overrun descriptor leaves
+   * - lost
+     - the header's completion cycle
+   * - uncorrectable word
+     - the cycle in which the table reports the word
+
+Records are made by one builder and queued in a FIFO of 16. Each source holds
+at most one pending event: the decision, the overrun of every port, the lost
+header of every port and the uncorrectable word of every table. An event of
+cycle ``c`` is pending from ``c + 1``. In every cycle the builder chooses one
+pending event. A pending decision is always chosen, so a decision is chosen
+in the cycle after its event. Otherwise the next pending source is chosen in
+round-robin order over the ring of overruns by port (0 first), lost headers
+by port and uncorrectable words by table id, starting after the source
+chosen last. After reset the search starts at the overrun of port 0. Because
+decisions come at most once in 16 cycles, every pending event is chosen
+within ``2 * NumPorts + 15`` cycles.
+
+The chosen record is offered to the FIFO in the cycle after it is chosen. It
+enters unless the FIFO holds 16 records in that cycle (a record taken from
+the FIFO in the same cycle makes no room). An event whose source already
+holds a pending event that is not chosen in the event's cycle is dropped. If
+the pending event is chosen in that cycle, the new event becomes pending.
+
+The master takes the oldest record from the FIFO in a cycle in which
+``ENABLE`` is 1, fewer than 4 writes are outstanding and no write issued
+before an error response is outstanding (below). The record goes to slot
+``A = (LOG_HEAD + n) mod LOG_SIZE``. Here ``n`` is the number of writes
+outstanding in the take cycle, that is, taken in an earlier cycle and
+without a response in an earlier cycle, and ``LOG_HEAD`` is the value read
+in that cycle. The ring is full when ``(A + 1) mod LOG_SIZE`` equals
+``LOG_TAIL`` or ``LOG_SIZE`` is 0, so the ring holds at most
+``LOG_SIZE - 1`` records. A record taken while the ring is full is dropped.
+Otherwise its write is outstanding from the cycle after the take until the
+cycle after its response.
+
+Record ``A`` is written to ``LOG_BASE + 32 * A`` as one 2-beat burst:
+``awlen`` 1, ``awsize`` 4 (16 bytes), ``awburst`` INCR, ``awid`` 0, every
+``wstrb`` set, record byte 0 in ``wdata[7:0]`` of the first beat and byte 16
+in ``wdata[7:0]`` of the second. The write address and write data channels
+run independently (data can lead its address), and each sends one transfer
+in every cycle in which it has one and the slave is ready. ``valid`` and the
+payload are held until ``ready``. ``bready`` is always 1 and ``bid`` is not
+checked. Responses return in issue order because every write uses ID 0. For
+each OKAY response the head advances by one, modulo ``LOG_SIZE``.
+
+A dropped record is counted in ``LOG_OVF`` and raises ``IRQ_LOG_OVF``.
+Several drops in one cycle are all counted. A drop in cycle ``c`` is added
+to ``LOG_OVF`` in ``c + 2`` and is kept by a clear that takes effect in
+``c + 1`` or ``c + 2``. The causes of a drop are:
+
+* a record that meets a full FIFO;
+* a record taken while the ring is full;
+* an event that meets a pending event of its source;
+* a record whose write was outstanding when an error response arrived.
+
+An error response (SLVERR or DECERR) stops the engine. ``ENABLE`` is
 cleared, ``BUSERR`` is set and ``IRQ_LOG_BUSERR`` is raised. The head stays
-at the failed record. Records whose writes were issued after the failed one
-are dropped and counted. Records still in the FIFO are kept. Writing
-``ENABLE`` = 1 clears ``BUSERR`` and resumes at the head. Clearing ``ENABLE``
-lets outstanding writes finish and keeps the FIFO.
+at the failed record. Every other write taken up to the error's cycle
+completes on the bus, and its record is dropped in the cycle of its
+response, whatever the response is. Records still in the builder and the FIFO are kept. Writing
+``ENABLE`` = 1 clears ``BUSERR``, and the engine resumes at the head once
+the writes outstanding at the error have completed.
+
+Clearing ``ENABLE`` stops new records and new takes. The outstanding writes
+complete and advance the head as usual, pending events still enter the FIFO,
+and the FIFO keeps its records until ``ENABLE`` is set again. A reset drops
+every pending event, FIFO record and outstanding write without counting
+them. The master drives no ``valid`` from the cycle the reset is asserted,
+so the slave must be reset together with the block.
 
 Reset and initialization
 ------------------------
@@ -1980,3 +2052,8 @@ Where requests meet
      - the key is kept
    * - a ``LOG_TAIL`` write and a head advance in one cycle
      - the full test uses the tail from the cycle after the write
+   * - a log error response and a ``LOG_CTRL`` write in one cycle
+     - the write takes effect first, then the error clears ``ENABLE`` and
+       sets ``BUSERR``
+   * - a log event and a write that clears ``ENABLE`` in one cycle
+     - the event makes a record
