@@ -29,6 +29,9 @@ LINT_TOPS := \
   wg_trie \
   wg_resolve \
   wg_release \
+  wg_log_rec \
+  wg_log_master \
+  wg_host_log \
   wg_host_regs \
   wg_top
 

@@ -5,7 +5,8 @@ module wg_host_regs
     parameter build_e Build = BUILD_LARGE,
     localparam int unsigned NumPorts = num_ports(Build),
     localparam int unsigned NumEth = num_eth(Build),
-    localparam int unsigned NumTables = 7
+    localparam int unsigned NumTables = 7,
+    localparam int unsigned NumLogDrops = 2 * NumPorts + NumTableIds + 3
 ) (
     input logic clk_i,
     // Assertions sample the reset as their disable condition
@@ -96,6 +97,19 @@ module wg_host_regs
     input logic [NumPorts-1:0] keyq_ovf_i,
     input logic [NumPorts-1:0] overrun_i,
     input logic [NumPorts-1:0] lost_i,
+
+    // Log ring
+    output logic                   log_enable_o,
+    output logic [      TimeW-1:0] log_base_o,
+    output logic [           16:0] log_size_o,
+    output logic [           15:0] log_tail_o,
+    output logic                   log_ring_clear_o,
+    input  logic [           15:0] log_head_i,
+    input  logic [            2:0] log_outstanding_i,
+    input  logic [            4:0] log_level_i,
+    input  logic                   log_buserr_i,
+    input  logic [NumLogDrops-1:0] log_drop_i,
+    output logic                   log_pend_o,
 
     // Settings for later units
     output logic        scrub_en_o,
@@ -189,11 +203,8 @@ module wg_host_regs
   localparam logic [TimeW-1:0] IncrReset = 64'h0000_0002_8000_0000;
   localparam logic [15:0] MaxFrameReset = 16'd1522;
   localparam logic [31:0] HdrTimeoutReset = 32'd65536;
-  localparam int unsigned LogSizeW = 17;
-  localparam int unsigned LogIndexW = 16;
   localparam int unsigned LogSizeMin = 2;
   localparam int unsigned LogSizeMax = 65536;
-  localparam int unsigned LogBaseLsb = 5;
 
   typedef enum logic [1:0] {
     EPOCH_CMD_NONE   = 2'd0,
@@ -299,11 +310,7 @@ module wg_host_regs
   logic [TimeW-1:0] timer_cmp_q;
   logic [31:0] cmp_low_q;
   logic [NumIrq-1:0] irq_enable_q;
-  logic [TimeW-1:0] log_base_q;
-  logic [31:0] log_base_low_q;
-  logic [LogSizeW-1:0] log_size_q;
-  logic [LogIndexW-1:0] log_tail_q;
-  logic log_enable_q;
+  logic log_run;
   outcome_e outcome_q;
   reject_e reason_q;
   logic [NumCrc-1:0] mismatch_q;
@@ -380,10 +387,10 @@ module wg_host_regs
     end else if (wr_addr == AddrTestGo) begin
       wr_wait = test_busy;
     end else if (wr_addr inside {AddrLogBaseLow, AddrLogBaseHigh, AddrLogSize}) begin
-      wr_error = log_enable_q || (wr_addr == AddrLogSize &&
+      wr_error = log_run || (wr_addr == AddrLogSize &&
           (32'(wr_data) < LogSizeMin || 32'(wr_data) > LogSizeMax));
     end else if (wr_addr == AddrLogTail) begin
-      wr_error = 32'(wr_data) >= 32'(log_size_q);
+      wr_error = 32'(wr_data) >= 32'(log_size_o);
     end
   end
 
@@ -457,11 +464,6 @@ module wg_host_regs
       timer_cmp_q <= '1;
       cmp_low_q <= '1;
       irq_enable_q <= '0;
-      log_base_q <= '0;
-      log_base_low_q <= '0;
-      log_size_q <= '0;
-      log_tail_q <= '0;
-      log_enable_q <= 1'b0;
     end else if (wr_apply) begin
       unique case (wr_addr)
         AddrCtrl: scrub_en_q <= wr_data[0];
@@ -476,14 +478,6 @@ module wg_host_regs
         AddrCmpLow: cmp_low_q <= wr_data;
         AddrCmpHigh: timer_cmp_q <= {wr_data, cmp_low_q};
         AddrIrqEnable: irq_enable_q <= wr_data[NumIrq-1:0];
-        AddrLogBaseLow: log_base_low_q <= {wr_data[31:LogBaseLsb], LogBaseLsb'(0)};
-        AddrLogBaseHigh: log_base_q <= {wr_data, log_base_low_q};
-        AddrLogSize: begin
-          log_size_q <= wr_data[LogSizeW-1:0];
-          log_tail_q <= '0;
-        end
-        AddrLogTail: log_tail_q <= wr_data[LogIndexW-1:0];
-        AddrLogCtrl: log_enable_q <= wr_data[0];
         default: begin
           if (in_words(wr_addr, AddrExpCrc, NumCrc)) begin
             exp_crc_q[wr_addr[5:2]] <= wr_data;
@@ -549,7 +543,10 @@ module wg_host_regs
   logic [31:0] test_rd_data;
   logic [31:0] counter_rd_data;
   logic [31:0] globals_rd_data;
+  logic [31:0] log_rd_data;
   logic [15:0] rd_addr;
+  logic log_ovf_irq;
+  logic log_buserr_irq;
   logic cmd_done_irq;
   logic test_done_irq;
   logic cmd_busy;
@@ -664,6 +661,32 @@ module wg_host_regs
       .walk_crc_o    (walk_crc)
   );
 
+  wg_host_log #(
+      .NumDrops(NumLogDrops)
+  ) u_log (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .wr_valid_i   (wr_apply),
+      .wr_addr_i    (wr_addr),
+      .wr_data_i    (wr_data),
+      .rd_addr_i    (rd_addr),
+      .rd_data_o    (log_rd_data),
+      .enable_o     (log_enable_o),
+      .base_o       (log_base_o),
+      .size_o       (log_size_o),
+      .tail_o       (log_tail_o),
+      .ring_clear_o (log_ring_clear_o),
+      .run_o        (log_run),
+      .head_i       (log_head_i),
+      .outstanding_i(log_outstanding_i),
+      .level_i      (log_level_i),
+      .buserr_i     (log_buserr_i),
+      .drop_i       (log_drop_i),
+      .pend_o       (log_pend_o),
+      .ovf_irq_o    (log_ovf_irq),
+      .buserr_irq_o (log_buserr_irq)
+  );
+
   // INTERRUPTS
 
   always_comb begin
@@ -672,6 +695,8 @@ module wg_host_regs
     irq_set_o[IRQ_ARM_REJECT] = reject_i;
     irq_set_o[IRQ_ECC_CORR] = |ecc_corr_i;
     irq_set_o[IRQ_ECC_UNCORR] = |ecc_uncorr_i;
+    irq_set_o[IRQ_LOG_OVF] = log_ovf_irq;
+    irq_set_o[IRQ_LOG_BUSERR] = log_buserr_irq;
     irq_set_o[IRQ_DEC_FAULT] = |{overrun_i, lost_i};
     irq_set_o[IRQ_CMD_DONE] = cmd_done_irq || test_done_irq || synced_i;
   end
@@ -709,7 +734,7 @@ module wg_host_regs
       AddrDelayCan: rd_local = 32'(Cfg.delay_can);
       AddrCalPos: rd_local = {19'd0, can_idx_q, slot_i, phase_i};
       AddrCtrl: rd_local = 32'(scrub_en_q);
-      AddrStatus: rd_local = {26'd0, lock_i, 1'b0, test_busy, cmd_busy, epoch_i, open_i};
+      AddrStatus: rd_local = {26'd0, lock_i, log_run, test_busy, cmd_busy, epoch_i, open_i};
       AddrMaxFrame: rd_local = 32'(max_frame_q);
       AddrHdrTimeout: rd_local = hdr_timeout_q;
       AddrActLow: rd_local = act_time_q[31:0];
@@ -729,11 +754,6 @@ module wg_host_regs
       AddrIrqStatus: rd_local = 32'(irq_status_i);
       AddrIrqEnable: rd_local = 32'(irq_enable_q);
       AddrIrqPending: rd_local = 32'(irq_status_i & irq_enable_q);
-      AddrLogBaseLow: rd_local = log_base_q[31:0];
-      AddrLogBaseHigh: rd_local = log_base_q[63:32];
-      AddrLogSize: rd_local = 32'(log_size_q);
-      AddrLogTail: rd_local = 32'(log_tail_q);
-      AddrLogCtrl: rd_local = 32'(log_enable_q);
       default: begin
         if (in_words(rd_addr, AddrExpCrc, NumCrc)) begin
           rd_local = exp_crc_q[rd_addr[5:2]];
@@ -746,7 +766,8 @@ module wg_host_regs
 
   // Subblocks answer zero outside their own words
   always_comb begin
-    rd_value = rd_local | cmd_rd_data | test_rd_data | counter_rd_data | globals_rd_data;
+    rd_value = rd_local | cmd_rd_data | test_rd_data | counter_rd_data | globals_rd_data |
+        log_rd_data;
     if (rd_access inside {ACC_NONE, ACC_WO}) begin
       rd_value = '0;
     end

@@ -33,10 +33,13 @@ rtl/wg_trie.sv
 rtl/wg_resolve.sv
 rtl/wg_release_queue.sv
 rtl/wg_release.sv
+rtl/wg_log_rec.sv
+rtl/wg_log_master.sv
 rtl/wg_host_cmd.sv
 rtl/wg_host_counters.sv
 rtl/wg_host_globals.sv
 rtl/wg_host_test.sv
 rtl/wg_host_walk.sv
+rtl/wg_host_log.sv
 rtl/wg_host_regs.sv
 rtl/wg_top.sv

@@ -599,6 +599,21 @@ module wg_top
 
   // HOST REGISTERS AND INTERRUPTS
 
+  localparam int unsigned NumLogSources = 2 * NumPorts + NumTableIds;
+
+  logic log_enable;
+  logic [TimeW-1:0] log_base;
+  logic [16:0] log_size;
+  logic [15:0] log_tail;
+  logic log_ring_clear;
+  logic [15:0] log_head;
+  logic [2:0] log_outstanding;
+  logic [4:0] log_level;
+  logic log_buserr;
+  logic [NumLogSources:0] log_rec_drop;
+  logic [1:0] log_master_drop;
+  logic log_pend;
+
   logic [NumIrq-1:0] irq_set;
   logic [NumIrq-1:0] irq_level;
   logic [NumIrq-1:0] irq_clear;
@@ -687,6 +702,17 @@ module wg_top
       .scrub_en_o         (scrub_en),
       .max_frame_o        (max_frame),
       .hdr_timeout_o      (hdr_timeout),
+      .log_enable_o       (log_enable),
+      .log_base_o         (log_base),
+      .log_size_o         (log_size),
+      .log_tail_o         (log_tail),
+      .log_ring_clear_o   (log_ring_clear),
+      .log_head_i         (log_head),
+      .log_outstanding_i  (log_outstanding),
+      .log_level_i        (log_level),
+      .log_buserr_i       (log_buserr),
+      .log_drop_i         ({log_master_drop, log_rec_drop}),
+      .log_pend_o         (log_pend),
       .irq_set_o          (irq_set),
       .irq_clear_o        (irq_clear),
       .irq_enable_o       (irq_enable),
@@ -695,6 +721,7 @@ module wg_top
 
   always_comb begin
     irq_level = '0;
+    irq_level[IRQ_LOG_PEND] = log_pend;
     irq_level[IRQ_TIMER] = timer_irq;
   end
 
@@ -709,26 +736,85 @@ module wg_top
       .irq_o   (irq_o)
   );
 
-  // LOG MASTER
-  // The log engine is not built, so the master stays idle and takes every response.
+  // LOG
 
-  assign m_axi_awid_o = '0;
-  assign m_axi_awaddr_o = '0;
-  assign m_axi_awlen_o = '0;
-  assign m_axi_awsize_o = '0;
-  assign m_axi_awburst_o = '0;
-  assign m_axi_awvalid_o = 1'b0;
-  assign m_axi_wdata_o = '0;
-  assign m_axi_wstrb_o = '0;
-  assign m_axi_wlast_o = 1'b0;
-  assign m_axi_wvalid_o = 1'b0;
-  assign m_axi_bready_o = 1'b1;
+  // Decisions come from resolve, which does not drive them yet
+  logic dec_valid;
+  decision_t dec;
 
-  // Frame ends are read only by the policers, rule counters and log engine, none built yet
+  assign dec_valid = 1'b0;
+  assign dec = '0;
+
+  // Tables report uncorrectable words found by scrub, walks and commands once they drive them
+  logic [NumTableIds-1:0] ue_evt_valid;
+  ue_loc_t [NumTableIds-1:0] ue_evt;
+
+  assign ue_evt_valid = '0;
+  assign ue_evt = '0;
+
+  logic log_rec_valid;
+  logic log_rec_ready;
+  log_record_t log_rec;
+
+  wg_log_rec #(
+      .Build(Build)
+  ) u_log_rec (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .enable_i      (log_enable),
+      .time_i        (time_now),
+      .dec_valid_i   (dec_valid),
+      .dec_i         (dec),
+      .overrun_i     (overrun),
+      .overrun_desc_i(desc_o),
+      .safe_action_i ({globals[1].safe_action, globals[0].safe_action}),
+      .lost_i        (lost),
+      .ue_evt_valid_i(ue_evt_valid),
+      .ue_evt_i      (ue_evt),
+      .rec_valid_o   (log_rec_valid),
+      .rec_ready_i   (log_rec_ready),
+      .rec_o         (log_rec),
+      .drop_o        (log_rec_drop)
+  );
+
+  wg_log_master u_log_master (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .rec_valid_i    (log_rec_valid),
+      .rec_ready_o    (log_rec_ready),
+      .rec_i          (log_rec),
+      .enable_i       (log_enable),
+      .base_i         (log_base),
+      .size_i         (log_size),
+      .tail_i         (log_tail),
+      .ring_clear_i   (log_ring_clear),
+      .head_o         (log_head),
+      .outstanding_o  (log_outstanding),
+      .level_o        (log_level),
+      .buserr_o       (log_buserr),
+      .drop_o         (log_master_drop),
+      .m_axi_awid_o   (m_axi_awid_o),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awsize_o (m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_o)
+  );
+
+  // Frame ends are read only by the policers and rule counters, not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{eth_fe_valid_i, eth_fe_bytes_i, eth_fe_fcs_ok_i, m_axi_awready_i,
-                           m_axi_wready_i, m_axi_bid_i, m_axi_bresp_i, m_axi_bvalid_i};
+  assign unused_inputs = ^{eth_fe_valid_i, eth_fe_bytes_i, eth_fe_fcs_ok_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
