@@ -1939,8 +1939,8 @@ without a response in an earlier cycle, and ``LOG_HEAD`` is the value read
 in that cycle. The ring is full when ``(A + 1) mod LOG_SIZE`` equals
 ``LOG_TAIL`` or ``LOG_SIZE`` is 0, so the ring holds at most
 ``LOG_SIZE - 1`` records. A record taken while the ring is full is dropped.
-Otherwise its write is outstanding from the cycle after the take until the
-cycle after its response.
+Otherwise its write is outstanding from the cycle after the take through
+the cycle of its response.
 
 Record ``A`` is written to ``LOG_BASE + 32 * A`` as one 2-beat burst:
 ``awlen`` 1, ``awsize`` 4 (16 bytes), ``awburst`` INCR, ``awid`` 0, every
@@ -1954,8 +1954,8 @@ each OKAY response the head advances by one, modulo ``LOG_SIZE``.
 
 A dropped record is counted in ``LOG_OVF`` and raises ``IRQ_LOG_OVF``.
 Several drops in one cycle are all counted. A drop in cycle ``c`` is added
-to ``LOG_OVF`` in ``c + 2`` and is kept by a clear that takes effect in
-``c + 1`` or ``c + 2``. The causes of a drop are:
+to ``LOG_OVF`` in ``c + 3``, so a clear that takes effect in ``c + 1`` to
+``c + 3`` keeps it. The causes of a drop are:
 
 * a record that meets a full FIFO;
 * a record taken while the ring is full;

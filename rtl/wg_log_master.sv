@@ -65,7 +65,9 @@ module wg_log_master
   localparam logic [2:0] BeatSize = 3'd4;  // 16 bytes
 
   // FIFO
+  // A record that meets a full FIFO is dropped, so the push is offered only when there is room.
 
+  logic fifo_room;
   logic fifo_valid;
   logic fifo_pop;
   log_record_t fifo_rec;
@@ -76,14 +78,16 @@ module wg_log_master
   ) u_fifo (
       .clk_i,
       .rst_ni,
-      .push_valid_i(rec_valid_i),
-      .push_ready_o(rec_ready_o),
+      .push_valid_i(rec_valid_i && fifo_room),
+      .push_ready_o(fifo_room),
       .push_data_i (rec_i),
       .pop_valid_o (fifo_valid),
       .pop_ready_i (fifo_pop),
       .pop_data_o  (fifo_rec),
       .level_o     (level_o)
   );
+
+  assign rec_ready_o = fifo_room;
 
   // TAKE AND RING FULL
   // The slot pointer runs ahead of the head by the writes outstanding.
