@@ -1964,7 +1964,8 @@ to ``LOG_OVF`` in ``c + 3``, so a clear that takes effect in ``c + 1`` to
 
 An error response (SLVERR or DECERR) stops the engine. ``ENABLE`` is
 cleared, ``BUSERR`` is set and ``IRQ_LOG_BUSERR`` is raised. The head stays
-at the failed record. Every other write taken up to the error's cycle
+at the failed record, which is neither written again nor counted in
+``LOG_OVF``. Every other write taken up to the error's cycle
 completes on the bus, and its record is dropped in the cycle of its
 response, whatever the response is. Records still in the builder and the FIFO are kept. Writing
 ``ENABLE`` = 1 clears ``BUSERR``, and the engine resumes at the head once
