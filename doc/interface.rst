@@ -1948,8 +1948,9 @@ Record ``A`` is written to ``LOG_BASE + 32 * A`` as one 2-beat burst:
 in ``wdata[7:0]`` of the second. The write address and write data channels
 run independently (data can lead its address), and each sends one transfer
 in every cycle in which it has one and the slave is ready. ``valid`` and the
-payload are held until ``ready``. ``bready`` is always 1 and ``bid`` is not
-checked. Responses return in issue order because every write uses ID 0. For
+payload are held until ``ready``. ``bready`` is 1 in exactly the cycles in
+which a write is outstanding, so it is low through reset and
+initialization. ``bid`` is not checked. Responses return in issue order because every write uses ID 0. For
 each OKAY response the head advances by one, modulo ``LOG_SIZE``.
 
 A dropped record is counted in ``LOG_OVF`` and raises ``IRQ_LOG_OVF``.
@@ -1960,14 +1961,14 @@ to ``LOG_OVF`` in ``c + 3``, so a clear that takes effect in ``c + 1`` to
 * a record that meets a full FIFO;
 * a record taken while the ring is full;
 * an event that meets a pending event of its source;
-* a record whose write was outstanding when an error response arrived.
+* a record whose write got an error response, or was outstanding when one
+  arrived.
 
 An error response (SLVERR or DECERR) stops the engine. ``ENABLE`` is
 cleared, ``BUSERR`` is set and ``IRQ_LOG_BUSERR`` is raised. The head stays
-at the failed record, which is neither written again nor counted in
-``LOG_OVF``. Every other write taken up to the error's cycle
-completes on the bus, and its record is dropped in the cycle of its
-response, whatever the response is. Records still in the builder and the FIFO are kept. Writing
+at the failed record, which is dropped and not written again. Every other
+write taken up to the error's cycle completes on the bus, and its record is
+dropped in the cycle of its response, whatever the response is. Records still in the builder and the FIFO are kept. Writing
 ``ENABLE`` = 1 clears ``BUSERR``, and the engine resumes at the head once
 the writes outstanding at the error have completed.
 

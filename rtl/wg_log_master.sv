@@ -228,7 +228,7 @@ module wg_log_master
     if (!rst_ni) begin
       drop_q <= '0;
     end else begin
-      drop_q <= {b_fire && discard_q, ring_drop};
+      drop_q <= {b_fire && (discard_q || b_error), ring_drop};
     end
   end
 
@@ -249,7 +249,8 @@ module wg_log_master
   assign m_axi_wlast_o = w_beat_q;
   assign m_axi_wvalid_o = w_count_q != '0;
 
-  assign m_axi_bready_o = 1'b1;
+  // No response is taken while none is owed, which keeps ready low through reset and boot
+  assign m_axi_bready_o = out_q != '0;
 
   // ASSERTIONS
 

@@ -195,7 +195,7 @@ module tb_log_master;
       awaddr_q = awaddr;
       wdata_q = wdata;
       wlast_q = wlast;
-      if (bready !== 1'b1) fail("bready low");
+      if (bready !== (outstanding != 0)) fail("bready differs from a write being owed");
 
       if (awvalid && awready) begin
         if (awid !== 4'd0 || awlen !== 8'd1 || awsize !== 3'd4 || awburst !== 2'b01) begin
@@ -449,7 +449,7 @@ module tb_log_master;
     expect_reg(AddrLogHead, head_before, "head after the error");
     expect_reg(AddrLogCtrl, 0, "enable after the error");
     expect_reg(AddrLogStatus, 32'h0000_0202, "status after the error");
-    expect_reg(AddrLogOvf, 3, "drops after the error");
+    expect_reg(AddrLogOvf, 4, "drops after the error");
     // The two records left in the FIFO go to the failed slot and the next one
     sw_tail = head_before;
     reg_write(AddrLogTail, sw_tail);
