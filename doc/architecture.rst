@@ -525,7 +525,7 @@ Host port
      - role
    * - ``wg_host_regs``
      - AXI4-Lite slave, address decode, access types and SLVERR rules,
-       tear-free 64-bit access, epoch, timebase, log and control registers,
+       tear-free 64-bit access, epoch, timebase and control registers,
        write hold in DRAIN
    * - ``wg_host_cmd``
      - ``CMD_*`` registers, one table command at a time, the lock check,
@@ -538,8 +538,34 @@ Host port
        and stores the result
    * - ``wg_host_counters``
      - saturating event counters per port and per table
+   * - ``wg_host_log``
+     - ``LOG_*`` registers, ``LOG_OVF`` and the three log interrupts
    * - ``wg_irq``
      - interrupt status, enable and the level lines
+
+Every interrupt cause has a source of its own, and none is merged with
+another:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - source
+   * - ``IRQ_ACTIVATED``, ``IRQ_ARM_REJECT``
+     - ``activated_o`` and ``reject_o`` of ``wg_epoch_ctrl``
+   * - ``IRQ_ECC_CORR``, ``IRQ_ECC_UNCORR``
+     - the OR of the tables' ``ecc_corr_o`` and ``ecc_uncorr_o``
+   * - ``IRQ_LOG_PEND``
+     - level, ``LOG_HEAD`` not equal to ``LOG_TAIL``, from ``wg_host_log``
+   * - ``IRQ_LOG_OVF``, ``IRQ_LOG_BUSERR``
+     - the summed drops and the stopping error response, from
+       ``wg_host_log``
+   * - ``IRQ_DEC_FAULT``
+     - the OR of the release line's ``overrun_o`` and ``lost_o``
+   * - ``IRQ_CMD_DONE``
+     - command response, test result or the end of SYNC
+   * - ``IRQ_TIMER``
+     - level, the timebase compare
 
 Policers, frame ends and rule counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -643,10 +669,103 @@ Log
 The log turns decisions, overruns, lost headers and uncorrectable words
 found outside lookups into 32-byte records (``log_record_t``), queues them
 in a FIFO of 16 and writes them to the host ring through the AXI4 master.
-Every table reports an uncorrectable word found by scrub, a walk or a
-command on ``ue_evt_valid_o`` and ``ue_evt_o`` (``ue_loc_t``). Several
-ports can report an overrun or a lost header in one cycle, so each port
-holds its own pending event until the record builder takes it.
+It has three units. ``wg_log_rec`` builds the records, ``wg_log_master``
+holds the FIFO, the ring pointers and the AXI4 channels, and
+``wg_host_log`` holds the ``LOG_*`` registers inside the host port. Nothing
+in the log can stall a lookup, a release or a host access. A record that
+finds no room is dropped and counted.
+
+Several ports can report an overrun or a lost header in one cycle, so the
+builder keeps one pending event per source: one for the decision, one
+overrun and one lost header per port and one uncorrectable word per table,
+each with the time of its event cycle. Every cycle it chooses one. The
+decision comes first, and because decisions arrive at most once a slot it
+never waits more than one cycle. The other sources are served round-robin
+through a thermometer mask that holds the sources above the last one
+chosen. The chosen payload is merged with an AND-OR tree into the output
+register, which keeps the 61-source choice of the large build inside one
+cycle. An event that meets its own source still pending is dropped.
+
+.. list-table:: ``wg_log_rec``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``enable_i``, ``time_i[63:0]``
+     - in
+     - ``LOG_CTRL.ENABLE`` and the timebase in ns
+   * - ``dec_valid_i``, ``dec_i`` (``decision_t``)
+     - in
+     - decision of a traffic lookup in t0 + 52, from resolve
+   * - ``overrun_i[NumPorts]``, ``overrun_desc_i[NumPorts]`` (``desc_t``)
+     - in
+     - overrun pulse and descriptor of the release line at due
+   * - ``safe_action_i[2]`` (``action_t``)
+     - in
+     - safe action of each epoch, for the overrun record
+   * - ``lost_i[NumPorts]``
+     - in
+     - header lost at a full release queue
+   * - ``ue_evt_valid_i[NumTableIds]``, ``ue_evt_i[NumTableIds]`` (``ue_loc_t``)
+     - in
+     - uncorrectable word found by scrub, a walk or a command
+   * - ``rec_valid_o``, ``rec_ready_i``, ``rec_o`` (``log_record_t``)
+     - out/in
+     - one record a cycle; dropped when ready is low
+   * - ``drop_o[2 * NumPorts + NumTableIds + 1]``
+     - out
+     - registered drops: one bit per source that met a pending event, and
+       the top bit for a full FIFO
+
+The master takes a record from the FIFO when ``ENABLE`` is set, fewer than
+four writes are outstanding and no write of a failed run is still owed. A
+slot pointer runs ahead of the head by the number of outstanding writes, so
+the ring-full test is one compare of the pointer's successor with the tail,
+and the record's address (base plus 32 times the slot) is added when the
+record is taken. Four entries hold the outstanding records. Separate
+pointers feed the AW and W channels from them, and a third retires them as
+responses come back in order. Two beats per record and one take per cycle
+keep W busy in every cycle the slave is ready. After an error response the
+slot pointer returns to the head, and responses still owed only drop their
+records until the last one arrives.
+
+.. list-table:: ``wg_log_master``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``rec_valid_i``, ``rec_ready_o``, ``rec_i``
+     - in/out
+     - records from the builder into the FIFO
+   * - ``enable_i``, ``base_i``, ``size_i``, ``tail_i``
+     - in
+     - ring registers
+   * - ``ring_clear_i``
+     - in
+     - a ``LOG_SIZE`` write, which sets the head and the slot pointer to 0
+   * - ``head_o``, ``outstanding_o``, ``level_o``
+     - out
+     - ``LOG_HEAD``, writes outstanding and FIFO level for ``LOG_STATUS``
+   * - ``buserr_o``
+     - out
+     - pulse on the error response that stops the engine
+   * - ``drop_o[2]``
+     - out
+     - registered drops: a full ring, and a response to a failed or
+       abandoned write
+   * - ``m_axi_*``
+     - in/out
+     - AXI4 write master
+
+``wg_host_log`` decodes the log words of the register file after its SLVERR
+checks. It clears ``ENABLE`` and sets ``BUSERR`` on ``buserr_i``, gives
+``RUN`` to the write check of ``LOG_BASE`` and ``LOG_SIZE``, and raises
+``IRQ_LOG_PEND`` (head not equal to tail), ``IRQ_LOG_OVF`` and
+``IRQ_LOG_BUSERR``. The drop bits of both units are summed in one cycle and
+added to the saturating ``LOG_OVF`` in the next, so a drop shows three
+cycles after it happened.
 
 Top level
 ---------

@@ -20,11 +20,11 @@ Features not built yet
      - they serve only policers and counters, which come first. Frame-end
        pulses are ignored, ``FE_ORPHAN`` and ``FE_MISSING`` read 0, and
        ``MAX_FRAME`` and ``HDR_TIMEOUT`` are stored only
-   * - log engine
-     - later in the build order. The AXI4 master stays idle and accepts
-       every response. The ``LOG`` registers are storage with their SLVERR
-       rules, ``LOG_HEAD``, ``LOG_STATUS`` and ``LOG_OVF`` read 0, and the
-       three log interrupts are never raised
+   * - uncorrectable-word log records
+     - the log takes ``ue_evt_valid`` and ``ue_evt`` of every table, but no
+       table drives them yet and the top level ties them to 0, so no
+       record of cause 6 is made. The ECC counters and interrupts are not
+       affected
    * - repair
      - the per-view poison flag that a repair needs is not built, so the
        host's repair command is refused. An uncorrectable ACL row is
@@ -64,7 +64,11 @@ Verification not run yet
      - reason
    * - line and branch coverage
      - it is measured once every unit runs at the top level, and the
-       policers, counters and log are not built yet
+       policers and counters are not built yet
+   * - the log through ``wg_top``
+     - ``log_rec`` and ``log_master`` check the units against the log
+       rules, and the existing top-level tests keep ``ENABLE`` at 0. No
+       top-level test writes the ring yet
    * - formal proofs at the top level
      - the proofs cover the calendar, the release line, the epoch
        controller and the ACL scan as units. That every decision belongs
@@ -91,6 +95,11 @@ Design notes
        840 lines, past the team's split point of about 600 lines of logic
      - the checksum walk and the kick engine's hook were added to them
        last. A split into command, walk and scrub parts is planned
+   * - the log builder holds a 64-bit time for each of its 61 sources in
+       the large build, about 3,900 flops
+     - the time of the event cycle is exact for every cause this way. A
+       shared time table indexed by event cycle would be smaller and is
+       the fallback if area is short
    * - three paths had little slack in synthesis: the safe descriptor from
        the epoch register through the release line to ``desc_o`` (about
        1,600 loads), the host write decode from the AXI4-Lite inputs, and

@@ -117,6 +117,22 @@ Unit tests
      - arm-walk checksums of the ACL, the IPv4 label table and the trie
        against zlib values from a case file, two walks in a row equal, a
        double error in a shadow trie node reported
+   * - ``log_rec``
+     - ``wg_log_rec``
+     - large, small and formal builds side by side against a cycle model of
+       the log rules: record fields of every cause, event-cycle times,
+       decisions first and the round-robin order of the other sources,
+       events of many ports in one cycle, an event meeting a pending one,
+       a full FIFO, ``ENABLE`` toggling
+   * - ``log_master``
+     - ``wg_log_master``, ``wg_host_log``
+     - against a memory model with random backpressure on AW and W and
+       random response delay: burst form, address and content of every
+       record, the head and tail handshake of software, ring full at
+       ``LOG_SIZE - 1`` records, 16 records kept at a full FIFO, a beat in
+       every cycle of a ready slave, an error response with four writes
+       outstanding (head kept, 4 drops, ``BUSERR``, resume at the head),
+       reset with bursts outstanding, ``LOG_STATUS`` and ``LOG_OVF``
    * - ``fv_calendar``, ``fv_release``, ``fv_epoch_ctrl``, ``fv_acl_scan``
      - proof harnesses in ``formal/``
      - random stimulus within each harness's environment, with the
@@ -214,9 +230,11 @@ Other cases are checked as follows, or are planned:
   uncorrectable rows before, at and after the winner.
 * ``top_frame_end``, ``top_ecc_rmw`` and ``top_repair`` are planned for the
   design-review findings listed in ``design_review.rst``.
-* ``top_log``, ``top_policer_accuracy``, ``top_policer_shared`` and
-  ``top_policer_rmw`` wait for the log and policer units, which are not
-  built.
+* ``top_log`` is planned for records of every cause through ``wg_top``
+  with the memory model backpressuring the ring, and ``top_irq`` for every
+  interrupt cause on its own line.
+* ``top_policer_accuracy``, ``top_policer_shared`` and ``top_policer_rmw``
+  wait for the policer unit, which is not built.
 
 Protocol model counterexamples
 ------------------------------
@@ -319,7 +337,12 @@ yet, so the list below is the plan.
   route table and in the trie; trie fault and invalid root;
 * full key queue, overrun, lost header;
 * orphan frame end, missing frame end, open-header timeout;
-* full log FIFO, full ring, error response;
+* full log FIFO, full ring, an error response with several writes
+  outstanding, four writes outstanding, AW and W each stalled (the
+  ``WG_COVER`` points of ``wg_log_master``);
+* an event meeting a pending event of its source, events of several ports
+  in one cycle (``wg_log_rec``);
+* every interrupt cause raised on its own line;
 * W1C against a set, counter clear against an event, read and write of one
   register in one cycle, access in the open cycle, reset in mid-frame;
 * every parse flag, zero, one and two tags, zero to three IPv6 extension
