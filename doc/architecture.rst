@@ -736,6 +736,9 @@ records until the last one arrives.
    * - port
      - dir
      - meaning
+   * - ``open_i``
+     - in
+     - ports open; ``bready`` follows it
    * - ``rec_valid_i``, ``rec_ready_o``, ``rec_i``
      - in/out
      - records from the builder into the FIFO

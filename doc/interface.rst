@@ -1948,9 +1948,8 @@ Record ``A`` is written to ``LOG_BASE + 32 * A`` as one 2-beat burst:
 in ``wdata[7:0]`` of the second. The write address and write data channels
 run independently (data can lead its address), and each sends one transfer
 in every cycle in which it has one and the slave is ready. ``valid`` and the
-payload are held until ``ready``. ``bready`` is 1 in exactly the cycles in
-which a write is outstanding, so it is low through reset and
-initialization. ``bid`` is not checked. Responses return in issue order because every write uses ID 0. For
+payload are held until ``ready``. ``bready`` is 1 in every open cycle.
+``bid`` is not checked. Responses return in issue order because every write uses ID 0. For
 each OKAY response the head advances by one, modulo ``LOG_SIZE``.
 
 A dropped record is counted in ``LOG_OVF`` and raises ``IRQ_LOG_OVF``.

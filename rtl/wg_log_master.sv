@@ -15,6 +15,8 @@ module wg_log_master
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
+    input logic open_i,
+
     // Records from the builder
     input  logic        rec_valid_i,
     output logic        rec_ready_o,
@@ -249,11 +251,12 @@ module wg_log_master
   assign m_axi_wlast_o = w_beat_q;
   assign m_axi_wvalid_o = w_count_q != '0;
 
-  // No response is taken while none is owed, which keeps ready low through reset and boot
-  assign m_axi_bready_o = out_q != '0;
+  // Like every ready output, low until the ports open
+  assign m_axi_bready_o = open_i;
 
   // ASSERTIONS
 
+  `WG_ASSERT(NoWriteWhileClosed_A, !open_i |-> out_q == '0)
   `WG_ASSERT(OutstandingLimit_A, out_q <= OutW'(MaxOutstanding))
   `WG_ASSERT(AddressNotAhead_A, aw_count_q <= out_q)
   `WG_ASSERT(DataNotAhead_A, w_count_q <= out_q)

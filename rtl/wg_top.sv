@@ -793,6 +793,7 @@ module wg_top
   wg_log_master u_log_master (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
+      .open_i         (open),
       .rec_valid_i    (log_rec_valid),
       .rec_ready_o    (log_rec_ready),
       .rec_i          (log_rec),

@@ -66,6 +66,7 @@ module tb_log_master;
   wg_log_master u_master (
       .clk_i          (clk),
       .rst_ni         (rst_n),
+      .open_i         (rst_n),
       .rec_valid_i    (rec_valid),
       .rec_ready_o    (rec_ready),
       .rec_i          (rec),
@@ -195,7 +196,7 @@ module tb_log_master;
       awaddr_q = awaddr;
       wdata_q = wdata;
       wlast_q = wlast;
-      if (bready !== (outstanding != 0)) fail("bready differs from a write being owed");
+      if (bready !== 1'b1) fail("bready low while open");
 
       if (awvalid && awready) begin
         if (awid !== 4'd0 || awlen !== 8'd1 || awsize !== 3'd4 || awburst !== 2'b01) begin
