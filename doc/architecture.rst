@@ -414,6 +414,10 @@ Release line
    * - ``wr_valid_i``, ``wr_i`` (``release_wr_t``)
      - in
      - result of a lookup, written into its entry
+   * - ``wr_taken_o``
+     - out
+     - the result of this cycle was stored; a late or stale one is not,
+       and the log makes no record for it
    * - ``epoch_i``, ``globals_i[2]`` (``globals_t``)
      - in
      - active epoch and per-epoch globals for overrun decisions

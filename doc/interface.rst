@@ -1868,7 +1868,9 @@ decisions, overruns, lost headers and uncorrectable words found outside
 lookups each make one 32-byte record. A traffic decision makes at most one
 record, with the first of safe, policer exceed and deny as its cause. An
 overrun makes an overrun record only, although its descriptor is safe as
-well. Test lookups make no record. An event makes a record only when
+well. A lookup whose result comes too late and is discarded (see `Key
+queues and the calendar`_) makes no record of its own, because its frame's
+descriptor is the overrun. Test lookups make no record. An event makes a record only when
 ``LOG_CTRL.ENABLE`` is 1 in the event's cycle.
 
 .. list-table:: Log record

@@ -20,6 +20,7 @@ module wg_release
     // Lookup results
     input logic wr_valid_i,
     input release_wr_t wr_i,
+    output logic wr_taken_o,  // stored before due; a late result is discarded
 
     // Safe decision of the active epoch
     input logic epoch_i,
@@ -78,6 +79,7 @@ module wg_release
 
   logic  [NumPorts-1:0] alloc;
   logic  [NumPorts-1:0] wr_port;
+  logic  [NumPorts-1:0] wr_taken;
   logic  [NumPorts-1:0] port_valid_q;
   logic  [NumPorts-1:0] missing_q;
   desc_t [NumPorts-1:0] port_desc_q;
@@ -99,6 +101,7 @@ module wg_release
         .wr_valid_i(wr_port[p]),
         .wr_handle_i(wr_i.handle),
         .wr_desc_i(wr_i.desc),
+        .wr_taken_o(wr_taken[p]),
         .desc_valid_o(port_valid_q[p]),
         .desc_o(port_desc_q[p]),
         .missing_o(missing_q[p])
@@ -108,6 +111,8 @@ module wg_release
     assign desc_o[p] = missing_q[p] ? safe_desc : port_desc_q[p];
     assign overrun_o[p] = missing_q[p];
   end
+
+  assign wr_taken_o = wr_taken != '0;
 
   // ASSERTIONS
 

@@ -21,6 +21,7 @@ module wg_release_queue
     input logic wr_valid_i,
     input logic [HandleW-1:0] wr_handle_i,
     input desc_t wr_desc_i,
+    output logic wr_taken_o,
 
     // Release, registered into the due cycle
     output logic  desc_valid_o,
@@ -67,6 +68,8 @@ module wg_release_queue
   assign wr_entry = wr_handle_i[EntryW-1:0];
   assign wr_gen = wr_handle_i[HandleW-1:EntryW];
   assign wr_hit = wr_valid_i && valid_q[wr_entry] && (gen_q[wr_entry] - GenW'(1) == wr_gen);
+
+  assign wr_taken_o = wr_hit;
 
   assign fire = valid_q[head_q] && (fire_at_q[head_q] == cycle_i);
   assign forward = wr_hit && (wr_entry == head_q);

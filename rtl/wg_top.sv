@@ -529,6 +529,8 @@ module wg_top
   assign pol_res_valid = 1'b0;
   assign pol_res = '0;
 
+  logic res_wr_taken;
+
   wg_release #(
       .Build(Build)
   ) u_release (
@@ -540,6 +542,7 @@ module wg_top
       .alloc_handle_o(alloc_handle),
       .wr_valid_i    (res_wr_valid),
       .wr_i          (res_wr),
+      .wr_taken_o    (res_wr_taken),
       .epoch_i       (epoch),
       .globals_i     (globals),
       .desc_valid_o  (desc_valid_o),
@@ -776,7 +779,7 @@ module wg_top
       .rst_ni        (rst_n),
       .enable_i      (log_enable),
       .time_i        (time_now),
-      .dec_valid_i   (dec_valid),
+      .dec_valid_i   (dec_valid && res_wr_taken),
       .dec_i         (dec),
       .overrun_i     (overrun),
       .overrun_desc_i(desc_o),

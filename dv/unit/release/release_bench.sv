@@ -23,6 +23,7 @@ module release_bench
   logic [NumPorts-1:0][HandleW-1:0] alloc_handle;
   logic wr_valid;
   release_wr_t wr;
+  logic wr_taken;
   logic epoch;
   globals_t [1:0] globals;
   logic [NumPorts-1:0] desc_valid;
@@ -41,6 +42,7 @@ module release_bench
       .alloc_handle_o(alloc_handle),
       .wr_valid_i(wr_valid),
       .wr_i(wr),
+      .wr_taken_o(wr_taken),
       .epoch_i(epoch),
       .globals_i(globals),
       .desc_valid_o(desc_valid),
@@ -307,6 +309,10 @@ module release_bench
       end
       if (!taken && wr_plan == PLAN_LATE) n_late++;
       if (!taken && wr_plan == PLAN_STALE) n_stale++;
+      if (wr_taken !== taken)
+        fail($sformatf("cycle %0d: wr_taken %b, model %b", cycle, wr_taken, taken));
+    end else if (wr_taken !== 1'b0) begin
+      fail($sformatf("cycle %0d: wr_taken without a write", cycle));
     end
 
     // Header completions
