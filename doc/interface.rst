@@ -1870,8 +1870,8 @@ record, with the first of safe, policer exceed and deny as its cause. An
 overrun makes an overrun record only, although its descriptor is safe as
 well. A lookup whose result comes too late and is discarded (see `Key
 queues and the calendar`_) makes no record of its own, because its frame's
-descriptor is the overrun. Test lookups make no record. An event makes a record only when
-``LOG_CTRL.ENABLE`` is 1 in the event's cycle.
+descriptor is the overrun. Test lookups make no record. An event makes a
+record only when ``LOG_CTRL.ENABLE`` is 1 in the event's cycle.
 
 .. list-table:: Log record
    :header-rows: 1
@@ -1933,8 +1933,8 @@ holds a pending event that is not chosen in the event's cycle is dropped. If
 the pending event is chosen in that cycle, the new event becomes pending.
 
 The master takes the oldest record from the FIFO in a cycle in which
-``ENABLE`` is 1, fewer than 4 writes are outstanding and no write issued
-before an error response is outstanding (below). The record goes to slot
+``ENABLE`` is 1, fewer than 4 writes are outstanding and no write taken up
+to the cycle of an error response is still outstanding (below). The record goes to slot
 ``A = (LOG_HEAD + n) mod LOG_SIZE``. Here ``n`` is the number of writes
 outstanding in the take cycle, that is, taken in an earlier cycle and
 without a response in an earlier cycle, and ``LOG_HEAD`` is the value read
@@ -1950,9 +1950,10 @@ Record ``A`` is written to ``LOG_BASE + 32 * A`` as one 2-beat burst:
 in ``wdata[7:0]`` of the second. The write address and write data channels
 run independently (data can lead its address), and each sends one transfer
 in every cycle in which it has one and the slave is ready. ``valid`` and the
-payload are held until ``ready``. ``bready`` is 1 in every open cycle.
-``bid`` is not checked. Responses return in issue order because every write uses ID 0. For
-each OKAY response the head advances by one, modulo ``LOG_SIZE``.
+payload are held until ``ready``. ``bready`` is 1 in every open cycle, and
+``bid`` is not checked. Responses return in issue order because every write
+uses ID 0. For each OKAY response the head advances by one, modulo
+``LOG_SIZE``.
 
 A dropped record is counted in ``LOG_OVF`` and raises ``IRQ_LOG_OVF``.
 Several drops in one cycle are all counted. A drop in cycle ``c`` is added
@@ -1969,9 +1970,10 @@ An error response (SLVERR or DECERR) stops the engine. ``ENABLE`` is
 cleared, ``BUSERR`` is set and ``IRQ_LOG_BUSERR`` is raised. The head stays
 at the failed record, which is dropped and not written again. Every other
 write taken up to the error's cycle completes on the bus, and its record is
-dropped in the cycle of its response, whatever the response is. Records still in the builder and the FIFO are kept. Writing
-``ENABLE`` = 1 clears ``BUSERR``, and the engine resumes at the head once
-the writes outstanding at the error have completed.
+dropped in the cycle of its response, whatever the response is. Records
+still in the builder and the FIFO are kept. Writing ``ENABLE`` = 1 clears
+``BUSERR``, and the engine resumes at the head once the writes outstanding
+at the error have completed.
 
 Clearing ``ENABLE`` stops new records and new takes. The outstanding writes
 complete and advance the head as usual, pending events still enter the FIFO,

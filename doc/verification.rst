@@ -88,8 +88,8 @@ Unit tests
    * - ``release``
      - ``wg_release``
      - exact due cycle, results before and at due, overrun descriptor of
-       the due cycle's epoch, stale handles discarded, lost headers at a
-       full queue
+       the due cycle's epoch, stale handles discarded and flagged as not
+       stored, lost headers at a full queue
    * - ``hash_table``
      - ``wg_hash_table``
      - lookups in both views against a view model, the insert cases,
