@@ -66,9 +66,11 @@ hand-written SystemVerilog, targeting ASAP7.
   error response.
 - SECDED on every table RAM, with continuous scrub. RAMs over 4,096 bits map
   to ASAP7 fakeram macros.
+- Event log of deny-with-log, safe, overrun and lost-header records, written
+  as 32-byte records to a host ring by a 128-bit AXI4 master with up to four
+  writes outstanding, with overflow counting.
 
-Policers, rule counters, frame-end charges, the log master and repair are
-not built yet. These and other open points are listed in
+Policers, rule counters, frame-end charges and repair are not built yet. These and other open points are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
