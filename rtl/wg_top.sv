@@ -215,6 +215,11 @@ module wg_top
   trie_res_t trie_res;
   logic ctx_valid;
   lookup_ctx_t ctx;
+  acl_key_t ctx_key;
+  logic pol_chk_valid;
+  pol_check_t pol_chk;
+  logic [15:0] max_frame;
+  logic [31:0] hdr_timeout;
 
   wg_lookup_ctl #(
       .Build(Build)
@@ -227,6 +232,7 @@ module wg_top
       .disp_epoch_i     (disp_epoch),
       .disp_test_i      (disp_test),
       .globals_i        (globals),
+      .max_frame_i      (max_frame),
       .macl_valid_o     (macl_valid),
       .macl_key_o       (macl_key),
       .macl_epoch_o     (macl_epoch),
@@ -261,8 +267,11 @@ module wg_top
       .trie_family_o    (trie_family),
       .trie_addr_o      (trie_addr),
       .trie_epoch_o     (trie_epoch),
+      .pol_chk_valid_o  (pol_chk_valid),
+      .pol_chk_o        (pol_chk),
       .ctx_valid_o      (ctx_valid),
-      .ctx_o            (ctx)
+      .ctx_o            (ctx),
+      .ctx_key_o        (ctx_key)
   );
 
   // TABLES
@@ -486,22 +495,41 @@ module wg_top
   desc_t test_result;
   logic [NumPorts-1:0] overrun;
   logic [NumPorts-1:0] lost;
+  logic pol_commit;
+  logic pol_res_valid;
+  pol_result_t pol_res;
+  logic dec_valid;
+  decision_t dec;
 
   wg_resolve #(
       .Build(Build)
   ) u_resolve (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
+      .pol_chk_valid_i (pol_chk_valid),
+      .pol_chk_i       (pol_chk),
       .ctx_valid_i     (ctx_valid),
       .ctx_i           (ctx),
+      .ctx_key_i       (ctx_key),
       .trie_res_valid_i(trie_res_valid),
       .trie_res_i      (trie_res),
       .globals_i       (globals),
+      .pol_commit_o    (pol_commit),
+      .pol_res_valid_i (pol_res_valid),
+      .pol_res_i       (pol_res),
       .wr_valid_o      (res_wr_valid),
       .wr_o            (res_wr),
+      .dec_valid_o     (dec_valid),
+      .dec_o           (dec),
       .test_valid_o    (test_result_valid),
       .test_desc_o     (test_result)
   );
+
+  // The policer is not built yet, so no check is answered
+  assign pol_res_valid = 1'b0;
+  assign pol_res = '0;
+
+  logic res_wr_taken;
 
   wg_release #(
       .Build(Build)
@@ -514,6 +542,7 @@ module wg_top
       .alloc_handle_o(alloc_handle),
       .wr_valid_i    (res_wr_valid),
       .wr_i          (res_wr),
+      .wr_taken_o    (res_wr_taken),
       .epoch_i       (epoch),
       .globals_i     (globals),
       .desc_valid_o  (desc_valid_o),
@@ -599,17 +628,26 @@ module wg_top
 
   // HOST REGISTERS AND INTERRUPTS
 
+  localparam int unsigned NumLogSources = 2 * NumPorts + NumTableIds;
+
+  logic log_enable;
+  logic [TimeW-1:0] log_base;
+  logic [16:0] log_size;
+  logic [15:0] log_tail;
+  logic log_ring_clear;
+  logic [15:0] log_head;
+  logic [2:0] log_outstanding;
+  logic [4:0] log_level;
+  logic log_buserr;
+  logic [NumLogSources:0] log_rec_drop;
+  logic [1:0] log_master_drop;
+  logic log_pend;
+
   logic [NumIrq-1:0] irq_set;
   logic [NumIrq-1:0] irq_level;
   logic [NumIrq-1:0] irq_clear;
   logic [NumIrq-1:0] irq_enable;
   logic [NumIrq-1:0] irq_status;
-
-  // Frame size and header timeout feed units that are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [15:0] max_frame;
-  logic [31:0] hdr_timeout;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wg_host_regs #(
       .Build(Build)
@@ -687,6 +725,17 @@ module wg_top
       .scrub_en_o         (scrub_en),
       .max_frame_o        (max_frame),
       .hdr_timeout_o      (hdr_timeout),
+      .log_enable_o       (log_enable),
+      .log_base_o         (log_base),
+      .log_size_o         (log_size),
+      .log_tail_o         (log_tail),
+      .log_ring_clear_o   (log_ring_clear),
+      .log_head_i         (log_head),
+      .log_outstanding_i  (log_outstanding),
+      .log_level_i        (log_level),
+      .log_buserr_i       (log_buserr),
+      .log_drop_i         ({log_master_drop, log_rec_drop}),
+      .log_pend_o         (log_pend),
       .irq_set_o          (irq_set),
       .irq_clear_o        (irq_clear),
       .irq_enable_o       (irq_enable),
@@ -695,6 +744,7 @@ module wg_top
 
   always_comb begin
     irq_level = '0;
+    irq_level[IRQ_LOG_PEND] = log_pend;
     irq_level[IRQ_TIMER] = timer_irq;
   end
 
@@ -709,26 +759,80 @@ module wg_top
       .irq_o   (irq_o)
   );
 
-  // LOG MASTER
-  // The log engine is not built, so the master stays idle and takes every response.
+  // LOG
 
-  assign m_axi_awid_o = '0;
-  assign m_axi_awaddr_o = '0;
-  assign m_axi_awlen_o = '0;
-  assign m_axi_awsize_o = '0;
-  assign m_axi_awburst_o = '0;
-  assign m_axi_awvalid_o = 1'b0;
-  assign m_axi_wdata_o = '0;
-  assign m_axi_wstrb_o = '0;
-  assign m_axi_wlast_o = 1'b0;
-  assign m_axi_wvalid_o = 1'b0;
-  assign m_axi_bready_o = 1'b1;
+  // Tables report uncorrectable words found by scrub, walks and commands once they drive them
+  logic [NumTableIds-1:0] ue_evt_valid;
+  ue_loc_t [NumTableIds-1:0] ue_evt;
 
-  // Frame ends are read only by the policers, rule counters and log engine, none built yet
+  assign ue_evt_valid = '0;
+  assign ue_evt = '0;
+
+  logic log_rec_valid;
+  logic log_rec_ready;
+  log_record_t log_rec;
+
+  wg_log_rec #(
+      .Build(Build)
+  ) u_log_rec (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .enable_i      (log_enable),
+      .time_i        (time_now),
+      .dec_valid_i   (dec_valid && res_wr_taken),
+      .dec_i         (dec),
+      .overrun_i     (overrun),
+      .overrun_desc_i(desc_o),
+      .safe_action_i ({globals[1].safe_action, globals[0].safe_action}),
+      .lost_i        (lost),
+      .ue_evt_valid_i(ue_evt_valid),
+      .ue_evt_i      (ue_evt),
+      .rec_valid_o   (log_rec_valid),
+      .rec_ready_i   (log_rec_ready),
+      .rec_o         (log_rec),
+      .drop_o        (log_rec_drop)
+  );
+
+  wg_log_master u_log_master (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .open_i         (open),
+      .rec_valid_i    (log_rec_valid),
+      .rec_ready_o    (log_rec_ready),
+      .rec_i          (log_rec),
+      .enable_i       (log_enable),
+      .base_i         (log_base),
+      .size_i         (log_size),
+      .tail_i         (log_tail),
+      .ring_clear_i   (log_ring_clear),
+      .head_o         (log_head),
+      .outstanding_o  (log_outstanding),
+      .level_o        (log_level),
+      .buserr_o       (log_buserr),
+      .drop_o         (log_master_drop),
+      .m_axi_awid_o   (m_axi_awid_o),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awsize_o (m_axi_awsize_o),
+      .m_axi_awburst_o(m_axi_awburst_o),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_o)
+  );
+
+  // Frame ends and the header timeout serve the policers and rule counters, not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{eth_fe_valid_i, eth_fe_bytes_i, eth_fe_fcs_ok_i, m_axi_awready_i,
-                           m_axi_wready_i, m_axi_bid_i, m_axi_bresp_i, m_axi_bvalid_i};
+  assign unused_inputs = ^{eth_fe_valid_i, eth_fe_bytes_i, eth_fe_fcs_ok_i, hdr_timeout,
+                           pol_commit};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
