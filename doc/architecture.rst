@@ -627,9 +627,9 @@ t0 + 45, which is registered, and the outcome is held until t0 + 50. No
 other operation issues while a check waits. Charges and closes enter a
 FIFO of 8 and issue when nothing of higher priority does (check, host state
 access, sweep). The sweep refills one policer every 64 cycles, which covers
-256 policers in 41 us, far inside 2^20 ns. A 26-charge burst drains in 56
-cycles with ``chg_ready_o`` low for at most one cycle in a row
-(``policer`` unit test).
+256 policers in 41 us, far inside 2^20 ns. In the ``policer`` unit test a
+burst of 26 charges in consecutive cycles drains in 56 cycles, with
+``chg_ready_o`` low for at most three cycles in a row.
 
 ``wg_policer_maint`` writes the boot image, then serves host commands, SYNC,
 the checksum walk and scrub of both configuration banks, one word at a time

@@ -29,9 +29,9 @@ module wg_policer
     output logic                    rsp_valid_o,
     output tbl_rsp_t                rsp_o,
     // Background scrub
-    input  logic                    scrub_en_i = 1'b1,
+    input  logic                    scrub_en_i,
     // Checksum walk
-    input  logic                    walk_start_i = 1'b0,
+    input  logic                    walk_start_i,
     output logic                    walk_done_o,
     output logic        [ CrcW-1:0] walk_crc_o,
     output logic                    walk_ue_o,

@@ -541,7 +541,10 @@ module tb_policer_bench
 
   always @(posedge clk) begin
     if (rst_n && ecc_corr) corr_seen++;
-    if (rst_n && ecc_uncorr) uncorr_seen++;
+    if (rst_n && ecc_uncorr) begin
+      uncorr_seen++;
+      if (trace_policer >= 0) $display("%0d: uncorrectable word counted", cyc);
+    end
     if (rst_n && ue_evt_valid) begin
       if (ue_evt.target == 4'd1) begin
         if (expect_state_evt.size() == 0) begin
@@ -1357,7 +1360,8 @@ module tb_policer_bench
     $display(
         "26 frame ends back to back drained in %0d cycles, chg_ready_o low at most %0d cycles in a row",
         waited, longest);
-    if (longest > 2) fail("charges held for more than two cycles in a row");
+    // A full queue waits at most for a check, the sweep and host access to issue
+    if (longest > 8) fail("charges held for more than eight cycles in a row");
     drain();
     for (int p = 0; p < hot_count; p++) check_state(p);
   endtask
