@@ -274,7 +274,7 @@ module wg_policer_maint
             end
             default: status_d = ST_BAD_INDEX;
           endcase
-        end else if (walk_run_q) begin
+        end else if (walk_run_q && !walk_start_i) begin
           op_d = OP_WALK;
           index_d = walk_index_q;
           bank_d = walk_bank_q;

@@ -219,7 +219,8 @@ module tb_policer_bench
   longint unsigned max_sweep_gap_ns = 0;
   bit single_pending[NumPolicers];
   int unsigned single_bit[NumPolicers];
-  int unsigned ue_overwritten = 0;  // flipped words rewritten by an operation in flight
+  int unsigned ue_overwritten = 0;
+  int unsigned sweep_repairs = 0;  // flipped words rewritten by an operation in flight
 
   int trace_policer = -1;
 
@@ -267,6 +268,7 @@ module tb_policer_bench
     state_ue = m_state_ue[p] && !(in_flight(p) && last_writes[p]);
     if (counted && m_state_ue[p]) begin
       expect_uncorr++;
+      if (op.kind == POL_SWEEP) sweep_repairs++;
       if (op.kind != POL_CHECK) expect_state_evt.push_back(p);
     end
     if (counted && single_pending[p] && !m_state_ue[p]) begin
@@ -881,6 +883,17 @@ module tb_policer_bench
     end
     $display("walk checksum %h", crc);
 
+    // A walk started again part way through gives the checksum of the whole bank
+    for (int restart = 0; restart < 24; restart++) begin
+      @(negedge clk);
+      walk_start = 1'b1;
+      @(negedge clk);
+      walk_start = 1'b0;
+      wait_cycles(restart);
+      run_walk(crc, ue);
+      if (crc != shadow_crc() || ue) fail($sformatf("walk restarted after %0d cycles", restart));
+    end
+
     // Sync copies the active bank, skipping an uncorrectable word
     p = $urandom_range(0, NumPolicers - 1);
     write_cfg(p, 111, 2222);
@@ -1094,6 +1107,14 @@ module tb_policer_bench
       drain();
       expect_counts("single-bit flip");
     end
+    // A flipped word of a policer without traffic is found by the sweep
+    wait_cycles(100);
+    @(negedge clk);
+    flip_state(NumPolicers - 1, 1'b1);
+    wait_cycles(PolSweepCycles * NumPolicers + 100);
+    expect_counts("sweep of a flipped word");
+    check_state(NumPolicers - 1);
+    if (sweep_repairs == 0) fail("the sweep repaired no flipped word");
     if (ue_overwritten == 0) fail("no flip was overwritten by an operation in flight");
     used_before = expect_uncorr;
     if (used_before < 8) fail("too few flipped words used");
