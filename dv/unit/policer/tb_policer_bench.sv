@@ -863,6 +863,38 @@ module tb_policer_bench
       check_cfg(!shadow, p);
     end
 
+    // A fill whose epoch changes part way stops with ST_PROTECT and writes only its first words
+    begin
+      int written;
+      command = make_cmd(TBL_FILL, 0, 1'b0, 0);
+      command.count = CmdIndexW'(NumPolicers);
+      command.data[31:0] = 32'hCAFE_0001;
+      command.data[63:32] = 32'd4321;
+      fork
+        host(command, response);
+        begin
+          wait_cycles(12);
+          epoch = !epoch;
+        end
+      join
+      if (response.status != ST_PROTECT) fail("fill across an epoch change");
+      written = 0;
+      for (int p = 0; p < NumPolicers; p++) begin
+        tbl_rsp_t word;
+        host(make_cmd(TBL_READ, 0, shadow, p), word);
+        if (word.data[63:0] == {32'd4321, 32'hCAFE_0001} && written == p) begin
+          written++;
+          m_rate[shadow][p]  = 32'hCAFE_0001;
+          m_burst[shadow][p] = 4321;
+        end
+        check_cfg(shadow, p);
+        check_cfg(!shadow, p);
+      end
+      if (written == 0 || written == NumPolicers)
+        fail("fill across an epoch change wrote no word or all");
+      set_epoch(!epoch);
+    end
+
     // State repair: an empty bucket, whatever the image
     command = make_cmd(TBL_REPAIR, 1, 1'b0, 2);
     command.data = '1;
