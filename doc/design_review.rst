@@ -83,8 +83,9 @@ planned name is the one used in ``verification.rst``.
      - unit tests ``hash_table`` (uncorrectable words kept through scrub
        and SYNC), ``hash_cuckoo`` (uncorrectable word on a kick path) and
        ``acl_scan`` (scrub leaves a poisoned word poisoned) cover the
-       table part; ``top_ecc_rmw`` for policer state and counters is not
-       written yet
+       table part, and ``policer`` the policer state words (flipped while
+       idle, with a check and a charge in flight, and found by the sweep);
+       ``top_ecc_rmw`` for policer state and counters is not written yet
    * - R6
      - The checksum of a hashed table was the XOR of per-entry CRCs, which
        is linear. With {A->3, B->7} expected and {A->7, B->3} in the shadow,
@@ -125,7 +126,7 @@ planned name is the one used in ``verification.rst``.
        end. A frame is admitted while tokens minus reservations are
        positive.
      - ``top_policer_shared`` (one policer shared by every Ethernet port);
-       not written yet, and policers are not built
+       not written yet, and the policers are not connected in ``wg_top``
    * - R10
      - Policer and counter updates raced frame-end charges. A charge read
        policer 7 at ``c`` and wrote at ``c+k``, a check read it at ``c+1``
@@ -134,9 +135,11 @@ planned name is the one used in ``verification.rst``.
      - medium
      - One fixed-depth read-modify-write pipeline per stateful RAM, with
        forwarding from a write to a read of the same index.
-     - ``top_policer_rmw`` (back-to-back check and charge of one index,
-       counter sums against the model); not written yet, and policers and
-       counters are not built
+     - unit test ``policer`` (checks and frame ends of one policer a cycle
+       apart and within 64 cycles, sweeps meeting them, every outcome
+       against a model); ``top_policer_rmw`` (back-to-back check and charge
+       of one index, counter sums against the model) is not written yet,
+       and the counters are not built
    * - L1
      - A cuckoo path that revisits a slot destroyed an active entry. The
        new key's path ran from slot 3 (entry A) to slot 9 (entry B), whose
