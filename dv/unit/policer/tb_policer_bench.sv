@@ -348,9 +348,17 @@ module tb_policer_bench
     endcase
   endfunction
 
-  // An out-of-range check is answered as an uncorrectable configuration
+  // An out-of-range check is answered as an uncorrectable configuration, and a charge of an
+  // out-of-range policer is dropped
   function automatic void model_out_of_range(input pol_op_t op);
     check_rec_t rec;
+    if (op.kind == POL_CHARGE) begin
+      charge_rec_t taken;
+      taken = accepted_q.pop_front();
+      if (taken.charge.policer != op.policer) fail("out-of-range charge mixed up");
+      return;
+    end
+    if (op.kind != POL_CHECK) fail("out-of-range operation");
     rec = presented_q.pop_front();
     if (rec.policer != int'(op.policer)) fail("out-of-range check mixed up");
     rec.expect_cfg_ue = 1'b1;
@@ -1226,8 +1234,11 @@ module tb_policer_bench
       int unsigned used_before;
       used_before = cfg_ue_results;
       present_check(NumPolicers + 7, epoch, 1'b0, 64, 1'b1);
+      charge_now(NumPolicers + 3, 1000, 1000);
+      charge_now(NumPolicers + 3 - (1 << IndexW), 10, 0);
       drain();
       if (cfg_ue_results != used_before + 1) fail("out-of-range check");
+      check_state(3);
     end
     charges_on = 1'b1;
   endtask
