@@ -32,6 +32,9 @@ LINT_TOPS := \
   wg_release \
   wg_frame_end \
   wg_rule_counters \
+  wg_log_rec \
+  wg_log_master \
+  wg_host_log \
   wg_host_regs \
   wg_top
 

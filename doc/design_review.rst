@@ -86,8 +86,10 @@ planned name is the one used in ``verification.rst``.
      - unit tests ``hash_table`` (uncorrectable words kept through scrub
        and SYNC), ``hash_cuckoo`` (uncorrectable word on a kick path) and
        ``acl_scan`` (scrub leaves a poisoned word poisoned) cover the
-       table part; ``top_ecc_rmw`` (two flipped bits in a policer state
-       word with frames in flight, in a rule counter word and in a policer
+       table part, and ``policer`` the policer state words (flipped while
+       idle, with a check and a charge in flight, and found by the sweep);
+       ``top_ecc_rmw`` (two flipped bits in a policer state word with
+       frames in flight, in a rule counter word and in a policer
        configuration word) covers policers and counters, and the unit test
        ``rule_counters`` a counter word met by a read, an update and scrub
    * - R6
@@ -139,9 +141,11 @@ planned name is the one used in ``verification.rst``.
      - medium
      - One fixed-depth read-modify-write pipeline per stateful RAM, with
        forwarding from a write to a read of the same index.
-     - ``top_policer_rmw`` (a frame end swept cycle by cycle across the
-       check of another frame on one policer, counter sums against the
-       model)
+     - unit test ``policer`` (checks and frame ends of one policer a cycle
+       apart and within 64 cycles, sweeps meeting them, every outcome
+       against a model); ``top_policer_rmw`` (a frame end swept cycle by
+       cycle across the check of another frame on one policer, counter
+       sums against the model)
    * - L1
      - A cuckoo path that revisits a slot destroyed an active entry. The
        new key's path ran from slot 3 (entry A) to slot 9 (entry B), whose

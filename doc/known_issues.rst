@@ -9,13 +9,11 @@ Features not built yet
 
    * - feature
      - reason
-   * - log engine
-     - later in the build order. The AXI4 master stays idle and accepts
-       every response. The ``LOG`` registers are storage with their SLVERR
-       rules, ``LOG_HEAD``, ``LOG_STATUS`` and ``LOG_OVF`` read 0, and the
-       three log interrupts are never raised. The uncorrectable-word
-       reports of the policers and rule counters (``ue_evt_valid_o``) are
-       left unconnected in ``wg_top`` until it is built
+   * - uncorrectable-word log records
+     - the log takes ``ue_evt_valid`` and ``ue_evt`` of every table, but the
+       top level ties them to 0, so no record of cause 6 is made. The
+       policers and rule counters drive their reports, which are not
+       connected yet. The ECC counters and interrupts are not affected
    * - repair of tables 0-6
      - the per-view poison flag that a repair needs is not built, so the
        host's repair command is refused for tables 0-6. Policer state and
@@ -55,13 +53,11 @@ Verification not run yet
    * - item
      - reason
    * - line and branch coverage
-     - it is measured once every unit runs at the top level, and the log is
-       not built yet
-   * - ``top_ecc_rmw``
-     - the top-level testbench has no way yet to flip bits in the policer
-       and rule-counter RAMs, so the test stops at its first injection and
-       is listed in ``dv/known_failing.txt``. The unit tests
-       ``rule_counters`` and the policer's own tests cover those cases
+     - it is measured once every unit runs at the top level
+   * - the log through ``wg_top``
+     - ``log_rec`` and ``log_master`` check the units against the log
+       rules, and the existing top-level tests keep ``ENABLE`` at 0. No
+       top-level test writes the ring yet
    * - the formal build of the frame-end unit and the rule counters
      - they are linted and elaborated in the large and small builds only,
        like the other units, and have no proof yet
@@ -91,6 +87,11 @@ Design notes
        840 lines, past the team's split point of about 600 lines of logic
      - the checksum walk and the kick engine's hook were added to them
        last. A split into command, walk and scrub parts is planned
+   * - the log builder holds a 64-bit time for each of its 61 sources in
+       the large build, about 3,900 flops
+     - the time of the event cycle is exact for every cause this way. A
+       shared time table indexed by event cycle would be smaller and is
+       the fallback if area is short
    * - three paths had little slack in synthesis: the safe descriptor from
        the epoch register through the release line to ``desc_o`` (about
        1,600 loads), the host write decode from the AXI4-Lite inputs, and

@@ -108,8 +108,8 @@ Unit tests
    * - ``release``
      - ``wg_release``
      - exact due cycle, results before and at due, overrun descriptor of
-       the due cycle's epoch, stale handles discarded, lost headers at a
-       full queue
+       the due cycle's epoch, stale handles discarded and flagged as not
+       stored, lost headers at a full queue
    * - ``hash_table``
      - ``wg_hash_table``
      - lookups in both views against a view model, the insert cases,
@@ -137,6 +137,22 @@ Unit tests
      - arm-walk checksums of the ACL, the IPv4 label table and the trie
        against zlib values from a case file, two walks in a row equal, a
        double error in a shadow trie node reported
+   * - ``log_rec``
+     - ``wg_log_rec``
+     - large, small and formal builds side by side against a cycle model of
+       the log rules: record fields of every cause, event-cycle times,
+       decisions first and the round-robin order of the other sources,
+       events of many ports in one cycle, an event meeting a pending one,
+       a full FIFO, ``ENABLE`` toggling
+   * - ``log_master``
+     - ``wg_log_master``, ``wg_host_log``
+     - against a memory model with random backpressure on AW and W and
+       random response delay: burst form, address and content of every
+       record, the head and tail handshake of software, ring full at
+       ``LOG_SIZE - 1`` records, 16 records kept at a full FIFO, a beat in
+       every cycle of a ready slave, an error response with four writes
+       outstanding (head kept, 4 drops, ``BUSERR``, resume at the head),
+       reset with bursts outstanding, ``LOG_STATUS`` and ``LOG_OVF``
    * - ``policer``, ``policer_large``
      - ``wg_policer``
      - every outcome and host state read against a token-bucket model
@@ -306,7 +322,9 @@ Other cases are checked as follows, or are planned:
   uncorrectable rows before, at and after the winner.
 * ``top_repair`` is planned for the design-review findings listed in
   ``design_review.rst``.
-* ``top_log`` waits for the log unit, which is not built.
+* ``top_log`` is planned for records of every cause through ``wg_top``
+  with the memory model backpressuring the ring, and ``top_irq`` for every
+  interrupt cause on its own line.
 * The background sweep of the policers cannot be steered from the ports, so
   ``top_policer_rmw`` meets it only by chance. The model does not depend on
   the sweep, because refills at any times in between add up to the same
@@ -429,7 +447,12 @@ yet, so the list below is the plan.
   that exceeds, CAN check, reservation released by a close, saturating
   reservation after a repair, uncorrectable policer state, configuration
   and counter word;
-* full log FIFO, full ring, error response;
+* full log FIFO, full ring, an error response with several writes
+  outstanding, four writes outstanding, AW and W each stalled (the
+  ``WG_COVER`` points of ``wg_log_master``);
+* an event meeting a pending event of its source, events of several ports
+  in one cycle (``wg_log_rec``);
+* every interrupt cause raised on its own line;
 * W1C against a set, counter clear against an event, read and write of one
   register in one cycle, access in the open cycle, reset in mid-frame;
 * every parse flag, zero, one and two tags, zero to three IPv6 extension

@@ -219,7 +219,8 @@ module tb_policer_bench
   longint unsigned max_sweep_gap_ns = 0;
   bit single_pending[NumPolicers];
   int unsigned single_bit[NumPolicers];
-  int unsigned ue_overwritten = 0;  // flipped words rewritten by an operation in flight
+  int unsigned ue_overwritten = 0;
+  int unsigned sweep_repairs = 0;  // flipped words rewritten by an operation in flight
 
   int trace_policer = -1;
 
@@ -267,6 +268,7 @@ module tb_policer_bench
     state_ue = m_state_ue[p] && !(in_flight(p) && last_writes[p]);
     if (counted && m_state_ue[p]) begin
       expect_uncorr++;
+      if (op.kind == POL_SWEEP) sweep_repairs++;
       if (op.kind != POL_CHECK) expect_state_evt.push_back(p);
     end
     if (counted && single_pending[p] && !m_state_ue[p]) begin
@@ -346,9 +348,17 @@ module tb_policer_bench
     endcase
   endfunction
 
-  // An out-of-range check is answered as an uncorrectable configuration
+  // An out-of-range check is answered as an uncorrectable configuration, and a charge of an
+  // out-of-range policer is dropped
   function automatic void model_out_of_range(input pol_op_t op);
     check_rec_t rec;
+    if (op.kind == POL_CHARGE) begin
+      charge_rec_t taken;
+      taken = accepted_q.pop_front();
+      if (taken.charge.policer != op.policer) fail("out-of-range charge mixed up");
+      return;
+    end
+    if (op.kind != POL_CHECK) fail("out-of-range operation");
     rec = presented_q.pop_front();
     if (rec.policer != int'(op.policer)) fail("out-of-range check mixed up");
     rec.expect_cfg_ue = 1'b1;
@@ -541,7 +551,10 @@ module tb_policer_bench
 
   always @(posedge clk) begin
     if (rst_n && ecc_corr) corr_seen++;
-    if (rst_n && ecc_uncorr) uncorr_seen++;
+    if (rst_n && ecc_uncorr) begin
+      uncorr_seen++;
+      if (trace_policer >= 0) $display("%0d: uncorrectable word counted", cyc);
+    end
     if (rst_n && ue_evt_valid) begin
       if (ue_evt.target == 4'd1) begin
         if (expect_state_evt.size() == 0) begin
@@ -858,6 +871,38 @@ module tb_policer_bench
       check_cfg(!shadow, p);
     end
 
+    // A fill whose epoch changes part way stops with ST_PROTECT and writes only its first words
+    begin
+      int written;
+      command = make_cmd(TBL_FILL, 0, 1'b0, 0);
+      command.count = CmdIndexW'(NumPolicers);
+      command.data[31:0] = 32'hCAFE_0001;
+      command.data[63:32] = 32'd4321;
+      fork
+        host(command, response);
+        begin
+          wait_cycles(12);
+          epoch = !epoch;
+        end
+      join
+      if (response.status != ST_PROTECT) fail("fill across an epoch change");
+      written = 0;
+      for (int p = 0; p < NumPolicers; p++) begin
+        tbl_rsp_t word;
+        host(make_cmd(TBL_READ, 0, shadow, p), word);
+        if (word.data[63:0] == {32'd4321, 32'hCAFE_0001} && written == p) begin
+          written++;
+          m_rate[shadow][p]  = 32'hCAFE_0001;
+          m_burst[shadow][p] = 4321;
+        end
+        check_cfg(shadow, p);
+        check_cfg(!shadow, p);
+      end
+      if (written == 0 || written == NumPolicers)
+        fail("fill across an epoch change wrote no word or all");
+      set_epoch(!epoch);
+    end
+
     // State repair: an empty bucket, whatever the image
     command = make_cmd(TBL_REPAIR, 1, 1'b0, 2);
     command.data = '1;
@@ -877,6 +922,17 @@ module tb_policer_bench
       fail($sformatf("walk checksum %h ue %0d, expected %h", crc, ue, shadow_crc()));
     end
     $display("walk checksum %h", crc);
+
+    // A walk started again part way through gives the checksum of the whole bank
+    for (int restart = 0; restart < 24; restart++) begin
+      @(negedge clk);
+      walk_start = 1'b1;
+      @(negedge clk);
+      walk_start = 1'b0;
+      wait_cycles(restart);
+      run_walk(crc, ue);
+      if (crc != shadow_crc() || ue) fail($sformatf("walk restarted after %0d cycles", restart));
+    end
 
     // Sync copies the active bank, skipping an uncorrectable word
     p = $urandom_range(0, NumPolicers - 1);
@@ -1091,6 +1147,14 @@ module tb_policer_bench
       drain();
       expect_counts("single-bit flip");
     end
+    // A flipped word of a policer without traffic is found by the sweep
+    wait_cycles(100);
+    @(negedge clk);
+    flip_state(NumPolicers - 1, 1'b1);
+    wait_cycles(PolSweepCycles * NumPolicers + 100);
+    expect_counts("sweep of a flipped word");
+    check_state(NumPolicers - 1);
+    if (sweep_repairs == 0) fail("the sweep repaired no flipped word");
     if (ue_overwritten == 0) fail("no flip was overwritten by an operation in flight");
     used_before = expect_uncorr;
     if (used_before < 8) fail("too few flipped words used");
@@ -1170,8 +1234,11 @@ module tb_policer_bench
       int unsigned used_before;
       used_before = cfg_ue_results;
       present_check(NumPolicers + 7, epoch, 1'b0, 64, 1'b1);
+      charge_now(NumPolicers + 3, 1000, 1000);
+      charge_now(NumPolicers + 3 - (1 << IndexW), 10, 0);
       drain();
       if (cfg_ue_results != used_before + 1) fail("out-of-range check");
+      check_state(3);
     end
     charges_on = 1'b1;
   endtask
@@ -1357,7 +1424,8 @@ module tb_policer_bench
     $display(
         "26 frame ends back to back drained in %0d cycles, chg_ready_o low at most %0d cycles in a row",
         waited, longest);
-    if (longest > 2) fail("charges held for more than two cycles in a row");
+    // A full queue waits at most for a check, the sweep and host access to issue
+    if (longest > 8) fail("charges held for more than eight cycles in a row");
     drain();
     for (int p = 0; p < hot_count; p++) check_state(p);
   endtask

@@ -69,8 +69,11 @@ hand-written SystemVerilog, targeting ASAP7.
 - Token-bucket policers checked in the lookup pipeline, charged with each
   Ethernet frame's end or closed by the next header or a timeout, and 64-bit
   packet and byte counters per ACL rule.
+- Event log of deny-with-log, safe, overrun and lost-header records, written
+  as 32-byte records to a host ring by a 128-bit AXI4 master with up to four
+  writes outstanding, with overflow counting.
 
-The log master and the repair of tables 0-6 are not built yet. These and other open points are listed in
+The repair of tables 0-6 is not built yet. These and other open points are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
