@@ -417,6 +417,10 @@ Release line
    * - ``wr_valid_i``, ``wr_i`` (``release_wr_t``)
      - in
      - result of a lookup, written into its entry
+   * - ``wr_taken_o``
+     - out
+     - the result of this cycle was stored; a late or stale one is not,
+       and the log makes no record for it
    * - ``epoch_i``, ``globals_i[2]`` (``globals_t``)
      - in
      - active epoch and per-epoch globals for overrun decisions
@@ -547,7 +551,7 @@ Host port
      - role
    * - ``wg_host_regs``
      - AXI4-Lite slave, address decode, access types and SLVERR rules,
-       tear-free 64-bit access, epoch, timebase, log and control registers,
+       tear-free 64-bit access, epoch, timebase and control registers,
        write hold in DRAIN
    * - ``wg_host_cmd``
      - ``CMD_*`` registers, one table command at a time, the lock check,
@@ -560,8 +564,34 @@ Host port
        and stores the result
    * - ``wg_host_counters``
      - saturating event counters per port and per table
+   * - ``wg_host_log``
+     - ``LOG_*`` registers, ``LOG_OVF`` and the three log interrupts
    * - ``wg_irq``
      - interrupt status, enable and the level lines
+
+Every interrupt cause has a source of its own, and none is merged with
+another:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - source
+   * - ``IRQ_ACTIVATED``, ``IRQ_ARM_REJECT``
+     - ``activated_o`` and ``reject_o`` of ``wg_epoch_ctrl``
+   * - ``IRQ_ECC_CORR``, ``IRQ_ECC_UNCORR``
+     - the OR of the tables' ``ecc_corr_o`` and ``ecc_uncorr_o``
+   * - ``IRQ_LOG_PEND``
+     - level, ``LOG_HEAD`` not equal to ``LOG_TAIL``, from ``wg_host_log``
+   * - ``IRQ_LOG_OVF``, ``IRQ_LOG_BUSERR``
+     - the summed drops and the stopping error response, from
+       ``wg_host_log``
+   * - ``IRQ_DEC_FAULT``
+     - the OR of the release line's ``overrun_o`` and ``lost_o``
+   * - ``IRQ_CMD_DONE``
+     - command response, test result or the end of SYNC
+   * - ``IRQ_TIMER``
+     - level, the timebase compare
 
 Policers, frame ends and rule counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -608,6 +638,56 @@ operations on one policer, so no operation is dropped or waits on another.
        ``init_done_o``, ``ecc_corr_o``, ``ecc_uncorr_o`` and
        ``ue_evt_valid_o``, ``ue_evt_o`` (``ue_loc_t``)
 
+The pipeline (``wg_policer_pipe``) reads the configuration word (address
+``{view, policer}``) and the 160-bit state word of an operation in the same
+cycle s0 and writes the state word back in s9. An operation issues only
+when no other issued in the cycle before and none in the cycle nine earlier,
+so the state RAM's one port serves both the read and the write, and two
+operations of one policer are always at least two cycles apart. That
+leaves two cycles for the token loop of s7 and s8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - s0
+     - both RAMs read
+   * - s1
+     - last update and error state of the youngest older operation of the
+       same policer still in flight (s3 to s9) selected
+   * - s2
+     - words corrected; flags (writes, empty bucket, refill) fixed; capped
+       elapsed time from a 32-bit subtract and high-word compares
+   * - s3 to s6
+     - rate x elapsed as four partial products (16 x 16 and 16 x 9 bits)
+       summed over three stages
+   * - s7
+     - low token word plus product; the high word and its differences from
+       the burst, the reservation and the byte count, without the carry
+   * - s8
+     - carry added; burst limit, admit, byte and reservation updates
+   * - s9
+     - state word written; check outcome and host reply handed on
+   * - s1 to s7
+     - a stage takes the bucket of an operation of the same policer that
+       writes in this cycle, because it read the RAM before that write
+
+A check is held from t0 + 36 and issues in t0 + 38, or in t0 + 39 when a
+state write takes t0 + 38. Its s8 therefore falls after the commit of
+t0 + 45, which is registered, and the outcome is held until t0 + 50. No
+other operation issues while a check waits. Charges and closes enter a
+FIFO of 8 and issue when nothing of higher priority does (check, host state
+access, sweep). The sweep refills one policer every 64 cycles, which covers
+256 policers in 41 us, far inside 2^20 ns. In the ``policer`` unit test a
+burst of 26 charges in consecutive cycles drains in 56 cycles, with
+``chg_ready_o`` low for at most three cycles in a row.
+
+``wg_policer_maint`` writes the boot image, then serves host commands, SYNC,
+the checksum walk and scrub of both configuration banks, one word at a time
+in cycles without a pipeline read. Host state reads and repairs go through
+the pipeline.
+
 ``wg_frame_end`` keeps the open-header flag of every Ethernet port and one
 record per release entry. A record learns its outcome from the decision
 (``decision_t``) written beside its release entry, or learns that it has
@@ -615,6 +695,16 @@ none from an overrun, and its end from a frame end, the next header or the
 timeout. Once both are known it sends one charge or close to the policer
 and one update to the rule counters, each through a round-robin arbiter
 over the ports.
+
+A record waits in place until its sends are taken. A header that takes a
+release entry whose record still has a send pending moves that send to a
+one-entry spill register of its port first. Because the overrun pulse of a
+port does not name its entry, the unit follows each port's release head
+from ``release_i``. A charged decision that matches no waiting record (its
+entry overran, or the decision came in its due cycle) gives its reservation
+back through a close from a shared register, which the charge arbiter
+serves as one more source. Both arbiters register their output, so a send
+leaves at least one cycle after the event that completes its record.
 
 .. list-table::
    :header-rows: 1
@@ -635,9 +725,9 @@ over the ports.
    * - ``dec_valid_i``, ``dec_i`` (``decision_t``)
      - in
      - outcome of a traffic lookup in t0 + 52
-   * - ``overrun_i[NumEth]``
+   * - ``release_i[NumEth]``, ``overrun_i[NumEth]``
      - in
-     - the entry's due cycle passed without a result
+     - a descriptor leaves (``desc_valid_o``), and it is an overrun
    * - ``chg_valid_o``, ``chg_ready_i``, ``chg_o`` (``pol_charge_t``)
      - out
      - to the policer
@@ -654,10 +744,52 @@ decision in t0 + 52 (at most one a slot) and are always taken. Ethernet
 updates come from ``wg_frame_end`` through ``cnt_valid_i``, ``cnt_ready_o``
 and ``cnt_i``. Host commands use the command port of table 8.
 
+The word is ``{invalid, bytes, packets}``, 129 bits. An item is issued in
+cycle s, its RAM read is in s, its new word is formed in s + 2 and written
+in s + 3. The single port writes in that last stage, so no read is issued
+in a cycle with a write. The new word is formed from the words of the two
+items ahead when they hold the same counter, because its read missed their
+writes. Issue order is the buffered CAN update, the Ethernet update, the
+command's next item, then scrub, which reads one word every 16 cycles while
+``SCRUB_EN`` is set and writes back only a corrected or uncorrectable word.
+A ``TBL_FILL`` issues one write item a cycle. ``TBL_SYNC`` from the epoch
+controller is answered at once, as the counters have no view.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``dec_valid_i``, ``dec_i`` (``decision_t``)
+     - in
+     - decision of t0 + 52; the top passes it only when the release line
+       took the result (``wr_taken_o``), so a late CAN decision counts
+       nothing
+   * - ``cnt_valid_i``, ``cnt_ready_o``, ``cnt_i`` (``cnt_update_t``)
+     - in/out
+     - Ethernet update from ``wg_frame_end``
+   * - command port, table 8
+     - in/out
+     - as every table, with ``scrub_en_i``, ``init_done_o``, ``ecc_corr_o``,
+       ``ecc_uncorr_o`` and ``ue_evt_valid_o``, ``ue_evt_o`` (``ue_loc_t``)
+
 Lookup control takes ``max_frame_i`` for the reservation of a frame without
-a length hint and drives ``pol_chk_valid_o`` and ``pol_chk_o``. Resolve takes
-``pol_res_valid_i`` and ``pol_res_i``, drives ``pol_commit_o`` and, beside
-its release write, ``dec_valid_o`` and ``dec_o``.
+a length hint and drives ``pol_chk_valid_o`` and ``pol_chk_o``. It skips the
+check of an action whose policer index is beyond the build's pool. With the
+context in t0 + 44 it also gives ``ctx_key_o``, the ACL key rebuilt from the
+context's request and labels.
+
+Resolve takes the check itself (``pol_chk_valid_i``, ``pol_chk_i``) to keep
+the reservation that the policer added, ``ctx_key_i``, ``pol_res_valid_i``
+and ``pol_res_i``. It drives ``pol_commit_o`` and, beside its release write,
+``dec_valid_o`` and ``dec_o``. Lookups are a slot apart and resolve spans 8
+cycles, so the decision is held in one register while a valid bit shifts to
+the write offset. The policer outcome is merged into that register in
+t0 + 50. ``decision_t.policer`` and ``reserve`` are 0 unless ``charged``.
+
+``wg_release`` also drives ``wr_taken_o``, high when a result write finds
+its entry before due.
 
 Log
 ~~~
@@ -665,10 +797,106 @@ Log
 The log turns decisions, overruns, lost headers and uncorrectable words
 found outside lookups into 32-byte records (``log_record_t``), queues them
 in a FIFO of 16 and writes them to the host ring through the AXI4 master.
-Every table reports an uncorrectable word found by scrub, a walk or a
-command on ``ue_evt_valid_o`` and ``ue_evt_o`` (``ue_loc_t``). Several
-ports can report an overrun or a lost header in one cycle, so each port
-holds its own pending event until the record builder takes it.
+It has three units. ``wg_log_rec`` builds the records, ``wg_log_master``
+holds the FIFO, the ring pointers and the AXI4 channels, and
+``wg_host_log`` holds the ``LOG_*`` registers inside the host port. Nothing
+in the log can stall a lookup, a release or a host access. A record that
+finds no room is dropped and counted.
+
+Several ports can report an overrun or a lost header in one cycle, so the
+builder keeps one pending event per source: one for the decision, one
+overrun and one lost header per port and one uncorrectable word per table,
+each with the time of its event cycle. Every cycle it chooses one. The
+decision comes first, and because decisions arrive at most once a slot it
+never waits more than one cycle. The other sources are served round-robin
+through a thermometer mask that holds the sources above the last one
+chosen. The chosen payload is merged with an AND-OR tree into the output
+register, which keeps the 61-source choice of the large build inside one
+cycle. An event that meets its own source still pending is dropped.
+
+.. list-table:: ``wg_log_rec``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``enable_i``, ``time_i[63:0]``
+     - in
+     - ``LOG_CTRL.ENABLE`` and the timebase in ns
+   * - ``dec_valid_i``, ``dec_i`` (``decision_t``)
+     - in
+     - decision of a traffic lookup in t0 + 52, from resolve
+   * - ``overrun_i[NumPorts]``, ``overrun_desc_i[NumPorts]`` (``desc_t``)
+     - in
+     - overrun pulse and descriptor of the release line at due
+   * - ``safe_action_i[2]`` (``action_t``)
+     - in
+     - safe action of each epoch, for the overrun record
+   * - ``lost_i[NumPorts]``
+     - in
+     - header lost at a full release queue
+   * - ``ue_evt_valid_i[NumTableIds]``, ``ue_evt_i[NumTableIds]`` (``ue_loc_t``)
+     - in
+     - uncorrectable word found by scrub, a walk or a command
+   * - ``rec_valid_o``, ``rec_ready_i``, ``rec_o`` (``log_record_t``)
+     - out/in
+     - one record a cycle; dropped when ready is low
+   * - ``drop_o[2 * NumPorts + NumTableIds + 1]``
+     - out
+     - registered drops: one bit per source that met a pending event, and
+       the top bit for a full FIFO
+
+The master takes a record from the FIFO when ``ENABLE`` is set, fewer than
+four writes are outstanding and no write of a failed run is still owed. A
+slot pointer runs ahead of the head by the number of outstanding writes, so
+the ring-full test is one compare of the pointer's successor with the tail,
+and the record's address (base plus 32 times the slot) is added when the
+record is taken. Four entries hold the outstanding records. Separate
+pointers feed the AW and W channels from them, and a third retires them as
+responses come back in order. Two beats per record and one take per cycle
+keep W busy in every cycle the slave is ready. After an error response the
+slot pointer returns to the head, and responses still owed only drop their
+records until the last one arrives.
+
+.. list-table:: ``wg_log_master``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``open_i``
+     - in
+     - ports open; ``bready`` follows it
+   * - ``rec_valid_i``, ``rec_ready_o``, ``rec_i``
+     - in/out
+     - records from the builder into the FIFO
+   * - ``enable_i``, ``base_i``, ``size_i``, ``tail_i``
+     - in
+     - ring registers
+   * - ``ring_clear_i``
+     - in
+     - a ``LOG_SIZE`` write, which sets the head and the slot pointer to 0
+   * - ``head_o``, ``outstanding_o``, ``level_o``
+     - out
+     - ``LOG_HEAD``, writes outstanding and FIFO level for ``LOG_STATUS``
+   * - ``buserr_o``
+     - out
+     - pulse on the error response that stops the engine
+   * - ``drop_o[2]``
+     - out
+     - registered drops: a full ring, and a response to a failed or
+       abandoned write
+   * - ``m_axi_*``
+     - in/out
+     - AXI4 write master
+
+``wg_host_log`` decodes the log words of the register file after its SLVERR
+checks. It clears ``ENABLE`` and sets ``BUSERR`` on ``buserr_i``, gives
+``RUN`` to the write check of ``LOG_BASE`` and ``LOG_SIZE``, and raises
+``IRQ_LOG_PEND`` (head not equal to tail), ``IRQ_LOG_OVF`` and
+``IRQ_LOG_BUSERR``. The drop bits of both units are summed in one cycle and
+added to the saturating ``LOG_OVF`` in the next, so a drop shows three
+cycles after it happened.
 
 Top level
 ---------

@@ -9,27 +9,18 @@ Features not built yet
 
    * - feature
      - reason
-   * - policers
-     - later in the build order. The ``police`` bit has no effect,
-       ``policer_exceed`` is never set, and a command to table 7 answers
-       SLVERR with ``ST_BAD_INDEX``
-   * - rule counters
-     - later in the build order. A command to table 8 answers SLVERR with
-       ``ST_BAD_INDEX``
-   * - frame-end handling and the open-header timeout
-     - they serve only policers and counters, which come first. Frame-end
-       pulses are ignored, ``FE_ORPHAN`` and ``FE_MISSING`` read 0, and
-       ``MAX_FRAME`` and ``HDR_TIMEOUT`` are stored only
-   * - log engine
-     - later in the build order. The AXI4 master stays idle and accepts
-       every response. The ``LOG`` registers are storage with their SLVERR
-       rules, ``LOG_HEAD``, ``LOG_STATUS`` and ``LOG_OVF`` read 0, and the
-       three log interrupts are never raised
-   * - repair
-     - the per-view poison flag that a repair needs is built in the hashed
-       tables only, and the host's repair command is refused. An
-       uncorrectable ACL row is replaced through the shadow bank and a flip.
-       An uncorrectable trie word stays until the next reset
+   * - uncorrectable-word log records
+     - the log takes ``ue_evt_valid`` and ``ue_evt`` of every table. The
+       hashed tables (ids 1-5) drive theirs, and the top level ties the
+       others to 0, so the ACL, the trie, the policers and the rule
+       counters make no record of cause 6 yet. The ECC counters and
+       interrupts are not affected
+   * - repair of tables 0-6
+     - the hashed tables (1-5) carry the per-view poison flag and take
+       ``TBL_REPAIR``, but the host refuses the repair command for tables
+       0-6. Policer state and rule counters have no view and take it. An
+       uncorrectable ACL row is replaced through the shadow bank and a
+       flip. An uncorrectable trie word stays until the next reset
 
 Departures from the specification or the requirements
 -----------------------------------------------------
@@ -45,8 +36,14 @@ Verification not run yet
    * - item
      - reason
    * - line and branch coverage
-     - it is measured once every unit runs at the top level, and the
-       policers, counters and log are not built yet
+     - it is measured once every unit runs at the top level
+   * - the log through ``wg_top``
+     - ``log_rec`` and ``log_master`` check the units against the log
+       rules, and the existing top-level tests keep ``ENABLE`` at 0. No
+       top-level test writes the ring yet
+   * - the formal build of the frame-end unit and the rule counters
+     - they are linted and elaborated in the large and small builds only,
+       like the other units, and have no proof yet
    * - formal proofs at the top level
      - the proofs cover the calendar, the release line, the epoch
        controller and the ACL scan as units. That every decision belongs
@@ -73,6 +70,11 @@ Design notes
        split point of about 600 lines of logic
      - the checksum walk and the kick engine's hook were added to them
        last. A split into command, walk and scrub parts is planned
+   * - the log builder holds a 64-bit time for each of its 61 sources in
+       the large build, about 3,900 flops
+     - the time of the event cycle is exact for every cause this way. A
+       shared time table indexed by event cycle would be smaller and is
+       the fallback if area is short
    * - three paths had little slack in synthesis: the safe descriptor from
        the epoch register through the release line to ``desc_o`` (about
        1,600 loads), the host write decode from the AXI4-Lite inputs, and
@@ -80,6 +82,17 @@ Design notes
      - all met 2.5 ns before placement (``make synth-units``). They are
        the first to check after placement, and registering the output of
        each is the planned fix if one fails
+   * - the frame-end unit keeps one spill register per port for the sends
+       of a record whose release entry is taken again before the policer
+       or the counters took them
+     - a second such record on one port before the first spill leaves
+       would need the policer to refuse charges for about a calendar
+       round. An assertion (``SpillFree_A``) watches for it, and nothing
+       recovers the send
+   * - a decision is matched to its frame by the 4-bit release handle
+     - a decision later than three reuses of its entry would match a newer
+       frame. Lookups are late by at most two calendar rounds, far less
+       than that
    * - SYNC and the write pass of a trie fill handle one word at a time,
        about 3 cycles a word, so a SYNC of the large trie takes about
        130,000 cycles

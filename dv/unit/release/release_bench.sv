@@ -23,7 +23,13 @@ module release_bench
   logic [NumPorts-1:0][HandleW-1:0] alloc_handle;
   logic wr_valid;
   release_wr_t wr;
+  logic wr_taken;
   logic epoch;
+  // The overrun descriptor takes the epoch of the cycle before due, and its globals one more
+  // cycle earlier
+  logic epoch_last;
+  globals_t [1:0] globals_last;
+  globals_t [1:0] globals_last2;
   globals_t [1:0] globals;
   logic [NumPorts-1:0] desc_valid;
   desc_t [NumPorts-1:0] desc;
@@ -41,6 +47,7 @@ module release_bench
       .alloc_handle_o(alloc_handle),
       .wr_valid_i(wr_valid),
       .wr_i(wr),
+      .wr_taken_o(wr_taken),
       .epoch_i(epoch),
       .globals_i(globals),
       .desc_valid_o(desc_valid),
@@ -252,7 +259,7 @@ module release_bench
     for (int unsigned p = 0; p < NumPorts; p++) begin
       if (entries[p].size() > 0 && entries[p][0].due == cycle) begin
         entry = entries[p].pop_front();
-        want  = entry.written ? entry.result : safe_decision(epoch, globals);
+        want  = entry.written ? entry.result : safe_decision(epoch_last, globals_last2);
         if (desc_valid[p] !== 1'b1)
           fail($sformatf("cycle %0d port %0d: no descriptor at due", cycle, p));
         if (desc[p] !== want) begin
@@ -307,6 +314,10 @@ module release_bench
       end
       if (!taken && wr_plan == PLAN_LATE) n_late++;
       if (!taken && wr_plan == PLAN_STALE) n_stale++;
+      if (wr_taken !== taken)
+        fail($sformatf("cycle %0d: wr_taken %b, model %b", cycle, wr_taken, taken));
+    end else if (wr_taken !== 1'b0) begin
+      fail($sformatf("cycle %0d: wr_taken without a write", cycle));
     end
 
     // Header completions
@@ -344,6 +355,9 @@ module release_bench
     epoch = 1'b0;
     globals[0] = random_globals();
     globals[1] = random_globals();
+    epoch_last = epoch;
+    globals_last = globals;
+    globals_last2 = globals;
     open_until = 0;
     closed_until = 0;
     n_desc = 0;
@@ -367,6 +381,9 @@ module release_bench
       drive(cycle);
       #1;
       step(cycle);
+      globals_last2 = globals_last;
+      globals_last = globals;
+      epoch_last = epoch;
       @(negedge clk);
     end
 

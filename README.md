@@ -68,9 +68,15 @@ hand-written SystemVerilog, targeting ASAP7.
   error response.
 - SECDED on every table RAM, with continuous scrub. RAMs over 4,096 bits map
   to ASAP7 fakeram macros.
+- Token-bucket policers checked in the lookup pipeline, charged with each
+  Ethernet frame's end or closed by the next header or a timeout, and 64-bit
+  packet and byte counters per ACL rule.
+- Event log of deny-with-log, safe, overrun and lost-header records, written
+  as 32-byte records to a host ring by a 128-bit AXI4 master with up to four
+  writes outstanding, with overflow counting.
 
-Policers, rule counters, frame-end charges and the log master are not
-built yet, and the host still refuses repairs. These and other open points are listed in
+The host still refuses repairs of tables 0-6, although the hashed tables
+take them. These and other open points are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
