@@ -117,8 +117,8 @@ Unit tests
        and scrub, uncorrectable words kept through scrub and SYNC, stash
        bits flipped through a force on its flops (a single-bit error
        corrected, counted and written back by scrub, a double-bit error
-       seen by lookups, reads, inserts and finds and kept through scrub and
-       SYNC), ``TBL_REPAIR`` with its poison mark through scrub, SYNC and
+       seen by lookups, reads, inserts and finds, kept through scrub and
+       SYNC and then repaired), ``TBL_REPAIR`` with its poison mark through scrub, SYNC and
        a flip, with shadow-view checksum walks (against the CRC-32 of
        ``wg_ref_pkg``) that cover the repaired entry before the flip and
        report the mark after it, uncorrectable-word reports of scrub, SYNC, reads and the

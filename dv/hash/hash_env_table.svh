@@ -234,12 +234,23 @@
 
     if (reports_of(RamSlots + entry) == 0) fail("the poisoned stash entry was never reported");
 
-    // Restore by hand
-    @(negedge clk);
-    put_stash(clean);
-    wait_cycles(8);
+    // Repair with the entry's own content. Every lookup reads the stash, so
+    // every lookup of the active view sees the mark until the flip.
+    send_repair(RamSlots + entry, image_key[RamSlots+entry], image_res[RamSlots+entry], used,
+                status);
+    if (status != ST_OK) fail($sformatf("stash repair: %s", status.name()));
     bad_slot.delete(RamSlots + entry);
+    ue_by_poison = 1'b1;
+    directed_lookup(other, epoch, 1'b0, '0, 1'b1);
+    directed_lookup(other, !epoch, 1'b0, '0, 1'b0);
+    if (used) directed_lookup(image_key[RamSlots+entry], !epoch, 1'b1, image_res[RamSlots+entry], 1'b0);
+    @(negedge clk);
+    epoch = !epoch;
+    if (used) directed_lookup(image_key[RamSlots+entry], epoch, 1'b1, image_res[RamSlots+entry], 1'b0);
+    directed_lookup(other, !epoch, 1'b0, '0, 1'b1);
     do_sync();
+    directed_lookup(other, !epoch, 1'b0, '0, 1'b0);
+    ue_by_poison = 1'b0;
     full_scan();
   endtask
 
