@@ -167,10 +167,11 @@ planned name is the one used in ``verification.rst``.
        the active view, so active lookups keep the safe action until a
        checked activation replaces it.
      - unit tests ``acl_scan`` (a repair of the active bank is refused and
-       writes nothing, a shadow repair lands at the flip) and ``trie``
-       (repair refused); the host refuses every repair command. The
-       per-view poison flag is not built, and no top-level test sends a
-       repair yet
+       writes nothing, a shadow repair lands at the flip) and ``trie`` (a
+       repaired word keeps ``ue`` in the active view and reaches lookups at
+       the flip, its mark ends with a later shadow write or SYNC, and a
+       repair of a good active word with new content is refused). No
+       top-level test sends a repair yet
    * - L4
      - The checksums left out the trie's packed entries. A wrong child
        pointer or result index in the shadow passed the walk and

@@ -1409,7 +1409,7 @@ Each table counts its ECC events as follows.
   stash has no code and counts nothing.
 * Trie: ``ECC_CORR`` counts the words that scrub writes back corrected.
   ``ECC_UNCORR`` counts the uncorrectable words read by scrub and by
-  lookups.
+  lookups. A word marked by a repair has a good code and is not counted.
 
 Tables
 ------
@@ -1658,7 +1658,55 @@ poisoned for the active view. Lookups of that view still read it as
 uncorrectable, so they keep the safe action until an activation replaces the
 view. The mark is cleared by the next write of the word in a later shadow
 view and by SYNC. For policer state, a repair sets an empty bucket (tokens
-0, reserved 0, last update now) whatever the image.
+0, reserved 0, last update now) whatever the image. A repair never changes
+what the active view decides.
+
+The ACL's banks are separate words, so its shadow bank already is the
+shadow content. An ACL repair is a write into the bank that ``CMD_VIEW``
+names, and that must be the shadow bank:
+
+* ``CMD_VIEW`` names the shadow bank: the word is written as by
+  ``TBL_WRITE``, good or uncorrectable, and the answer is ``ST_OK``.
+* ``CMD_VIEW`` names the active bank: ``ST_PROTECT``, nothing is written.
+
+An uncorrectable word of the active bank stays as it is, and it is its own
+mark. Scans of the active view keep the safe case until a flip makes the
+repaired shadow bank active. The old bank's word is then replaced by a
+write, a fill or SYNC, and until then a walk of that bank rejects the arm.
+
+A trie repair of a node, entry or result reads the word first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - word read
+     - outcome
+   * - uncorrectable, or marked for the active view
+     - the content and the shadow bit of the image are written, the active
+       bit is stored as 0 and the word is marked for the active view;
+       ``ST_OK``
+   * - good and not marked for the active view
+     - as ``TBL_WRITE``: ``ST_OK``, or ``ST_PROTECT`` with nothing written
+       when the item is in the active view and the content differs
+
+A repair of a good word without a mark never sets one, so the host cannot
+use it to turn an active route into a safe one. A trie root repair is a
+root write.
+
+A trie word marked for view ``v`` reads as uncorrectable to every lookup,
+walk and SYNC of view ``v``, although its code is good. Lookups tagged ``v``
+give ``ue`` without counting in ``ECC_UNCORR``, a walk of ``v`` as the
+shadow rejects the arm with reason uncorrectable word, and a SYNC while
+``v`` is active skips the word. ``TBL_READ`` answers ``ST_OK`` with the
+stored content and bits, and the mark is not part of the image. A write or
+fill of a word marked for the active view keeps the mark, and it may change
+the content because the stored active bit is 0. The mark of view ``v`` ends
+when bit ``v`` is next written, by a write, fill, repair or SYNC, which can
+only happen once ``v`` is the shadow. A repair made while view ``a`` is
+active therefore reaches lookups only through the checked activation: the
+walk reads the repaired content in the shadow view, the flip makes it
+active, and view ``a`` keeps its mark until the word is rewritten or synced.
+Reset clears every mark.
 
 Epoch sequence
 --------------

@@ -25,12 +25,11 @@ Features not built yet
        every response. The ``LOG`` registers are storage with their SLVERR
        rules, ``LOG_HEAD``, ``LOG_STATUS`` and ``LOG_OVF`` read 0, and the
        three log interrupts are never raised
-   * - repair
-     - the per-view poison flag that a repair needs is not built, so the
-       host's repair command is refused. An uncorrectable ACL row is
-       replaced through the shadow bank and a flip. An uncorrectable word
-       of a hashed table or the trie stays until the next reset, and an
-       insert whose buckets hold one answers ``ST_UE``
+   * - repair of the hashed tables
+     - the repair mark is built in the trie only, and the ACL needs none.
+       A hashed table answers a repair with ``ST_BAD_INDEX``, its
+       uncorrectable words stay until the next reset, and an insert whose
+       buckets hold one answers ``ST_UE``
 
 Departures from the specification or the requirements
 -----------------------------------------------------

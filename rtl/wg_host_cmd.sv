@@ -100,11 +100,10 @@ module wg_host_cmd
   tbl_rsp_t rsp_sel;
 
   assign table_built = 32'(table_q) < NumTables;
-  assign shadow = op_q inside {TBL_WRITE, TBL_FILL, TBL_INSERT, TBL_DELETE} &&
+  assign shadow = op_q inside {TBL_WRITE, TBL_FILL, TBL_INSERT, TBL_DELETE, TBL_REPAIR} &&
       32'(table_q) <= LastShadowTable;
 
   // Policers and rule counters have no unit yet, so their ids are refused like unlisted ones.
-  // A repair could rewrite a word of the active view, so it is refused for every table.
   always_comb begin
     listed = 1'b0;
     if (table_built) begin
@@ -113,6 +112,7 @@ module wg_host_cmd
         TBL_WRITE, TBL_FILL: listed = 32'(table_q) == TableAcl || 32'(table_q) == TableTrie;
         TBL_INSERT, TBL_DELETE, TBL_FIND:
         listed = 32'(table_q) >= TableFirstHash && 32'(table_q) <= TableLastHash;
+        TBL_REPAIR: listed = 32'(table_q) <= TableTrie;
         default: listed = 1'b0;
       endcase
     end

@@ -50,9 +50,10 @@ module wg_trie #(
   localparam int unsigned NumViews = 2;
   localparam int unsigned NumFamilies = 2;
   localparam int unsigned StrideSlots = 256;
-  localparam int unsigned NodeWordW = StrideSlots + EntryIdxW + NumViews;
-  localparam int unsigned EntryWordW = 2 + NodeIdxW + ResultIdxW + NumViews;
-  localparam int unsigned ResultWordW = RouteResW + NumViews;
+  localparam int unsigned MarkW = 2 * NumViews;  // membership and repair marks
+  localparam int unsigned NodeWordW = StrideSlots + EntryIdxW + MarkW;
+  localparam int unsigned EntryWordW = 2 + NodeIdxW + ResultIdxW + MarkW;
+  localparam int unsigned ResultWordW = RouteResW + MarkW;
 
   // ROOTS AND RESERVATIONS
 

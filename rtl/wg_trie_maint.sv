@@ -7,9 +7,10 @@ module wg_trie_maint #(
     localparam int unsigned    NumViews = 2,
     localparam int unsigned    NumFamilies = 2,
     localparam int unsigned    StrideSlots = 256,
-    localparam int unsigned    NodeWordW = StrideSlots + EntryIdxW + NumViews,
-    localparam int unsigned    EntryWordW = 2 + NodeIdxW + ResultIdxW + NumViews,
-    localparam int unsigned    ResultWordW = wg_pkg::RouteResW + NumViews
+    localparam int unsigned    MarkW = 2 * NumViews,
+    localparam int unsigned    NodeWordW = StrideSlots + EntryIdxW + MarkW,
+    localparam int unsigned    EntryWordW = 2 + NodeIdxW + ResultIdxW + MarkW,
+    localparam int unsigned    ResultWordW = wg_pkg::RouteResW + MarkW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -78,9 +79,9 @@ module wg_trie_maint #(
   localparam int unsigned NumResults = build_cfg(Build).trie_results;
   localparam int unsigned NumRams = 3;
   localparam int unsigned WordW = NodeWordW;
-  localparam int unsigned NodeContentW = NodeWordW - NumViews;
-  localparam int unsigned EntryContentW = EntryWordW - NumViews;
-  localparam int unsigned ResultContentW = ResultWordW - NumViews;
+  localparam int unsigned NodeContentW = NodeWordW - MarkW;
+  localparam int unsigned EntryContentW = EntryWordW - MarkW;
+  localparam int unsigned ResultContentW = ResultWordW - MarkW;
   localparam int unsigned SpanW = CmdIndexW + 1;
   localparam int unsigned PtrW = 16;  // pointer fields of the command data
 
@@ -106,7 +107,8 @@ module wg_trie_maint #(
     OP_FILL,
     OP_SYNC,
     OP_SCRUB,
-    OP_WALK
+    OP_WALK,
+    OP_REPAIR
   } op_e;
 
   typedef enum logic [2:0] {
@@ -144,13 +146,19 @@ module wg_trie_maint #(
     return word[content_width(ram)+:NumViews];
   endfunction
 
+  // Views whose lookups read the word as uncorrectable since a repair
+  function automatic logic [NumViews-1:0] word_repaired(ram_e ram, logic [WordW-1:0] word);
+    return word[content_width(ram)+NumViews+:NumViews];
+  endfunction
+
   function automatic logic [WordW-1:0] word_content(ram_e ram, logic [WordW-1:0] word);
     return word & ((WordW'(1) << content_width(ram)) - WordW'(1));
   endfunction
 
   function automatic logic [WordW-1:0] word_join(ram_e ram, logic [WordW-1:0] content,
-                                                 logic [NumViews-1:0] member);
-    return content | (WordW'(member) << content_width(ram));
+                                                 logic [NumViews-1:0] member,
+                                                 logic [NumViews-1:0] repaired);
+    return content | (WordW'({repaired, member}) << content_width(ram));
   endfunction
 
   // Stored content of a command's data
@@ -369,21 +377,37 @@ module wg_trie_maint #(
   // DECIDE ON READ DATA
 
   logic [NumViews-1:0] rmember;
+  logic [NumViews-1:0] rrepaired;
   logic active_view;
+  logic active_unknown;
   logic word_protected;
 
   assign rmember = word_member(sel_q, rword);
+  assign rrepaired = word_repaired(sel_q, rword);
   assign active_view = !shadow_q;
-  assign word_protected = rmember[active_view] && (word_content(sel_q, rword) != new_content_q);
+  assign active_unknown = rdouble || rrepaired[active_view];
+  assign word_protected = rmember[active_view] && !rrepaired[active_view] && (word_content(
+      sel_q, rword
+  ) != new_content_q);
 
+  // A write of the shadow bit ends the shadow view's own repair mark.
   logic [NumViews-1:0] fill_members;
   logic [NumViews-1:0] sync_members;
+  logic [NumViews-1:0] repair_members;
+  logic [NumViews-1:0] shadow_cleared;
+  logic [NumViews-1:0] active_marked;
 
   always_comb begin
     fill_members = rmember;
     fill_members[shadow_q] = new_shadow_q;
     sync_members = rmember;
     sync_members[shadow_q] = rmember[active_view];
+    repair_members = '0;
+    repair_members[shadow_q] = new_shadow_q;
+    shadow_cleared = rrepaired;
+    shadow_cleared[shadow_q] = 1'b0;
+    active_marked = '0;
+    active_marked[active_view] = 1'b1;
   end
 
   logic decide_write;
@@ -399,16 +423,28 @@ module wg_trie_maint #(
     case (op_q)
       OP_FILL: begin
         decide_write = !rdouble && !word_protected;
-        decide_wdata = word_join(sel_q, new_content_q, fill_members);
+        decide_wdata = word_join(sel_q, new_content_q, fill_members, shadow_cleared);
         if (rdouble) begin
           decide_status = ST_UE;
         end else if (word_protected) begin
           decide_status = ST_PROTECT;
         end
       end
+      // The active bit of a lost word is unknown, so it is stored clear and the
+      // active view keeps reading the word as uncorrectable.
+      OP_REPAIR: begin
+        decide_write = active_unknown || !word_protected;
+        decide_wdata = active_unknown ?
+            word_join(sel_q, new_content_q, repair_members, active_marked) :
+            word_join(sel_q, new_content_q, fill_members, shadow_cleared);
+        if (!decide_write) begin
+          decide_status = ST_PROTECT;
+        end
+      end
       OP_SYNC: begin
-        decide_write = !rdouble && (rmember[shadow_q] != rmember[active_view]);
-        decide_wdata = word_join(sel_q, word_content(sel_q, rword), sync_members);
+        decide_write = !active_unknown &&
+            ((rmember[shadow_q] != rmember[active_view]) || rrepaired[shadow_q]);
+        decide_wdata = word_join(sel_q, word_content(sel_q, rword), sync_members, shadow_cleared);
       end
       OP_SCRUB: decide_write = rsingle;
       default:  decide_write = 1'b0;
@@ -519,7 +555,7 @@ module wg_trie_maint #(
                   state_q <= SEQ_READ;
                 end
               end
-              TBL_WRITE, TBL_FILL: begin
+              TBL_WRITE, TBL_FILL, TBL_REPAIR: begin
                 if (cmd_i.op == TBL_FILL && cmd_i.count == '0 && cmd_ram != RAM_ROOT &&
                     cmd_index_ok) begin
                   rsp_valid_o <= 1'b1;
@@ -531,6 +567,9 @@ module wg_trie_maint #(
                   rsp_valid_o <= 1'b1;
                   root_node_q[{root_index, !epoch_i}] <= cmd_root_node;
                   root_valid_q[{root_index, !epoch_i}] <= cmd_i.data[RootValidPos];
+                end else if (cmd_i.op == TBL_REPAIR) begin
+                  op_q <= OP_REPAIR;
+                  state_q <= SEQ_READ;
                 end else begin
                   if (cmd_i.op == TBL_FILL) begin
                     last_q <= CmdIndexW'(cmd_end - SpanW'(1));
@@ -550,8 +589,6 @@ module wg_trie_maint #(
                 last_q <= CmdIndexW'(NumNodes - 1);
                 state_q <= SEQ_READ;
               end
-              // A repair would set membership bits while the word's active bit
-              // is unknown, so it is refused with the other unsupported ops.
               default: begin
                 rsp_valid_o  <= 1'b1;
                 rsp_o.status <= ST_BAD_INDEX;
@@ -713,6 +750,9 @@ module wg_trie_maint #(
         walk_word_ue = result_double_i;
       end
     endcase
+    if (word_repaired(walk_tag.sel, walk_word) [walk_shadow_q]) begin
+      walk_word_ue = 1'b1;
+    end
   end
 
   // A membership byte and then the content bytes, all zero for an item outside the view

@@ -7,23 +7,24 @@ module wg_trie_walk #(
     localparam int unsigned    NumViews = 2,
     localparam int unsigned    NumFamilies = 2,
     localparam int unsigned    StrideSlots = 256,
-    localparam int unsigned    NodeWordW = StrideSlots + EntryIdxW + NumViews,
-    localparam int unsigned    EntryWordW = 2 + NodeIdxW + ResultIdxW + NumViews,
-    localparam int unsigned    ResultWordW = wg_pkg::RouteResW + NumViews
+    localparam int unsigned    MarkW = 2 * NumViews,
+    localparam int unsigned    NodeWordW = StrideSlots + EntryIdxW + MarkW,
+    localparam int unsigned    EntryWordW = 2 + NodeIdxW + ResultIdxW + MarkW,
+    localparam int unsigned    ResultWordW = wg_pkg::RouteResW + MarkW
 ) (
     input logic clk_i,
     input logic rst_ni,
 
     // Lookup
-    input  logic                      start_i,
-    input  logic                      family_i,
+    input logic start_i,
+    input logic family_i,
     // verilator lint_off UNUSEDSIGNAL
-    input  logic              [127:0] addr_i,         // IPv6 walks only the top 64 bits
+    input logic [127:0] addr_i,  // IPv6 walks only the top 64 bits
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                      start_epoch_i,
-    output logic                      res_valid_o,
-    output wg_pkg::trie_res_t         res_o,
-    output logic                      ue_o,           // uncorrectable word on a walk
+    input logic start_epoch_i,
+    output logic res_valid_o,
+    output wg_pkg::trie_res_t res_o,
+    output logic ue_o,  // uncorrectable word on a walk, marks excluded
 
     // Roots, index family * NumViews + view
     input logic [NumFamilies*NumViews-1:0][NodeIdxW-1:0] root_node_i,
@@ -72,12 +73,14 @@ module wg_trie_walk #(
   // WORD LAYOUTS
 
   typedef struct packed {
+    logic [NumViews-1:0] repaired;
     logic [NumViews-1:0] member;
     logic [EntryIdxW-1:0] base;
     logic [StrideSlots-1:0] bitmap;
   } node_word_t;
 
   typedef struct packed {
+    logic [NumViews-1:0] repaired;
     logic [NumViews-1:0] member;
     logic [ResultIdxW-1:0] result;
     logic result_valid;
@@ -86,6 +89,7 @@ module wg_trie_walk #(
   } entry_word_t;
 
   typedef struct packed {
+    logic [NumViews-1:0] repaired;
     logic [NumViews-1:0] member;
     route_res_t route;
   } result_word_t;
@@ -154,9 +158,9 @@ module wg_trie_walk #(
       stage_a_out.live = root_valid_i[{stage_a_in.family, stage_a_in.tag}];
     end else if (stage_a_in.live) begin
       stage_a_out.live = 1'b0;
-      if (entry_double_i) begin
+      if (entry_double_i || entry_word.repaired[stage_a_in.tag]) begin
         stage_a_out.ue = 1'b1;
-        a_entry_ue = 1'b1;
+        a_entry_ue = entry_double_i;
       end else if (!entry_word.member[stage_a_in.tag]) begin
         stage_a_out.fault = 1'b1;
       end else begin
@@ -221,10 +225,10 @@ module wg_trie_walk #(
     stage_c_out = b_q;
     c_node_ue   = 1'b0;
     if (b_q.live) begin
-      if (node_double_i) begin
+      if (node_double_i || node_word.repaired[b_q.tag]) begin
         stage_c_out.ue = 1'b1;
         stage_c_out.live = 1'b0;
-        c_node_ue = 1'b1;
+        c_node_ue = node_double_i;
       end else if (!node_word.member[b_q.tag]) begin
         stage_c_out.fault = 1'b1;
         stage_c_out.live  = 1'b0;
@@ -283,9 +287,9 @@ module wg_trie_walk #(
     res_d.fault = t2_q.fault;
     res_d.ue = t2_q.ue;
     if (t2_read_q) begin
-      if (result_double_i) begin
+      if (result_double_i || result_word.repaired[t2_q.tag]) begin
         res_d.ue = 1'b1;
-        t2_result_ue = 1'b1;
+        t2_result_ue = result_double_i;
       end else if (!result_word.member[t2_q.tag]) begin
         res_d.fault = 1'b1;
       end else begin

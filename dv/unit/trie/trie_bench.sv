@@ -17,9 +17,9 @@ module trie_bench #(
   localparam int unsigned ResultMemberPos = 63;
   localparam int unsigned RootValidPos = 16;
   localparam int unsigned PtrW = 16;
-  localparam int unsigned NodeDataW = 256 + $clog2(NumEntries) + 2;
-  localparam int unsigned EntryDataW = 2 + $clog2(NumNodes) + $clog2(NumResults) + 2;
-  localparam int unsigned ResultDataW = RouteResW + 2;
+  localparam int unsigned NodeDataW = 256 + $clog2(NumEntries) + 4;
+  localparam int unsigned EntryDataW = 2 + $clog2(NumNodes) + $clog2(NumResults) + 4;
+  localparam int unsigned ResultDataW = RouteResW + 4;
   localparam int unsigned NodeCodeW = NodeDataW + wg_secded_pkg::secded_check_bits(NodeDataW);
   localparam int unsigned EntryCodeW = EntryDataW + wg_secded_pkg::secded_check_bits(EntryDataW);
   localparam int unsigned ResultCodeW = ResultDataW + wg_secded_pkg::secded_check_bits(ResultDataW);
@@ -461,13 +461,14 @@ module trie_bench #(
 
   // FAULT INJECTION
 
-  // Rerun the active lookups of the last case; poisoned ones expect ue.
-  task automatic rerun(input bit poison_all4, input bit poison_all6, input bit use_slots,
-                       input bit [255:0] poison_slots, input bit use_route,
-                       input route_res_t poison_route);
+  // Rerun the lookups of the last case in one view; poisoned ones expect ue.
+  task automatic rerun_view(input bit active, input bit poison_all4, input bit poison_all6,
+                            input bit use_slots, input bit [255:0] poison_slots,
+                            input bit use_route, input route_res_t poison_route);
     probe_t probe;
     foreach (active_probes[i]) begin
       probe = active_probes[i];
+      probe.active = active;
       if ((probe.family ? poison_all6 : poison_all4) ||
           (use_slots && !probe.family && poison_slots[probe.addr[31:24]]) ||
           (use_route && probe.hit && probe.route == poison_route)) begin
@@ -476,6 +477,28 @@ module trie_bench #(
         probe.ue = 1'b1;
       end
       probes.push_back(probe);
+    end
+    drain_lookups();
+  endtask
+
+  task automatic rerun(input bit poison_all4, input bit poison_all6, input bit use_slots,
+                       input bit [255:0] poison_slots, input bit use_route,
+                       input route_res_t poison_route);
+    rerun_view(1'b1, poison_all4, poison_all6, use_slots, poison_slots, use_route, poison_route);
+  endtask
+
+  // IPv6 lookups of the last case in one view, all ue or all faults at the root node
+  task automatic rerun_ipv6(input bit active, input bit ue);
+    probe_t probe;
+    foreach (active_probes[i]) begin
+      probe = active_probes[i];
+      if (probe.family) begin
+        probe.active = active;
+        probe.hit = 1'b0;
+        probe.fault = !ue;
+        probe.ue = ue;
+        probes.push_back(probe);
+      end
     end
     drain_lookups();
   endtask
@@ -504,13 +527,35 @@ module trie_bench #(
     endcase
   endfunction
 
-  // A repair is refused like an unsupported op and leaves the stored word as it was
+  // Command image with the membership bits of both views replaced
+  function automatic logic [CmdDataW-1:0] with_members(
+      input logic [3:0] target, input logic [CmdDataW-1:0] data, input bit view0, input bit view1);
+    logic [CmdDataW-1:0] image;
+    image = data;
+    image[member_pos(target)+:2] = {view1, view0};
+    return image;
+  endfunction
+
+  // A repair the table refuses leaves the stored word as it was
   task automatic expect_repair_refused(input logic [3:0] target, input int unsigned index,
                                        input logic [CmdDataW-1:0] data, input string what);
     logic [NodeCodeW-1:0] original;
     original = stored_word(target, index);
-    expect_status(make_cmd(TBL_REPAIR, target, index, data), ST_BAD_INDEX, what);
+    expect_status(make_cmd(TBL_REPAIR, target, index, data), ST_PROTECT, what);
     if (stored_word(target, index) !== original) fail($sformatf("%s wrote the word", what));
+  endtask
+
+  // A repaired word reads back with the image's shadow bit and a clear active bit
+  task automatic expect_read(input logic [3:0] target, input int unsigned index,
+                             input logic [CmdDataW-1:0] expected, input string what);
+    tbl_rsp_t response;
+    read_word(target, index, response);
+    if (response.status != ST_OK || response.data != expected) begin
+      fail(
+          $sformatf(
+          "%s: read status %0d data %h, expected %h", what, response.status, response.data, expected
+          ));
+    end
   endtask
 
   task automatic wait_scrub_pass();
@@ -522,15 +567,19 @@ module trie_bench #(
     int unsigned node6;
     int unsigned entries_of_slot[256];
     int unsigned result_index;
+    int unsigned other_index;
     int unsigned corr_before;
     int unsigned uncorr_before;
     int unsigned slot_entry;
     int unsigned ones;
+    int unsigned found;
+    bit active;
     tbl_rsp_t saved;
     tbl_rsp_t response;
     tbl_rsp_t roots[2];
     tbl_cmd_t request;
     logic [CmdDataW-1:0] data;
+    logic [CmdDataW-1:0] changed;
     bit [255:0] slots;
     route_res_t route;
     route_res_t none;
@@ -553,13 +602,19 @@ module trie_bench #(
 
     // Double error in a result word
     result_index = 0;
+    other_index = 0;
+    found = 0;
     foreach (result_routes[i]) begin
       foreach (active_probes[j]) begin
-        if (active_probes[j].hit && active_probes[j].route == result_routes[i]) begin
+        if (active_probes[j].hit && active_probes[j].route == result_routes[i] &&
+            (found == 0 || i != result_index)) begin
+          other_index  = result_index;
           result_index = i;
+          found++;
         end
       end
     end
+    if (found < 2) fail("the case hits fewer than two results");
     route = result_routes[result_index];
     read_word(TargetResult, result_index, saved);
     result_code = u_dut.u_result_ram.u_ram.mem[result_index];
@@ -578,15 +633,43 @@ module trie_bench #(
     if (u_dut.u_result_ram.u_ram.mem[result_index][3] == result_code[3]) begin
       fail("scrub rewrote an uncorrectable word");
     end
-    expect_repair_refused(TargetResult, result_index, saved.data, "repair of a poisoned result");
+
+    // Repair into the shadow view; the active view keeps ue and counts nothing
+    active = epoch;
+    data = active ? with_members(TargetResult, saved.data, 1'b1, 1'b0) :
+        with_members(TargetResult, saved.data, 1'b0, 1'b1);
+    expect_status(make_cmd(TBL_REPAIR, TargetResult, result_index, data), ST_OK,
+                  "repair of a poisoned result");
+    expect_read(TargetResult, result_index, data, "repaired result");
+    uncorr_before = uncorr_count;
+    rerun(0, 0, 0, '0, 1, route);
+    if (uncorr_count != uncorr_before) fail("a repaired result counted as uncorrectable");
+
+    // The active view's content cannot be repaired directly
+    read_word(TargetResult, other_index, response);
+    changed = response.data;
+    changed[0] = !changed[0];
+    expect_repair_refused(TargetResult, other_index, changed, "repair of a good active result");
+    expect_status(make_cmd(TBL_REPAIR, TargetResult, other_index, response.data), ST_OK,
+                  "repair of a good result with its own content");
     rerun(0, 0, 0, '0, 1, route);
 
-    // Test action: the testbench restores the stored word through the RAM model
-    u_dut.u_result_ram.u_ram.mem[result_index] = result_code;
-    expect_repair_refused(TargetResult, result_index, saved.data, "repair of a good result");
+    // Sync skips the repaired word, and the flip makes its content the active view's
+    expect_status(make_cmd(TBL_SYNC, TargetNode, 0, '0), ST_OK, "sync beside a repaired result");
+    expect_read(TargetResult, result_index, data, "repaired result after sync");
+    flip();
+    rerun(0, 0, 0, '0, 0, none);
+    rerun_view(1'b0, 0, 0, 0, '0, 1, route);
+
+    // A shadow write of the old active view ends its mark
+    data = with_members(TargetResult, saved.data, 1'b1, 1'b1);
+    expect_status(make_cmd(TBL_WRITE, TargetResult, result_index, data), ST_OK,
+                  "shadow write of a repaired result");
+    expect_read(TargetResult, result_index, data, "rewritten result");
+    rerun_view(1'b0, 0, 0, 0, '0, 0, none);
     rerun(0, 0, 0, '0, 0, none);
 
-    // Double error in an IPv4 root entry
+    // Double error in an IPv4 root entry, repaired and then cleared by sync
     read_word(TargetNode, node4, saved);
     ones = 0;
     for (int slot = 0; slot < 256; slot++) begin
@@ -598,16 +681,28 @@ module trie_bench #(
       slots[slot] = (entries_of_slot[slot] == slot_entry);
     end
     read_word(TargetEntry, slot_entry, saved);
+    if (saved.data[EntryMemberPos+:2] != 2'b11) fail("entry not in both views");
     entry_code = u_dut.u_entry_ram.u_ram.mem[slot_entry];
     u_dut.u_entry_ram.u_ram.mem[slot_entry][0] = !entry_code[0];
     u_dut.u_entry_ram.u_ram.mem[slot_entry][5] = !entry_code[5];
     rerun(0, 0, 1, slots, 0, none);
-    expect_repair_refused(TargetEntry, slot_entry, saved.data, "repair of a poisoned entry");
+    rerun_view(1'b0, 0, 0, 1, slots, 0, none);
+    active = epoch;
+    expect_status(make_cmd(TBL_REPAIR, TargetEntry, slot_entry, saved.data), ST_OK,
+                  "repair of a poisoned entry");
+    data = with_members(TargetEntry, saved.data, active, !active);
+    expect_read(TargetEntry, slot_entry, data, "repaired entry");
     rerun(0, 0, 1, slots, 0, none);
-    u_dut.u_entry_ram.u_ram.mem[slot_entry] = entry_code;  // test action, restore
+    rerun_view(1'b0, 0, 0, 0, '0, 0, none);
+    flip();
+    rerun(0, 0, 0, '0, 0, none);
+    rerun_view(1'b0, 0, 0, 1, slots, 0, none);
+    expect_status(make_cmd(TBL_SYNC, TargetNode, 0, '0), ST_OK, "sync over a repaired entry");
+    expect_read(TargetEntry, slot_entry, saved.data, "entry after sync");
+    rerun_view(1'b0, 0, 0, 0, '0, 0, none);
     rerun(0, 0, 0, '0, 0, none);
 
-    // Double error in the IPv6 root node
+    // Double error in the IPv6 root node; a repair and a later write keep the mark
     read_word(TargetNode, node6, saved);
     node_code = u_dut.u_node_ram.u_ram.mem[node6];
     u_dut.u_node_ram.u_ram.mem[node6][100] = !node_code[100];
@@ -619,12 +714,33 @@ module trie_bench #(
     if (u_dut.u_node_ram.u_ram.mem[node6][100] == node_code[100]) begin
       fail("sync rewrote an uncorrectable word");
     end
-    expect_repair_refused(TargetNode, node6, saved.data, "repair of a poisoned node");
+    active = epoch;
+    data = saved.data;
+    data[5] = !data[5];
+    expect_status(make_cmd(TBL_REPAIR, TargetNode, node6, data), ST_OK,
+                  "repair of a poisoned node");
     rerun(0, 1, 0, '0, 0, none);
+    expect_status(make_cmd(TBL_REPAIR, TargetNode, node6, saved.data), ST_OK,
+                  "second repair of a node");
+    expect_status(make_cmd(TBL_WRITE, TargetNode, node6, saved.data), ST_OK,
+                  "write of a repaired node");
+    expect_read(TargetNode, node6, with_members(TargetNode, saved.data, active, !active),
+                "rewritten node");
+    expect_status(make_cmd(TBL_SYNC, TargetNode, 0, '0), ST_OK, "sync beside a repaired node");
+    rerun(0, 1, 0, '0, 0, none);
+
+    // Sync ends a mark even where the marked view's bit already equals the active one
+    expect_status(make_cmd(TBL_REPAIR, TargetNode, node6, with_members(TargetNode, saved.data, 0, 0)
+                  ), ST_OK, "repair of a node out of the shadow view");
+    flip();
+    rerun_ipv6(1'b1, 1'b0);
+    rerun_ipv6(1'b0, 1'b1);
+    expect_status(make_cmd(TBL_SYNC, TargetNode, 0, '0), ST_OK, "sync over a repaired node");
+    rerun_ipv6(1'b0, 1'b0);
     u_dut.u_node_ram.u_ram.mem[node6] = node_code;  // test action, restore
     rerun(0, 0, 0, '0, 0, none);
 
-    // Roots have no repair either
+    // A root repair is a write of the shadow root
     for (int view = 0; view < 2; view++) begin
       request = make_cmd(TBL_READ, TargetRoot, 1, '0);
       request.view = 1'(view);
@@ -633,13 +749,18 @@ module trie_bench #(
     data = '0;
     data[PtrW-1:0] = PtrW'(node4);
     data[RootValidPos] = 1'b1;
-    expect_status(make_cmd(TBL_REPAIR, TargetRoot, 1, data), ST_BAD_INDEX, "repair of a root");
+    expect_status(make_cmd(TBL_REPAIR, TargetRoot, 1, data), ST_OK, "repair of a root");
     for (int view = 0; view < 2; view++) begin
       request = make_cmd(TBL_READ, TargetRoot, 1, '0);
       request.view = 1'(view);
       command(request, response);
-      if (response !== roots[view]) fail($sformatf("repair of a root changed view %0d", view));
+      if (view == epoch && response !== roots[view])
+        fail("repair of a root changed the active view");
+      if (view != epoch && response.data[RootValidPos:0] != data[RootValidPos:0]) begin
+        fail("repair of a root missed the shadow view");
+      end
     end
+    expect_status(make_cmd(TBL_WRITE, TargetRoot, 1, roots[!epoch].data), ST_OK, "root restore");
     $display("fault injection: %0d corrected and %0d uncorrectable pulses", corr_count,
              uncorr_count);
   endtask
