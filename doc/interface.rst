@@ -1411,6 +1411,17 @@ Each table counts its ECC events as follows.
   ``ECC_UNCORR`` counts the uncorrectable words read by scrub and by
   lookups. A word marked by a repair has a good code and is not counted.
 
+Every table also reports to the log each uncorrectable word that scrub, a
+walk or a command reads, with its target and index as in the command images.
+Lookups report nothing. A word is reported once for every such read, so
+scrub reports it once per pass until it is repaired.
+
+* ACL: the words read by scrub, the walk, ``TBL_READ`` and SYNC. Writes and
+  fills read nothing.
+* Trie: the words read by scrub, the walk and every command, the range
+  check of a write or fill included. A word that the walk reads as marked
+  for the shadow view is reported like an uncorrectable one.
+
 Tables
 ------
 

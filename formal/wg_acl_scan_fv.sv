@@ -81,26 +81,28 @@ module wg_acl_scan_fv
   wg_acl_scan #(
       .Build(Build)
   ) u_dut (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .epoch_i      (epoch_i),
-      .start_i      (start_i),
-      .key_i        (key_i),
-      .start_epoch_i(start_epoch_i),
-      .res_valid_o  (res_valid),
-      .res_o        (res),
-      .cmd_valid_i  (cmd_valid_i),
-      .cmd_ready_o  (cmd_ready),
-      .cmd_i        (cmd_i),
-      .rsp_valid_o  (rsp_valid),
-      .rsp_o        (rsp),
-      .walk_start_i (walk_start_i),
-      .walk_done_o  (walk_done),
-      .walk_crc_o   (),
-      .walk_ue_o    (),
-      .init_done_o  (init_done),
-      .ecc_corr_o   (),
-      .ecc_uncorr_o ()
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .epoch_i       (epoch_i),
+      .start_i       (start_i),
+      .key_i         (key_i),
+      .start_epoch_i (start_epoch_i),
+      .res_valid_o   (res_valid),
+      .res_o         (res),
+      .cmd_valid_i   (cmd_valid_i),
+      .cmd_ready_o   (cmd_ready),
+      .cmd_i         (cmd_i),
+      .rsp_valid_o   (rsp_valid),
+      .rsp_o         (rsp),
+      .walk_start_i  (walk_start_i),
+      .walk_done_o   (walk_done),
+      .walk_crc_o    (),
+      .walk_ue_o     (),
+      .ue_evt_valid_o(),
+      .ue_evt_o      (),
+      .init_done_o   (init_done),
+      .ecc_corr_o    (),
+      .ecc_uncorr_o  ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 

@@ -45,6 +45,9 @@ module wg_acl_maint
     output logic                                  walk_done_o,
     output logic     [     CrcW-1:0]              walk_crc_o,
     output logic                                  walk_ue_o,
+    // Uncorrectable word found outside lookups
+    output logic                                  ue_evt_valid_o,
+    output ue_loc_t                               ue_evt_o,
     // Status
     output logic                                  init_done_o,
     output logic                                  ecc_corr_o,
@@ -157,7 +160,7 @@ module wg_acl_maint
   typedef struct packed {
     logic valid;
     logic target;
-    logic [LaneW-1:0] lane;
+    logic [RuleIdxW-1:0] index;
   } walk_tag_t;
 
   logic walk_run_q;  // words left to issue
@@ -173,6 +176,7 @@ module wg_acl_maint
   logic walk_in_flight;
   logic walk_crc_busy;
   logic [LaneW-1:0] walk_lane;
+  logic [LaneW-1:0] walk_tag_lane;
   logic [8*RowBytes-1:0] walk_item;
   logic walk_item_ue;
 
@@ -182,8 +186,10 @@ module wg_acl_maint
 
   if (LaneBits > 0) begin : gen_walk_lane
     assign walk_lane = walk_index_q[LaneW-1:0];
+    assign walk_tag_lane = walk_tag.index[LaneW-1:0];
   end else begin : gen_walk_one_lane
     assign walk_lane = '0;
+    assign walk_tag_lane = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -204,7 +210,7 @@ module wg_acl_maint
       walk_ue_q <= 1'b0;
       walk_tag_q <= '0;
     end else begin
-      walk_tag_q[1] <= '{valid: walk_issue, target: walk_target_q, lane: walk_lane};
+      walk_tag_q[1] <= '{valid: walk_issue, target: walk_target_q, index: walk_index_q};
       for (int stage = 2; stage <= EccLat; stage++) begin
         walk_tag_q[stage] <= walk_tag_q[stage-1];
       end
@@ -231,8 +237,8 @@ module wg_acl_maint
     walk_item_ue = 1'b0;
     if (walk_tag.valid) begin
       if (walk_tag.target == TargetLane) begin
-        walk_item = (8 * RowBytes)'(lane_rdata_i[walk_tag.lane]);
-        walk_item_ue = lane_double_i[walk_tag.lane];
+        walk_item = (8 * RowBytes)'(lane_rdata_i[walk_tag_lane]);
+        walk_item_ue = lane_double_i[walk_tag_lane];
       end else begin
         walk_item = (8 * RowBytes)'(action_rdata_i[walk_bank_q]);
         walk_item_ue = action_double_i[walk_bank_q];
@@ -641,6 +647,30 @@ module wg_acl_maint
   assign action_addr_o = walk_issue ? walk_index_q : index_q;
   assign action_wdata_o = data_q[ActionW-1:0];
 
+  // UNCORRECTABLE WORD EVENTS
+  // The walk drains its reads before the sequencer reads again, so the two
+  // sources never report in one cycle.
+
+  logic seq_ue;
+  logic walk_evt;
+
+  assign seq_ue   = state_q == SEQ_DECIDE && double_q && op_q inside {OP_READ, OP_SYNC, OP_SCRUB};
+  assign walk_evt = walk_item_ue;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ue_evt_valid_o <= 1'b0;
+      ue_evt_o <= '0;
+    end else begin
+      ue_evt_valid_o <= seq_ue || walk_evt;
+      if (walk_evt) begin
+        ue_evt_o <= '{target: 4'(walk_tag.target), index: CmdIndexW'(walk_tag.index)};
+      end else if (seq_ue) begin
+        ue_evt_o <= '{target: 4'(target_q), index: CmdIndexW'(index_q)};
+      end
+    end
+  end
+
   // RESPONSE
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -670,6 +700,7 @@ module wg_acl_maint
   `WG_ASSERT(a_ops_after_init, state_q == SEQ_INIT |-> !cmd_pending_q)
   `WG_ASSERT(a_flags_exclusive, !(ecc_corr_o && ecc_uncorr_o))
   `WG_ASSERT(a_walk_reads_only, walk_issue |-> !access)
+  `WG_ASSERT(a_one_ue_source, !(seq_ue && walk_evt))
   `WG_ASSERT(a_walk_reads_shadow, walk_issue |-> walk_bank_q != epoch_i)
   `WG_ASSERT(a_scrub_enabled,
              state_q == SEQ_IDLE && !scrub_en_i |=> !(state_q == SEQ_READ && op_q == OP_SCRUB))

@@ -29,6 +29,9 @@ module wg_acl_scan
     output logic                walk_done_o,
     output logic     [CrcW-1:0] walk_crc_o,
     output logic                walk_ue_o,
+    // Uncorrectable word found outside lookups
+    output logic                ue_evt_valid_o,
+    output ue_loc_t             ue_evt_o,
     // Status
     output logic                init_done_o,
     output logic                ecc_corr_o,
@@ -318,6 +321,8 @@ module wg_acl_scan
       .walk_done_o    (walk_done_o),
       .walk_crc_o     (walk_crc_o),
       .walk_ue_o      (walk_ue_o),
+      .ue_evt_valid_o (ue_evt_valid_o),
+      .ue_evt_o       (ue_evt_o),
       .init_done_o    (init_done_o),
       .ecc_corr_o     (ecc_corr_o),
       .ecc_uncorr_o   (ecc_uncorr_o)

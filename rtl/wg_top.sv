@@ -280,30 +280,45 @@ module wg_top
   logic [NumTables-1:0][CrcW-1:0] walk_crc;
   logic [NumTables-1:0] walk_ue;
 
+  // Uncorrectable words found outside lookups, read only by the log engine, not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumTableIds-1:0] ue_evt_valid;
+  ue_loc_t [NumTableIds-1:0] ue_evt;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar table_id = 0; table_id < NumTableIds; table_id++) begin : g_ue_evt
+    if (table_id != TableAcl && table_id != TableTrie) begin : g_silent
+      assign ue_evt_valid[table_id] = 1'b0;
+      assign ue_evt[table_id] = '0;
+    end
+  end
+
   wg_acl_scan #(
       .Build(Build)
   ) u_acl (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .epoch_i      (epoch),
-      .start_i      (acl_start),
-      .key_i        (acl_key),
-      .start_epoch_i(acl_epoch),
-      .res_valid_o  (acl_res_valid),
-      .res_o        (acl_res),
-      .cmd_valid_i  (cmd_valid[TableAcl]),
-      .cmd_ready_o  (cmd_ready[TableAcl]),
-      .cmd_i        (cmd),
-      .rsp_valid_o  (rsp_valid[TableAcl]),
-      .rsp_o        (rsp[TableAcl]),
-      .scrub_en_i   (scrub_en),
-      .walk_start_i (walk_start),
-      .walk_done_o  (walk_done[TableAcl]),
-      .walk_crc_o   (walk_crc[TableAcl]),
-      .walk_ue_o    (walk_ue[TableAcl]),
-      .init_done_o  (init_done[TableAcl]),
-      .ecc_corr_o   (ecc_corr[TableAcl]),
-      .ecc_uncorr_o (ecc_uncorr[TableAcl])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .epoch_i       (epoch),
+      .start_i       (acl_start),
+      .key_i         (acl_key),
+      .start_epoch_i (acl_epoch),
+      .res_valid_o   (acl_res_valid),
+      .res_o         (acl_res),
+      .cmd_valid_i   (cmd_valid[TableAcl]),
+      .cmd_ready_o   (cmd_ready[TableAcl]),
+      .cmd_i         (cmd),
+      .rsp_valid_o   (rsp_valid[TableAcl]),
+      .rsp_o         (rsp[TableAcl]),
+      .scrub_en_i    (scrub_en),
+      .walk_start_i  (walk_start),
+      .walk_done_o   (walk_done[TableAcl]),
+      .walk_crc_o    (walk_crc[TableAcl]),
+      .walk_ue_o     (walk_ue[TableAcl]),
+      .ue_evt_valid_o(ue_evt_valid[TableAcl]),
+      .ue_evt_o      (ue_evt[TableAcl]),
+      .init_done_o   (init_done[TableAcl]),
+      .ecc_corr_o    (ecc_corr[TableAcl]),
+      .ecc_uncorr_o  (ecc_uncorr[TableAcl])
   );
 
   wg_hash_table #(
@@ -454,28 +469,30 @@ module wg_top
   wg_trie #(
       .Build(Build)
   ) u_trie (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .epoch_i      (epoch),
-      .start_i      (trie_start),
-      .family_i     (trie_family),
-      .addr_i       (trie_addr),
-      .start_epoch_i(trie_epoch),
-      .res_valid_o  (trie_res_valid),
-      .res_o        (trie_res),
-      .cmd_valid_i  (cmd_valid[TableTrie]),
-      .cmd_ready_o  (cmd_ready[TableTrie]),
-      .cmd_i        (cmd),
-      .rsp_valid_o  (rsp_valid[TableTrie]),
-      .rsp_o        (rsp[TableTrie]),
-      .scrub_en_i   (scrub_en),
-      .walk_start_i (walk_start),
-      .walk_done_o  (walk_done[TableTrie]),
-      .walk_crc_o   (walk_crc[TableTrie]),
-      .walk_ue_o    (walk_ue[TableTrie]),
-      .init_done_o  (init_done[TableTrie]),
-      .ecc_corr_o   (ecc_corr[TableTrie]),
-      .ecc_uncorr_o (ecc_uncorr[TableTrie])
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .epoch_i       (epoch),
+      .start_i       (trie_start),
+      .family_i      (trie_family),
+      .addr_i        (trie_addr),
+      .start_epoch_i (trie_epoch),
+      .res_valid_o   (trie_res_valid),
+      .res_o         (trie_res),
+      .cmd_valid_i   (cmd_valid[TableTrie]),
+      .cmd_ready_o   (cmd_ready[TableTrie]),
+      .cmd_i         (cmd),
+      .rsp_valid_o   (rsp_valid[TableTrie]),
+      .rsp_o         (rsp[TableTrie]),
+      .scrub_en_i    (scrub_en),
+      .walk_start_i  (walk_start),
+      .walk_done_o   (walk_done[TableTrie]),
+      .walk_crc_o    (walk_crc[TableTrie]),
+      .walk_ue_o     (walk_ue[TableTrie]),
+      .ue_evt_valid_o(ue_evt_valid[TableTrie]),
+      .ue_evt_o      (ue_evt[TableTrie]),
+      .init_done_o   (init_done[TableTrie]),
+      .ecc_corr_o    (ecc_corr[TableTrie]),
+      .ecc_uncorr_o  (ecc_uncorr[TableTrie])
   );
 
   // RESOLVE AND RELEASE

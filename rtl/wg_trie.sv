@@ -34,7 +34,11 @@ module wg_trie #(
     input  logic                    walk_start_i = 1'b0,
     output logic                    walk_done_o,
     output logic [wg_pkg::CrcW-1:0] walk_crc_o,
-    output logic                    walk_ue_o
+    output logic                    walk_ue_o,
+
+    // Uncorrectable word found outside lookups
+    output logic            ue_evt_valid_o,
+    output wg_pkg::ue_loc_t ue_evt_o
 );
 
   import wg_pkg::*;
@@ -176,7 +180,9 @@ module wg_trie #(
       .walk_start_i   (walk_start_i),
       .walk_done_o    (walk_done_o),
       .walk_crc_o     (walk_crc_o),
-      .walk_ue_o      (walk_ue_o)
+      .walk_ue_o      (walk_ue_o),
+      .ue_evt_valid_o (ue_evt_valid_o),
+      .ue_evt_o       (ue_evt_o)
   );
 
   assign ecc_uncorr_o = maint_uncorr || walk_ue;

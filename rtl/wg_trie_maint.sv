@@ -67,7 +67,11 @@ module wg_trie_maint #(
     input  logic                    walk_start_i,
     output logic                    walk_done_o,
     output logic [wg_pkg::CrcW-1:0] walk_crc_o,
-    output logic                    walk_ue_o
+    output logic                    walk_ue_o,
+
+    // Uncorrectable word found outside lookups
+    output logic            ue_evt_valid_o,
+    output wg_pkg::ue_loc_t ue_evt_o
 );
 
   import wg_pkg::*;
@@ -237,6 +241,7 @@ module wg_trie_maint #(
   logic [CmdIndexW-1:0] last_q;
   logic issued_all_q;
   logic [1:0] read_pipe_q;  // check reads in flight
+  logic [1:0][CmdIndexW-1:0] read_idx_q;
   logic check_ue_q;
   logic check_protect_q;
   tbl_status_e status_q;
@@ -265,6 +270,7 @@ module wg_trie_maint #(
   typedef struct packed {
     logic valid;
     ram_e sel;
+    logic [CmdIndexW-1:0] idx;
   } walk_tag_t;
 
   walk_tag_t [EccLat:1] walk_tag_q;
@@ -477,6 +483,7 @@ module wg_trie_maint #(
       last_q <= '0;
       issued_all_q <= 1'b0;
       read_pipe_q <= '0;
+      read_idx_q <= '0;
       check_ue_q <= 1'b0;
       check_protect_q <= 1'b0;
       status_q <= ST_OK;
@@ -500,6 +507,7 @@ module wg_trie_maint #(
       ecc_corr_o   <= 1'b0;
       ecc_uncorr_o <= 1'b0;
       read_pipe_q  <= {read_pipe_q[0], state_q == SEQ_CHECK && !issued_all_q && grant};
+      read_idx_q   <= {read_idx_q[0], idx_q};
 
       if (accept) begin
         pending_q <= 1'b1;
@@ -805,7 +813,7 @@ module wg_trie_maint #(
       walk_idx_q <= '0;
       walk_tag_q <= '0;
     end else begin
-      walk_tag_q[1] <= '{valid: walk_issue, sel: walk_sel_q};
+      walk_tag_q[1] <= '{valid: walk_issue, sel: walk_sel_q, idx: walk_idx_q};
       for (int stage = 2; stage <= EccLat; stage++) begin
         walk_tag_q[stage] <= walk_tag_q[stage-1];
       end
@@ -847,6 +855,34 @@ module wg_trie_maint #(
   assign walk_done_o = !walk_busy_q;
   assign walk_ue_o   = walk_ue_q;
 
+  // UNCORRECTABLE WORD EVENTS
+  // The walk holds the RAMs until its reads drain, so its words never meet a
+  // command's or a scrub's in one cycle.
+
+  logic seq_ue;
+  logic check_ue;
+  logic walk_evt;
+
+  assign seq_ue   = state_q == SEQ_DECIDE && rdouble;
+  assign check_ue = state_q == SEQ_CHECK && read_pipe_q[1] && rdouble;
+  assign walk_evt = walk_tag.valid && walk_word_ue;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ue_evt_valid_o <= 1'b0;
+      ue_evt_o <= '0;
+    end else begin
+      ue_evt_valid_o <= seq_ue || check_ue || walk_evt;
+      if (walk_evt) begin
+        ue_evt_o <= '{target: 4'(walk_tag.sel), index: walk_tag.idx};
+      end else if (check_ue) begin
+        ue_evt_o <= '{target: 4'(sel_q), index: read_idx_q[1]};
+      end else if (seq_ue) begin
+        ue_evt_o <= '{target: 4'(sel_q), index: idx_q};
+      end
+    end
+  end
+
   // ASSERTIONS
 
   logic command_busy;
@@ -864,6 +900,7 @@ module wg_trie_maint #(
   `WG_ASSERT(a_epoch_held, command_busy |-> (epoch_i == !shadow_q))
   `WG_ASSERT(a_walk_reads_only, state_q == SEQ_WALK |-> ram_we == '0)
   `WG_ASSERT(a_walk_one_source, !(walk_roots && walk_tag.valid))
+  `WG_ASSERT(a_one_ue_source, $onehot0({seq_ue, check_ue, walk_evt}))
   `WG_ASSERT(a_scrub_enabled,
              state_q == SEQ_IDLE && !scrub_en_i |=> !(state_q == SEQ_READ && op_q == OP_SCRUB))
 

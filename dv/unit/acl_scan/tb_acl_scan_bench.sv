@@ -43,26 +43,30 @@ module tb_acl_scan_bench
   logic init_done;
   logic ecc_corr;
   logic ecc_uncorr;
+  logic ue_evt_valid;
+  ue_loc_t ue_evt;
 
   wg_acl_scan #(
       .Build(Build)
   ) u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .epoch_i      (epoch),
-      .start_i      (start),
-      .key_i        (start_key),
-      .start_epoch_i(start_epoch),
-      .res_valid_o  (res_valid),
-      .res_o        (res),
-      .cmd_valid_i  (cmd_valid),
-      .cmd_ready_o  (cmd_ready),
-      .cmd_i        (cmd),
-      .rsp_valid_o  (rsp_valid),
-      .rsp_o        (rsp),
-      .init_done_o  (init_done),
-      .ecc_corr_o   (ecc_corr),
-      .ecc_uncorr_o (ecc_uncorr)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .epoch_i       (epoch),
+      .start_i       (start),
+      .key_i         (start_key),
+      .start_epoch_i (start_epoch),
+      .res_valid_o   (res_valid),
+      .res_o         (res),
+      .cmd_valid_i   (cmd_valid),
+      .cmd_ready_o   (cmd_ready),
+      .cmd_i         (cmd),
+      .rsp_valid_o   (rsp_valid),
+      .rsp_o         (rsp),
+      .init_done_o   (init_done),
+      .ecc_corr_o    (ecc_corr),
+      .ecc_uncorr_o  (ecc_uncorr),
+      .ue_evt_valid_o(ue_evt_valid),
+      .ue_evt_o      (ue_evt)
   );
 
   // FAILURE AND WATCHDOG
@@ -271,6 +275,24 @@ module tb_acl_scan_bench
     end
   end
 
+  // UNCORRECTABLE WORD EVENTS
+  // Every event must name a word that was given a double error before.
+
+  bit ever_ue[2][NumRules];
+  int unsigned ue_events[2][NumRules];
+
+  always @(posedge clk) begin
+    if (rst_n && ue_evt_valid) begin
+      if (ue_evt.target > 4'd1 || 32'(ue_evt.index) >= NumRules) begin
+        fail($sformatf("event names target %0d index %0d", ue_evt.target, ue_evt.index));
+      end else if (!ever_ue[ue_evt.target[0]][ue_evt.index]) begin
+        fail($sformatf("event names good word: target %0d index %0d", ue_evt.target, ue_evt.index));
+      end else begin
+        ue_events[ue_evt.target[0]][ue_evt.index]++;
+      end
+    end
+  end
+
   // COMMAND RESPONSE ACCOUNTING
 
   int outstanding = 0;
@@ -350,6 +372,7 @@ module tb_acl_scan_bench
     inject_bit[0] = bit0;
     inject_bit[1] = bit1;
     inject_two = two;
+    if (two) ever_ue[action][rule] = 1'b1;
     @(negedge clk);
     inject_lane   = 1'b0;
     inject_action = 1'b0;
@@ -672,6 +695,7 @@ module tb_acl_scan_bench
     int unsigned bit1;
     int unsigned corr_start;
     int unsigned uncorr_start;
+    int unsigned events_start;
     logic [LaneCodeW-1:0] lane_good;
     logic [LaneCodeW-1:0] lane_bad;
     logic [ActionCodeW-1:0] action_good;
@@ -705,7 +729,10 @@ module tb_acl_scan_bench
     m_ue[active][rule] = 1'b1;
     lane_bad = lane_peek[lane_of(rule)][lane_addr(active, rule)];
     uncorr_start = uncorr_count;
+    events_start = ue_events[0][rule];
     wait_until("an uncorrectable word", uncorr_count, uncorr_start + 2);
+    repeat (2) @(negedge clk);
+    if (ue_events[0][rule] < events_start + 2) fail("scrub did not report the word for the log");
     if (lane_peek[lane_of(rule)][lane_addr(active, rule)] !== lane_bad) begin
       fail("scrub rewrote an uncorrectable word");
     end
@@ -733,6 +760,7 @@ module tb_acl_scan_bench
     int unsigned bit1;
     int unsigned rule_bits[2];
     int unsigned action_bits[2];
+    int unsigned events_before[2];
     bit active;
     active = epoch;
     rule_ue = $urandom_range(0, NumRules - 1);
@@ -746,9 +774,14 @@ module tb_acl_scan_bench
     m_ue[active][rule_ue] = 1'b1;
     m_action_ue[active][action_ue] = 1'b1;
 
+    events_before = '{ue_events[0][rule_ue], ue_events[1][action_ue]};
     host(make_cmd(TBL_SYNC, 0, 1'b0, 0), response);
     if (response.status != ST_OK) begin
       fail($sformatf("sync status %0d", response.status));
+    end
+    if (ue_events[0][rule_ue] == events_before[0] || ue_events[1][action_ue] == events_before[1])
+    begin
+      fail("sync did not report its uncorrectable words");
     end
     for (int rule = 0; rule < NumRules; rule++) begin
       if (rule != rule_ue) begin

@@ -58,27 +58,33 @@ module trie_bench #(
   logic init_done;
   logic ecc_corr;
   logic ecc_uncorr;
+  logic scrub_en;
+  logic ue_evt_valid;
+  ue_loc_t ue_evt;
 
   wg_trie #(
       .Build(Build)
   ) u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .epoch_i      (epoch),
-      .start_i      (start),
-      .family_i     (family),
-      .addr_i       (addr),
-      .start_epoch_i(start_epoch),
-      .res_valid_o  (res_valid),
-      .res_o        (res),
-      .cmd_valid_i  (cmd_valid),
-      .cmd_ready_o  (cmd_ready),
-      .cmd_i        (cmd),
-      .rsp_valid_o  (rsp_valid),
-      .rsp_o        (rsp),
-      .init_done_o  (init_done),
-      .ecc_corr_o   (ecc_corr),
-      .ecc_uncorr_o (ecc_uncorr)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .epoch_i       (epoch),
+      .start_i       (start),
+      .family_i      (family),
+      .addr_i        (addr),
+      .start_epoch_i (start_epoch),
+      .res_valid_o   (res_valid),
+      .res_o         (res),
+      .cmd_valid_i   (cmd_valid),
+      .cmd_ready_o   (cmd_ready),
+      .cmd_i         (cmd),
+      .rsp_valid_o   (rsp_valid),
+      .rsp_o         (rsp),
+      .init_done_o   (init_done),
+      .ecc_corr_o    (ecc_corr),
+      .ecc_uncorr_o  (ecc_uncorr),
+      .scrub_en_i    (scrub_en),
+      .ue_evt_valid_o(ue_evt_valid),
+      .ue_evt_o      (ue_evt)
   );
 
   // CLOCK, WATCHDOG AND COUNTERS
@@ -109,10 +115,42 @@ module trie_bench #(
     end
   end
 
+  ue_loc_t ue_events[$];
+
   always @(negedge clk) begin
     if (rst_n && ecc_corr) corr_count++;
     if (rst_n && ecc_uncorr) uncorr_count++;
+    if (rst_n && ue_evt_valid) ue_events.push_back(ue_evt);
   end
+
+  // Events since the last check, within the given count and each naming the word
+  task automatic expect_events(input logic [3:0] target, input int unsigned index,
+                               input int unsigned least, input int unsigned most,
+                               input string what);
+    repeat (2) @(negedge clk);  // an event comes with the response at the latest
+    if (ue_events.size() < least || ue_events.size() > most) begin
+      fail($sformatf(
+           "%s: %0d uncorrectable word events, expected %0d to %0d",
+           what,
+           ue_events.size(),
+           least,
+           most
+           ));
+    end
+    foreach (ue_events[i]) begin
+      if (ue_events[i].target != target || ue_events[i].index != CmdIndexW'(index)) begin
+        fail($sformatf(
+             "%s: event names target %0d index %0d, expected %0d %0d",
+             what,
+             ue_events[i].target,
+             ue_events[i].index,
+             target,
+             index
+             ));
+      end
+    end
+    ue_events.delete();
+  endtask
 
   // LOOKUP DRIVER AND SCOREBOARD
 
@@ -618,18 +656,26 @@ module trie_bench #(
     route = result_routes[result_index];
     read_word(TargetResult, result_index, saved);
     result_code = u_dut.u_result_ram.u_ram.mem[result_index];
+    scrub_en = 1'b0;
+    repeat (SlotCycles) @(negedge clk);
+    ue_events.delete();
     u_dut.u_result_ram.u_ram.mem[result_index][3] = !result_code[3];
     u_dut.u_result_ram.u_ram.mem[result_index][20] = !result_code[20];
     uncorr_before = uncorr_count;
     rerun(0, 0, 0, '0, 1, route);
     if (uncorr_count == uncorr_before) fail("no uncorrectable pulse");
+    expect_events(TargetResult, result_index, 0, 0, "lookups over a poisoned result");
     read_word(TargetResult, result_index, response);
     if (response.status != ST_UE) fail("read of a poisoned result is not ST_UE");
+    expect_events(TargetResult, result_index, 1, 1, "read of a poisoned result");
     data = saved.data;
     data[ResultMemberPos] = 1'b0;
     expect_status(make_cmd(TBL_WRITE, TargetResult, result_index, data), ST_UE,
                   "write over a poisoned result");
+    expect_events(TargetResult, result_index, 1, 1, "write over a poisoned result");
+    scrub_en = 1'b1;
     wait_scrub_pass();
+    expect_events(TargetResult, result_index, 1, 8, "scrub of a poisoned result");
     if (u_dut.u_result_ram.u_ram.mem[result_index][3] == result_code[3]) begin
       fail("scrub rewrote an uncorrectable word");
     end
@@ -710,7 +756,12 @@ module trie_bench #(
     rerun(0, 1, 0, '0, 0, none);
     read_word(TargetNode, node6, response);
     if (response.status != ST_UE) fail("read of a poisoned node is not ST_UE");
+    scrub_en = 1'b0;
+    repeat (SlotCycles) @(negedge clk);
+    ue_events.delete();
     expect_status(make_cmd(TBL_SYNC, TargetNode, 0, '0), ST_OK, "sync beside a poisoned node");
+    expect_events(TargetNode, node6, 1, 1, "sync beside a poisoned node");
+    scrub_en = 1'b1;
     if (u_dut.u_node_ram.u_ram.mem[node6][100] == node_code[100]) begin
       fail("sync rewrote an uncorrectable word");
     end
@@ -896,6 +947,7 @@ module trie_bench #(
     probe_gap = 1'b1;
     rst_n = 1'b0;
     epoch = 1'b0;
+    scrub_en = 1'b1;
     cmd_valid = 1'b0;
     cmd = '0;
     repeat (3) @(posedge clk);

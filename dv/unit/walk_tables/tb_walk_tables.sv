@@ -37,30 +37,43 @@ module tb_walk_tables;
   logic [NumUnits-1:0][CrcW-1:0] walk_crc;
   logic [NumUnits-1:0] walk_ue;
   logic [NumUnits-1:0] init_done;
+  logic acl_ue_evt_valid;
+  logic trie_ue_evt_valid;
+  ue_loc_t trie_ue_evt;
+  ue_loc_t trie_ue_events[$];
+  int unsigned acl_ue_events = 0;
+  logic trie_scrub_en = 1'b1;
+
+  always @(negedge clk) begin
+    if (rst_n && trie_ue_evt_valid) trie_ue_events.push_back(trie_ue_evt);
+    if (rst_n && acl_ue_evt_valid) acl_ue_events++;
+  end
 
   wg_acl_scan #(
       .Build(Build)
   ) u_acl (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .epoch_i      (1'b0),
-      .start_i      (1'b0),
-      .key_i        ('0),
-      .start_epoch_i(1'b0),
-      .res_valid_o  (),
-      .res_o        (),
-      .cmd_valid_i  (cmd_valid[UnitAcl]),
-      .cmd_ready_o  (cmd_ready[UnitAcl]),
-      .cmd_i        (cmd),
-      .rsp_valid_o  (rsp_valid[UnitAcl]),
-      .rsp_o        (rsp[UnitAcl]),
-      .walk_start_i (walk_start),
-      .walk_done_o  (walk_done[UnitAcl]),
-      .walk_crc_o   (walk_crc[UnitAcl]),
-      .walk_ue_o    (walk_ue[UnitAcl]),
-      .init_done_o  (init_done[UnitAcl]),
-      .ecc_corr_o   (),
-      .ecc_uncorr_o ()
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .epoch_i       (1'b0),
+      .start_i       (1'b0),
+      .key_i         ('0),
+      .start_epoch_i (1'b0),
+      .res_valid_o   (),
+      .res_o         (),
+      .cmd_valid_i   (cmd_valid[UnitAcl]),
+      .cmd_ready_o   (cmd_ready[UnitAcl]),
+      .cmd_i         (cmd),
+      .rsp_valid_o   (rsp_valid[UnitAcl]),
+      .rsp_o         (rsp[UnitAcl]),
+      .walk_start_i  (walk_start),
+      .walk_done_o   (walk_done[UnitAcl]),
+      .walk_crc_o    (walk_crc[UnitAcl]),
+      .walk_ue_o     (walk_ue[UnitAcl]),
+      .ue_evt_valid_o(acl_ue_evt_valid),
+      .ue_evt_o      (),
+      .init_done_o   (init_done[UnitAcl]),
+      .ecc_corr_o    (),
+      .ecc_uncorr_o  ()
   );
 
   wg_hash_table #(
@@ -94,27 +107,30 @@ module tb_walk_tables;
   wg_trie #(
       .Build(Build)
   ) u_trie (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .epoch_i      (1'b0),
-      .start_i      (1'b0),
-      .family_i     (1'b0),
-      .addr_i       ('0),
-      .start_epoch_i(1'b0),
-      .res_valid_o  (),
-      .res_o        (),
-      .cmd_valid_i  (cmd_valid[UnitTrie]),
-      .cmd_ready_o  (cmd_ready[UnitTrie]),
-      .cmd_i        (cmd),
-      .rsp_valid_o  (rsp_valid[UnitTrie]),
-      .rsp_o        (rsp[UnitTrie]),
-      .init_done_o  (init_done[UnitTrie]),
-      .ecc_corr_o   (),
-      .ecc_uncorr_o (),
-      .walk_start_i (walk_start),
-      .walk_done_o  (walk_done[UnitTrie]),
-      .walk_crc_o   (walk_crc[UnitTrie]),
-      .walk_ue_o    (walk_ue[UnitTrie])
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .epoch_i       (1'b0),
+      .start_i       (1'b0),
+      .family_i      (1'b0),
+      .addr_i        ('0),
+      .start_epoch_i (1'b0),
+      .res_valid_o   (),
+      .res_o         (),
+      .cmd_valid_i   (cmd_valid[UnitTrie]),
+      .cmd_ready_o   (cmd_ready[UnitTrie]),
+      .cmd_i         (cmd),
+      .rsp_valid_o   (rsp_valid[UnitTrie]),
+      .rsp_o         (rsp[UnitTrie]),
+      .init_done_o   (init_done[UnitTrie]),
+      .ecc_corr_o    (),
+      .ecc_uncorr_o  (),
+      .walk_start_i  (walk_start),
+      .walk_done_o   (walk_done[UnitTrie]),
+      .walk_crc_o    (walk_crc[UnitTrie]),
+      .walk_ue_o     (walk_ue[UnitTrie]),
+      .scrub_en_i    (trie_scrub_en),
+      .ue_evt_valid_o(trie_ue_evt_valid),
+      .ue_evt_o      (trie_ue_evt)
   );
 
   int unsigned errors = 0;
@@ -206,7 +222,8 @@ module tb_walk_tables;
             command.index = CmdIndexW'(index);
             command.data = data;
             send(unit, command, status);
-            if (status != ST_OK) fail($sformatf("%s:%0d: status %0d", CaseFile, line_number, status));
+            if (status != ST_OK)
+              fail($sformatf("%s:%0d: status %0d", CaseFile, line_number, status));
           end
         end
       end else if (word == "exp") begin
@@ -234,18 +251,42 @@ module tb_walk_tables;
       $display("walk %0d took %0d cycles", pass, cycles);
       for (int unit = 0; unit < NumUnits; unit++) begin
         if (walk_crc[unit] != expected[unit] || walk_ue[unit]) begin
-          fail($sformatf("table %0d: walk checksum 0x%08h ue %0b, zlib gives 0x%08h",
-                         TableOf[unit], walk_crc[unit], walk_ue[unit], expected[unit]));
+          fail($sformatf(
+               "table %0d: walk checksum 0x%08h ue %0b, zlib gives 0x%08h",
+               TableOf[unit],
+               walk_crc[unit],
+               walk_ue[unit],
+               expected[unit]
+               ));
         end
       end
     end
 
-    // A double error in a shadow trie node is reported
+    // A double error in a shadow trie node is reported, by the walk alone
+    trie_scrub_en = 1'b0;
+    repeat (16) @(negedge clk);
     u_trie.u_node_ram.u_ram.mem[3][1] = !u_trie.u_node_ram.u_ram.mem[3][1];
     u_trie.u_node_ram.u_ram.mem[3][9] = !u_trie.u_node_ram.u_ram.mem[3][9];
     walk(cycles);
     if (!walk_ue[UnitTrie] || walk_ue[UnitAcl] || walk_ue[UnitLabel]) begin
       fail($sformatf("uncorrectable trie node: walk_ue %b", walk_ue));
+    end
+    @(negedge clk);
+    if (acl_ue_events != 0 || trie_ue_events.size() == 0) begin
+      fail($sformatf(
+           "uncorrectable trie node: %0d ACL and %0d trie events",
+           acl_ue_events,
+           trie_ue_events.size()
+           ));
+    end
+    foreach (trie_ue_events[i]) begin
+      if (trie_ue_events[i] != '{target: 4'd0, index: CmdIndexW'(3)}) begin
+        fail($sformatf(
+             "trie event names target %0d index %0d, expected node 3",
+             trie_ue_events[i].target,
+             trie_ue_events[i].index
+             ));
+      end
     end
 
     if (errors == 0) begin
