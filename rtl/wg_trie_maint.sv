@@ -1,4 +1,4 @@
-// Maintenance sequencer of the route trie: init, host commands, sync, checksum walk and scrub.
+// Maintenance sequencer of the route trie: init, host commands, sync and scrub.
 module wg_trie_maint #(
     parameter  wg_pkg::build_e Build = wg_pkg::BUILD_LARGE,
     localparam int unsigned    NodeIdxW = $clog2(wg_pkg::build_cfg(Build).trie_nodes),
@@ -89,15 +89,7 @@ module wg_trie_maint #(
   localparam int unsigned SpanW = CmdIndexW + 1;
   localparam int unsigned PtrW = 16;  // pointer fields of the command data
 
-  // Command data layout
-  localparam int unsigned NodeBasePos = 256;
-  localparam int unsigned NodeMemberPos = 272;
-  localparam int unsigned EntryChildPos = 1;
-  localparam int unsigned EntryResultValidPos = 17;
-  localparam int unsigned EntryResultPos = 18;
-  localparam int unsigned EntryMemberPos = 34;
-  localparam int unsigned ResultMemberPos = 63;
-  localparam int unsigned RootValidPos = 16;
+  localparam int unsigned RootValidPos = 16;  // root image
 
   typedef enum logic [1:0] {
     RAM_NODE   = 2'd0,
@@ -165,71 +157,6 @@ module wg_trie_maint #(
     return content | (WordW'({repaired, member}) << content_width(ram));
   endfunction
 
-  // Stored content of a command's data
-  function automatic logic [WordW-1:0] cmd_content(ram_e ram, logic [CmdDataW-1:0] data);
-    case (ram)
-      RAM_NODE: return WordW'({data[NodeBasePos+:EntryIdxW], data[StrideSlots-1:0]});
-      RAM_ENTRY:
-      return WordW'({
-        data[EntryResultPos+:ResultIdxW],
-        data[EntryResultValidPos],
-        data[EntryChildPos+:NodeIdxW],
-        data[0]
-      });
-      default: return WordW'(data[RouteResW-1:0]);
-    endcase
-  endfunction
-
-  // Shadow bit of a write, taken at the shadow view's position
-  // verilator lint_off UNUSEDSIGNAL
-  // Each target reads its own fields of the data.
-  function automatic logic cmd_shadow(ram_e ram, logic [CmdDataW-1:0] data, logic view);
-    case (ram)
-      RAM_NODE:  return data[NodeMemberPos+int'(view)];
-      RAM_ENTRY: return data[EntryMemberPos+int'(view)];
-      default:   return data[ResultMemberPos+int'(view)];
-    endcase
-  endfunction
-
-  function automatic logic cmd_pointers_ok(logic [3:0] target, logic [CmdDataW-1:0] data);
-    case (target)
-      4'd0: return 32'(data[NodeBasePos+:PtrW]) < NumEntries;
-      4'd1:
-      return (32'(data[EntryChildPos+:PtrW]) < NumNodes) &&
-          (32'(data[EntryResultPos+:PtrW]) < NumResults);
-      4'd3: return 32'(data[PtrW-1:0]) < NumNodes;
-      default: return 1'b1;
-    endcase
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  // Response data in the read layout
-  function automatic logic [CmdDataW-1:0] read_layout(ram_e ram, logic [WordW-1:0] word);
-    logic [CmdDataW-1:0] data;
-    logic [WordW-1:0] content;
-    data = '0;
-    content = word_content(ram, word);
-    case (ram)
-      RAM_NODE: begin
-        data[StrideSlots-1:0] = content[StrideSlots-1:0];
-        data[NodeBasePos+:PtrW] = PtrW'(content[StrideSlots+:EntryIdxW]);
-        data[NodeMemberPos+:NumViews] = word_member(ram, word);
-      end
-      RAM_ENTRY: begin
-        data[0] = content[0];
-        data[EntryChildPos+:PtrW] = PtrW'(content[1+:NodeIdxW]);
-        data[EntryResultValidPos] = content[1+NodeIdxW];
-        data[EntryResultPos+:PtrW] = PtrW'(content[2+NodeIdxW+:ResultIdxW]);
-        data[EntryMemberPos+:NumViews] = word_member(ram, word);
-      end
-      default: begin
-        data[RouteResW-1:0] = content[RouteResW-1:0];
-        data[ResultMemberPos+:NumViews] = word_member(ram, word);
-      end
-    endcase
-    return data;
-  endfunction
-
   // STATE
 
   seq_e state_q;
@@ -256,25 +183,14 @@ module wg_trie_maint #(
   logic [NumFamilies*NumViews-1:0] root_valid_q;
   logic pending_q;
 
-  // WALK STATE
+  // CHECKSUM WALK PORTS
 
-  logic walk_run_q;  // items left to read
-  logic walk_busy_q;  // started and not done
-  logic walk_shadow_q;
-  logic walk_ue_q;
-  ram_e walk_sel_q;
-  logic [CmdIndexW-1:0] walk_idx_q;
-  logic walk_issue;
+  logic walk_run;
   logic walk_in_flight;
-
-  typedef struct packed {
-    logic valid;
-    ram_e sel;
-    logic [CmdIndexW-1:0] idx;
-  } walk_tag_t;
-
-  walk_tag_t [EccLat:1] walk_tag_q;
-  walk_tag_t walk_tag;
+  logic [NumRams-1:0] walk_req;
+  logic [CmdIndexW-1:0] walk_addr;
+  logic walk_ue_found;
+  ue_loc_t walk_ue_loc;
 
   // RAM ACCESS
 
@@ -322,10 +238,8 @@ module wg_trie_maint #(
         ram_we[ram]   = 1'b1;
         ram_addr[ram] = init_idx_q[ram];
       end else if (state_q == SEQ_WALK) begin
-        if (ram == int'(walk_sel_q)) begin
-          ram_req[ram]  = walk_issue;
-          ram_addr[ram] = walk_idx_q;
-        end
+        ram_req[ram]  = walk_req[ram];
+        ram_addr[ram] = walk_addr;
       end else if (ram == int'(sel_q)) begin
         ram_addr[ram]  = idx_q;
         ram_wdata[ram] = wdata_q;
@@ -367,6 +281,9 @@ module wg_trie_maint #(
   logic cmd_index_ok;
   logic cmd_range_ok;
   logic cmd_ptr_ok;
+  logic cmd_shadow;
+  logic [WordW-1:0] cmd_content;
+  logic [CmdDataW-1:0] read_image;
   logic root_index;
   logic [NodeIdxW-1:0] cmd_root_node;
 
@@ -376,9 +293,22 @@ module wg_trie_maint #(
   assign cmd_end = SpanW'(cmd_i.index) + SpanW'(cmd_i.count);
   assign cmd_index_ok = 32'(cmd_i.index) < ram_depth(cmd_i.target);
   assign cmd_range_ok = 32'(cmd_end) <= ram_depth(cmd_i.target);
-  assign cmd_ptr_ok = cmd_pointers_ok(cmd_i.target, cmd_i.data);
   assign root_index = cmd_i.index[0];
   assign cmd_root_node = cmd_i.data[NodeIdxW-1:0];
+
+  wg_trie_image #(
+      .Build(Build)
+  ) u_image (
+      .cmd_target_i (cmd_i.target),
+      .cmd_data_i   (cmd_i.data),
+      .shadow_view_i(!epoch_i),
+      .content_o    (cmd_content),
+      .shadow_bit_o (cmd_shadow),
+      .pointers_ok_o(cmd_ptr_ok),
+      .word_target_i(sel_q),
+      .word_i       (rword),
+      .rsp_data_o   (read_image)
+  );
 
   // DECIDE ON READ DATA
 
@@ -545,8 +475,8 @@ module wg_trie_maint #(
             idx_q <= cmd_i.index;
             first_q <= cmd_i.index;
             last_q <= cmd_i.index;
-            new_content_q <= cmd_content(cmd_ram, cmd_i.data);
-            new_shadow_q <= cmd_shadow(cmd_ram, cmd_i.data, !epoch_i);
+            new_content_q <= cmd_content;
+            new_shadow_q <= cmd_shadow;
             rsp_o <= '0;
             case (cmd_i.op)
               TBL_NOP: rsp_valid_o <= 1'b1;
@@ -602,7 +532,7 @@ module wg_trie_maint #(
                 rsp_o.status <= ST_BAD_INDEX;
               end
             endcase
-          end else if (walk_run_q && !walk_start_i) begin
+          end else if (walk_run && !walk_start_i) begin
             op_q <= OP_WALK;
             shadow_q <= !epoch_i;
             state_q <= SEQ_WALK;
@@ -658,7 +588,7 @@ module wg_trie_maint #(
             state_q <= SEQ_IDLE;
             rsp_valid_o <= 1'b1;
             rsp_o.status <= rdouble ? ST_UE : ST_OK;
-            rsp_o.data <= read_layout(sel_q, rword);
+            rsp_o.data <= read_image;
           end else if (decide_write) begin
             state_q <= SEQ_WRITE;
             wdata_q <= decide_wdata;
@@ -673,7 +603,7 @@ module wg_trie_maint #(
 
         // Reads already issued drain before the sequencer serves anything else
         SEQ_WALK: begin
-          if ((!walk_run_q || cmd_valid_i) && !walk_in_flight) begin
+          if ((!walk_run || cmd_valid_i) && !walk_in_flight) begin
             state_q <= SEQ_IDLE;
           end
         end
@@ -711,149 +641,35 @@ module wg_trie_maint #(
   assign root_valid_o = root_valid_q;
 
   // CHECKSUM WALK
-  // Nodes, entries and results are read back to back in free cycles, then both roots of the
-  // shadow view are fed as one item. A command waiting at the port stops the burst.
 
-  localparam int unsigned NodeBytes = 35;
-  localparam int unsigned EntryBytes = 6;
-  localparam int unsigned ResultBytes = 7;
-  localparam int unsigned RootBytes = 3;
-  localparam int unsigned NodeContentBits = 8 * (NodeBytes - 1);
-  localparam int unsigned EntryContentBits = EntryMemberPos;
-  localparam int unsigned ResultContentBits = 8 * (ResultBytes - 1);
-  localparam logic [1:0] LengthNode = 2'd0;
-  localparam logic [1:0] LengthShort = 2'd1;  // entries and the roots
-  localparam logic [1:0] LengthResult = 2'd2;
-
-  logic walk_last_idx;
-  logic walk_roots;
-  logic walk_crc_busy;
-  logic walk_feed;
-  logic [1:0] walk_length;
-  logic [8*NodeBytes-1:0] walk_item;
-  logic [WordW-1:0] walk_word;
-  logic walk_word_ue;
-  logic [NodeContentBits-1:0] walk_layout;  // command image without membership bits
-
-  assign walk_tag = walk_tag_q[EccLat];
-  assign walk_in_flight = |{walk_tag_q[1].valid, walk_tag_q[EccLat].valid};
-  assign walk_last_idx = 32'(walk_idx_q) + 1 == ram_depth({2'b00, walk_sel_q});
-  assign walk_roots = state_q == SEQ_WALK && walk_run_q && walk_sel_q == RAM_ROOT &&
-      !walk_in_flight && !walk_start_i;
-  assign walk_issue = state_q == SEQ_WALK && walk_run_q && walk_sel_q != RAM_ROOT &&
-      !busy[walk_sel_q] && !cmd_valid_i && !walk_start_i;
-
-  always_comb begin
-    case (walk_tag.sel)
-      RAM_NODE: begin
-        walk_word = WordW'(node_rdata_i);
-        walk_word_ue = node_double_i;
-      end
-      RAM_ENTRY: begin
-        walk_word = WordW'(entry_rdata_i);
-        walk_word_ue = entry_double_i;
-      end
-      default: begin
-        walk_word = WordW'(result_rdata_i);
-        walk_word_ue = result_double_i;
-      end
-    endcase
-    if (word_repaired(walk_tag.sel, walk_word) [walk_shadow_q]) begin
-      walk_word_ue = 1'b1;
-    end
-  end
-
-  // A membership byte and then the content bytes, all zero for an item outside the view
-  always_comb begin
-    walk_layout = NodeContentBits'(read_layout(walk_tag.sel, walk_word));
-    walk_item   = '0;
-    walk_length = LengthNode;
-    if (walk_roots) begin
-      walk_length = LengthShort;
-      walk_item[0+:8*RootBytes] = (8 * RootBytes)'({
-        root_valid_q[{1'b0, walk_shadow_q}], PtrW'(root_node_q[{1'b0, walk_shadow_q}])
-      });
-      walk_item[8*RootBytes+:8*RootBytes] = (8 * RootBytes)'({
-        root_valid_q[{1'b1, walk_shadow_q}], PtrW'(root_node_q[{1'b1, walk_shadow_q}])
-      });
-    end else if (word_member(walk_tag.sel, walk_word) [walk_shadow_q]) begin
-      walk_item[7:0] = 8'd1;
-      case (walk_tag.sel)
-        RAM_NODE:  walk_item[8+:NodeContentBits] = walk_layout[NodeContentBits-1:0];
-        RAM_ENTRY: walk_item[8+:EntryContentBits] = walk_layout[EntryContentBits-1:0];
-        default:   walk_item[8+:ResultContentBits] = walk_layout[ResultContentBits-1:0];
-      endcase
-    end
-    if (!walk_roots) begin
-      case (walk_tag.sel)
-        RAM_NODE:  walk_length = LengthNode;
-        RAM_ENTRY: walk_length = LengthShort;
-        default:   walk_length = LengthResult;
-      endcase
-    end
-  end
-
-  assign walk_feed = walk_roots || (walk_tag.valid && !walk_start_i);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_run_q <= 1'b0;
-      walk_busy_q <= 1'b0;
-      walk_shadow_q <= 1'b0;
-      walk_ue_q <= 1'b0;
-      walk_sel_q <= RAM_NODE;
-      walk_idx_q <= '0;
-      walk_tag_q <= '0;
-    end else if (walk_start_i) begin
-      walk_run_q <= 1'b1;
-      walk_busy_q <= 1'b1;
-      walk_shadow_q <= !epoch_i;
-      walk_ue_q <= 1'b0;
-      walk_sel_q <= RAM_NODE;
-      walk_idx_q <= '0;
-      walk_tag_q <= '0;
-    end else begin
-      walk_tag_q[1] <= '{valid: walk_issue, sel: walk_sel_q, idx: walk_idx_q};
-      for (int stage = 2; stage <= EccLat; stage++) begin
-        walk_tag_q[stage] <= walk_tag_q[stage-1];
-      end
-      if (walk_issue) begin
-        walk_idx_q <= walk_idx_q + CmdIndexW'(1);
-        if (walk_last_idx) begin
-          walk_idx_q <= '0;
-          walk_sel_q <= ram_e'(walk_sel_q + 2'd1);
-        end
-      end
-      if (walk_roots) begin
-        walk_run_q <= 1'b0;
-      end
-      if (walk_tag.valid && walk_word_ue) begin
-        walk_ue_q <= 1'b1;
-      end
-      if (walk_busy_q && !walk_run_q && !walk_in_flight && !walk_crc_busy) begin
-        walk_busy_q <= 1'b0;
-      end
-    end
-  end
-
-  wg_crc_walk #(
-      .MaxBytes  (NodeBytes),
-      .NumLengths(3),
-      .Lengths   ({8'(ResultBytes), 8'(EntryBytes), 8'(NodeBytes)}),
-      .Sum       (1'b0)
-  ) u_walk_crc (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .clear_i (walk_start_i),
-      .valid_i (walk_feed),
-      .length_i(walk_length),
-      .data_i  (walk_item),
-      .busy_o  (walk_crc_busy),
-      .crc_o   (walk_crc_o)
+  wg_trie_checksum #(
+      .Build(Build)
+  ) u_checksum (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .epoch_i        (epoch_i),
+      .walk_start_i   (walk_start_i),
+      .walk_done_o    (walk_done_o),
+      .walk_crc_o     (walk_crc_o),
+      .walk_ue_o      (walk_ue_o),
+      .granted_i      (state_q == SEQ_WALK),
+      .cmd_waiting_i  (cmd_valid_i),
+      .run_o          (walk_run),
+      .in_flight_o    (walk_in_flight),
+      .root_node_i    (root_node_q),
+      .root_valid_i   (root_valid_q),
+      .busy_i         (busy),
+      .req_o          (walk_req),
+      .addr_o         (walk_addr),
+      .node_rdata_i   (node_rdata_i),
+      .node_double_i  (node_double_i),
+      .entry_rdata_i  (entry_rdata_i),
+      .entry_double_i (entry_double_i),
+      .result_rdata_i (result_rdata_i),
+      .result_double_i(result_double_i),
+      .ue_found_o     (walk_ue_found),
+      .ue_loc_o       (walk_ue_loc)
   );
-
-  assign walk_done_o = !walk_busy_q;
-  assign walk_ue_o   = walk_ue_q;
 
   // UNCORRECTABLE WORD EVENTS
   // The walk holds the RAMs until its reads drain, so its words never meet a
@@ -865,7 +681,7 @@ module wg_trie_maint #(
 
   assign seq_ue   = state_q == SEQ_DECIDE && rdouble;
   assign check_ue = state_q == SEQ_CHECK && read_pipe_q[1] && rdouble;
-  assign walk_evt = walk_tag.valid && walk_word_ue;
+  assign walk_evt = walk_ue_found;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -874,7 +690,7 @@ module wg_trie_maint #(
     end else begin
       ue_evt_valid_o <= seq_ue || check_ue || walk_evt;
       if (walk_evt) begin
-        ue_evt_o <= '{target: 4'(walk_tag.sel), index: walk_tag.idx};
+        ue_evt_o <= walk_ue_loc;
       end else if (check_ue) begin
         ue_evt_o <= '{target: 4'(sel_q), index: read_idx_q[1]};
       end else if (seq_ue) begin
@@ -899,7 +715,6 @@ module wg_trie_maint #(
   `WG_ASSERT(a_ready_after_init, cmd_ready_o |-> init_done_o)
   `WG_ASSERT(a_epoch_held, command_busy |-> (epoch_i == !shadow_q))
   `WG_ASSERT(a_walk_reads_only, state_q == SEQ_WALK |-> ram_we == '0)
-  `WG_ASSERT(a_walk_one_source, !(walk_roots && walk_tag.valid))
   `WG_ASSERT(a_one_ue_source, $onehot0({seq_ue, check_ue, walk_evt}))
   `WG_ASSERT(a_scrub_enabled,
              state_q == SEQ_IDLE && !scrub_en_i |=> !(state_q == SEQ_READ && op_q == OP_SCRUB))

@@ -50,6 +50,8 @@ TEST_OF = {
     "wg_secded_pkg.sv": "secded",
     "wg_timebase.sv": "timebase",
     "wg_trie.sv": "trie",
+    "wg_trie_checksum.sv": "walk_tables",
+    "wg_trie_image.sv": "trie",
     "wg_trie_maint.sv": "trie",
     "wg_trie_walk.sv": "trie",
 }

@@ -9,6 +9,8 @@ rtl/wg_ecc_ram.sv
 rtl/wg_crc32.sv
 rtl/wg_crc_walk.sv
 rtl/wg_trie_walk.sv
+rtl/wg_trie_image.sv
+rtl/wg_trie_checksum.sv
 rtl/wg_trie_maint.sv
 rtl/wg_trie.sv
 dv/unit/trie/trie_bench.sv
