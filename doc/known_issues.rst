@@ -85,11 +85,12 @@ Design notes
 
    * - item
      - reason
-   * - the sequencers ``wg_hash_maint``, ``wg_trie_maint`` and
-       ``wg_acl_maint`` and the register file ``wg_host_regs`` are 670 to
-       840 lines, past the team's split point of about 600 lines of logic
+   * - the sequencer ``wg_hash_maint`` and the register file
+       ``wg_host_regs`` are past the team's split point of about 600 lines
+       of logic
      - the checksum walk and the kick engine's hook were added to them
-       last. A split into command, walk and scrub parts is planned
+       last. A split like that of the ACL and trie sequencers, whose
+       checksum walks now stand in their own modules, is planned
    * - three paths had little slack in synthesis: the safe descriptor from
        the epoch register through the release line to ``desc_o`` (about
        1,600 loads), the host write decode from the AXI4-Lite inputs, and

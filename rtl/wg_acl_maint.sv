@@ -1,4 +1,4 @@
-// Maintenance sequencer of the ACL scan: init, host commands, sync, checksum walk and scrub.
+// Maintenance sequencer of the ACL scan: init, host commands, sync and scrub.
 module wg_acl_maint
   import wg_pkg::*;
 #(
@@ -148,122 +148,17 @@ module wg_acl_maint
   assign cmd_fill_ok = 32'(cmd_fill_end) <= NumRules;
   assign cmd_view_active = cmd_q.view == epoch_i;
 
-  // CHECKSUM WALK
-  // Rows and then actions of the shadow bank are read back to back in free cycles. A pending
-  // command stops the burst, and the walk resumes from its own index once the command is done.
+  // CHECKSUM WALK PORTS
 
-  localparam int unsigned RowBytes = 33;
-  localparam int unsigned ActionBytes = ActionW / 8;
-  localparam logic LengthRow = 1'b0;
-  localparam logic LengthAction = 1'b1;
-
-  typedef struct packed {
-    logic valid;
-    logic target;
-    logic [RuleIdxW-1:0] index;
-  } walk_tag_t;
-
-  logic walk_run_q;  // words left to issue
-  logic walk_busy_q;  // started and not done
-  logic walk_target_q;
-  logic walk_bank_q;
-  logic [RuleIdxW-1:0] walk_index_q;
-  logic walk_ue_q;
-  walk_tag_t [EccLat:1] walk_tag_q;
-  walk_tag_t walk_tag;
-  logic walk_issue;
-  logic walk_free;
+  logic walk_run;
   logic walk_in_flight;
-  logic walk_crc_busy;
-  logic [LaneW-1:0] walk_lane;
-  logic [LaneW-1:0] walk_tag_lane;
-  logic [8*RowBytes-1:0] walk_item;
-  logic walk_item_ue;
-
-  assign walk_free = (walk_target_q == TargetLane) ? !lane_busy_i : !action_busy_i;
-  assign walk_in_flight = |{walk_tag_q[1].valid, walk_tag_q[EccLat].valid};
-  assign walk_tag = walk_tag_q[EccLat];
-
-  if (LaneBits > 0) begin : gen_walk_lane
-    assign walk_lane = walk_index_q[LaneW-1:0];
-    assign walk_tag_lane = walk_tag.index[LaneW-1:0];
-  end else begin : gen_walk_one_lane
-    assign walk_lane = '0;
-    assign walk_tag_lane = '0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_run_q <= 1'b0;
-      walk_busy_q <= 1'b0;
-      walk_target_q <= TargetLane;
-      walk_bank_q <= 1'b0;
-      walk_index_q <= '0;
-      walk_ue_q <= 1'b0;
-      walk_tag_q <= '0;
-    end else if (walk_start_i) begin
-      walk_run_q <= 1'b1;
-      walk_busy_q <= 1'b1;
-      walk_target_q <= TargetLane;
-      walk_bank_q <= !epoch_i;
-      walk_index_q <= '0;
-      walk_ue_q <= 1'b0;
-      walk_tag_q <= '0;
-    end else begin
-      walk_tag_q[1] <= '{valid: walk_issue, target: walk_target_q, index: walk_index_q};
-      for (int stage = 2; stage <= EccLat; stage++) begin
-        walk_tag_q[stage] <= walk_tag_q[stage-1];
-      end
-      if (walk_issue) begin
-        walk_index_q <= walk_index_q + 1'b1;
-        if (walk_index_q == RuleIdxW'(NumRules - 1)) begin
-          walk_index_q <= '0;
-          walk_target_q <= TargetAction;
-          walk_run_q <= walk_target_q == TargetLane;
-        end
-      end
-      if (walk_item_ue) begin
-        walk_ue_q <= 1'b1;
-      end
-      if (walk_busy_q && !walk_run_q && !walk_in_flight && !walk_crc_busy) begin
-        walk_busy_q <= 1'b0;
-      end
-    end
-  end
-
-  // The word read by the walk, corrected, without the bits above its own width
-  always_comb begin
-    walk_item = '0;
-    walk_item_ue = 1'b0;
-    if (walk_tag.valid) begin
-      if (walk_tag.target == TargetLane) begin
-        walk_item = (8 * RowBytes)'(lane_rdata_i[walk_tag_lane]);
-        walk_item_ue = lane_double_i[walk_tag_lane];
-      end else begin
-        walk_item = (8 * RowBytes)'(action_rdata_i[walk_bank_q]);
-        walk_item_ue = action_double_i[walk_bank_q];
-      end
-    end
-  end
-
-  wg_crc_walk #(
-      .MaxBytes  (RowBytes),
-      .NumLengths(2),
-      .Lengths   ({8'(ActionBytes), 8'(RowBytes)}),
-      .Sum       (1'b0)
-  ) u_walk_crc (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .clear_i (walk_start_i),
-      .valid_i (walk_tag.valid && !walk_start_i),
-      .length_i((walk_tag.target == TargetLane) ? LengthRow : LengthAction),
-      .data_i  (walk_item),
-      .busy_o  (walk_crc_busy),
-      .crc_o   (walk_crc_o)
-  );
-
-  assign walk_done_o = !walk_busy_q;
-  assign walk_ue_o   = walk_ue_q;
+  logic walk_issue;
+  logic [Lanes-1:0] walk_lane_req;
+  logic [LaneAddrW-1:0] walk_lane_addr;
+  logic [1:0] walk_action_req;
+  logic [RuleIdxW-1:0] walk_action_addr;
+  logic walk_ue_found;
+  ue_loc_t walk_ue_loc;
 
   // SEQUENCER
 
@@ -436,7 +331,7 @@ module wg_acl_maint
             end
             default: status_d = ST_BAD_INDEX;
           endcase
-        end else if (quiet && walk_run_q) begin
+        end else if (quiet && walk_run) begin
           state_d = SEQ_WALK;
         end else if (quiet && scrub_en_i && (scrub_target_q == TargetAction || !lane_busy_i)) begin
           // Scrub waits for an idle lane, so a host command never queues
@@ -552,7 +447,7 @@ module wg_acl_maint
 
       // Reads already issued drain before the sequencer serves anything else
       SEQ_WALK: begin
-        if (!walk_run_q || cmd_pending_q || !quiet) begin
+        if (!walk_run || cmd_pending_q || !quiet) begin
           if (!walk_in_flight) begin
             state_d = SEQ_IDLE;
           end
@@ -607,6 +502,36 @@ module wg_acl_maint
 
   assign init_done_o = init_done_q;
 
+  // CHECKSUM WALK
+
+  wg_acl_checksum #(
+      .Build(Build)
+  ) u_checksum (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .epoch_i        (epoch_i),
+      .walk_start_i   (walk_start_i),
+      .walk_done_o    (walk_done_o),
+      .walk_crc_o     (walk_crc_o),
+      .walk_ue_o      (walk_ue_o),
+      .granted_i      (state_q == SEQ_WALK && !cmd_pending_q && quiet),
+      .run_o          (walk_run),
+      .in_flight_o    (walk_in_flight),
+      .issue_o        (walk_issue),
+      .lane_busy_i    (lane_busy_i),
+      .lane_req_o     (walk_lane_req),
+      .lane_addr_o    (walk_lane_addr),
+      .lane_rdata_i   (lane_rdata_i),
+      .lane_double_i  (lane_double_i),
+      .action_busy_i  (action_busy_i),
+      .action_req_o   (walk_action_req),
+      .action_addr_o  (walk_action_addr),
+      .action_rdata_i (action_rdata_i),
+      .action_double_i(action_double_i),
+      .ue_found_o     (walk_ue_found),
+      .ue_loc_o       (walk_ue_loc)
+  );
+
   // RAM PORTS
 
   logic access;
@@ -614,8 +539,6 @@ module wg_acl_maint
   logic [RowW-1:0] row;
 
   assign access = issue_read || issue_write;
-  assign walk_issue = state_q == SEQ_WALK && walk_run_q && walk_free && !cmd_pending_q && quiet &&
-      !walk_start_i;
   assign access_bank = (state_q == SEQ_INIT) ? init_bank_q : issue_write ? write_bank : bank_q;
   assign row = RowW'(index_q >> LaneBits);
 
@@ -624,13 +547,11 @@ module wg_acl_maint
     if (access && target_q == TargetLane) begin
       lane_req_o[lane_sel] = 1'b1;
     end
-    if (walk_issue && walk_target_q == TargetLane) begin
-      lane_req_o[walk_lane] = 1'b1;
-    end
+    lane_req_o |= walk_lane_req;
   end
 
   assign lane_we_o = issue_write;
-  assign lane_addr_o = walk_issue ? {walk_bank_q, RowW'(walk_index_q >> LaneBits)} : {access_bank, row};
+  assign lane_addr_o = walk_issue ? walk_lane_addr : {access_bank, row};
   assign lane_wdata_o = data_q;
 
   always_comb begin
@@ -638,13 +559,11 @@ module wg_acl_maint
     if (access && target_q == TargetAction) begin
       action_req_o[access_bank] = 1'b1;
     end
-    if (walk_issue && walk_target_q == TargetAction) begin
-      action_req_o[walk_bank_q] = 1'b1;
-    end
+    action_req_o |= walk_action_req;
   end
 
   assign action_we_o = issue_write;
-  assign action_addr_o = walk_issue ? walk_index_q : index_q;
+  assign action_addr_o = walk_issue ? walk_action_addr : index_q;
   assign action_wdata_o = data_q[ActionW-1:0];
 
   // UNCORRECTABLE WORD EVENTS
@@ -655,7 +574,7 @@ module wg_acl_maint
   logic walk_evt;
 
   assign seq_ue   = state_q == SEQ_DECIDE && double_q && op_q inside {OP_READ, OP_SYNC, OP_SCRUB};
-  assign walk_evt = walk_item_ue;
+  assign walk_evt = walk_ue_found;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -664,7 +583,7 @@ module wg_acl_maint
     end else begin
       ue_evt_valid_o <= seq_ue || walk_evt;
       if (walk_evt) begin
-        ue_evt_o <= '{target: 4'(walk_tag.target), index: CmdIndexW'(walk_tag.index)};
+        ue_evt_o <= walk_ue_loc;
       end else if (seq_ue) begin
         ue_evt_o <= '{target: 4'(target_q), index: CmdIndexW'(index_q)};
       end
@@ -701,7 +620,6 @@ module wg_acl_maint
   `WG_ASSERT(a_flags_exclusive, !(ecc_corr_o && ecc_uncorr_o))
   `WG_ASSERT(a_walk_reads_only, walk_issue |-> !access)
   `WG_ASSERT(a_one_ue_source, !(seq_ue && walk_evt))
-  `WG_ASSERT(a_walk_reads_shadow, walk_issue |-> walk_bank_q != epoch_i)
   `WG_ASSERT(a_scrub_enabled,
              state_q == SEQ_IDLE && !scrub_en_i |=> !(state_q == SEQ_READ && op_q == OP_SCRUB))
 

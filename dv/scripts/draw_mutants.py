@@ -17,6 +17,7 @@ SKIPPED_FILES = {"wg_pkg.sv", "wg_top.sv"}  # shared package, top-level wiring
 # top level later, and their rows stay pending until that test passes.
 TEST_OF = {
     "wg_acl_best.sv": "acl_scan",
+    "wg_acl_checksum.sv": "walk_tables",
     "wg_acl_maint.sv": "acl_scan",
     "wg_acl_scan.sv": "acl_scan",
     "wg_calendar.sv": "calendar",

@@ -9,6 +9,7 @@ rtl/wg_ecc_ram.sv
 rtl/wg_crc32.sv
 rtl/wg_crc_walk.sv
 rtl/wg_acl_best.sv
+rtl/wg_acl_checksum.sv
 rtl/wg_acl_maint.sv
 rtl/wg_acl_scan.sv
 dv/unit/acl_scan/tb_acl_scan_bench.sv

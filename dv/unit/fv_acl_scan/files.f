@@ -9,6 +9,7 @@ rtl/wg_ecc_ram.sv
 rtl/wg_crc32.sv
 rtl/wg_crc_walk.sv
 rtl/wg_acl_best.sv
+rtl/wg_acl_checksum.sv
 rtl/wg_acl_maint.sv
 rtl/wg_acl_scan.sv
 formal/wg_acl_scan_fv.sv

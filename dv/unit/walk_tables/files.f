@@ -15,6 +15,7 @@ rtl/wg_hash_cuckoo.sv
 rtl/wg_hash_maint.sv
 rtl/wg_hash_table.sv
 rtl/wg_acl_best.sv
+rtl/wg_acl_checksum.sv
 rtl/wg_acl_maint.sv
 rtl/wg_acl_scan.sv
 rtl/wg_trie_walk.sv
