@@ -181,7 +181,9 @@ planned name is the one used in ``verification.rst``.
        each with its membership.
      - ``walk_tables`` and ``walk_top`` (the trie checksum over nodes,
        entries, results and roots equals zlib's over the specification's
-       serialization); a walk with one wrong entry is not tested yet
+       serialization) and ``walk_tables`` (one wrong result index in a
+       shadow entry gives zlib's checksum of the wrong image, not the
+       expected one)
    * - L5
      - A missing frame end on a port that then went quiet kept its
        reservation forever. A policer shared with other ports lost that

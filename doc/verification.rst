@@ -104,19 +104,27 @@ Unit tests
    * - ``acl_scan``, ``acl_scan_large``
      - ``wg_acl_scan``
      - lowest-index match, boot image, uncorrectable rows before, at and
-       after the winner, scrub, SYNC, write protection, writes during
-       scans, flips (small build; the large build runs one short pass)
+       after the winner, scrub, SYNC, write protection, repair of the
+       shadow bank and refusal of the active one, writes during scans,
+       flips, uncorrectable-word events of scrub and SYNC (small build;
+       the large build runs one short pass)
    * - ``trie``, ``trie_large``
      - ``wg_trie``
      - walks against a Python longest-prefix match on random, vehicle and
        worst-case capacity sets, faults on a clear bit, write protection,
-       uncorrectable words in lookups and commands, repair refused
-       (``trie_large`` runs the capacity set of the large build)
+       uncorrectable words in lookups and commands; repairs of a result,
+       an entry and a node under lookups of both views before and after
+       the flip, a refused repair of a good active word, marks ended by a
+       later shadow write and by SYNC, and the events of reads, writes,
+       SYNC and scrub but none of lookups (``trie_large`` runs the
+       capacity set of the large build)
    * - ``walk_tables``
      - ``wg_acl_scan``, ``wg_hash_table``, ``wg_trie``
      - arm-walk checksums of the ACL, the IPv4 label table and the trie
-       against zlib values from a case file, two walks in a row equal, a
-       double error in a shadow trie node reported
+       against zlib values from a case file, two walks in a row equal, one
+       wrong result index in a shadow trie entry giving zlib's checksum of
+       the wrong image, a double error in a shadow trie node reported by
+       the walk and its event
    * - ``fv_calendar``, ``fv_release``, ``fv_epoch_ctrl``, ``fv_acl_scan``
      - proof harnesses in ``formal/``
      - random stimulus within each harness's environment, with the
@@ -200,8 +208,9 @@ Other cases are checked as follows, or are planned:
 
 * A late arm is checked in ``epoch_ctrl`` and ``walk_top``, a walk over
   swapped label results in ``walk_top``, and the trie checksum in
-  ``walk_tables`` and ``walk_top``. A walk with one wrong trie entry is not
-  tested yet.
+  ``walk_tables`` and ``walk_top``. A walk with one wrong trie entry is
+  checked in ``walk_tables``, whose case file also holds the expected
+  checksums of that image for a top-level arm.
 * Host test lookups are checked in ``top_host``, ``top_smoke`` and
   ``cex_drain_hold``. SLVERR is checked in ``top_protect`` and
   ``top_smoke``.

@@ -305,11 +305,22 @@ def main():
     flipped["acl_rows"][index] = (value ^ (1 << 77), mask, valid)
     flipped_crcs = checksums(flipped)
 
+    # One trie entry with a wrong result index: the lowest-index entry in the view, result
+    # index bit 0 inverted, which the unit bench writes over the loaded one
+    wrong = dict(loaded, entries=dict(loaded["entries"]))
+    index = min(i for i, entry in wrong["entries"].items() if entry[4])
+    child_valid, child, result_valid, result, member = wrong["entries"][index]
+    wrong["entries"][index] = (child_valid, child, result_valid, result ^ 1, member)
+    wrong_crcs = checksums(wrong)
+    if [k for k in range(9) if wrong_crcs[k] != loaded_crcs[k]] != [6]:
+        raise SystemExit("the wrong entry does not change the trie checksum alone")
+
     lines = [f"# seed {args.seed}, small build"]
     lines += commands(loaded)
     lines += expect_lines("match", loaded_crcs, loaded_crcs)
     lines += expect_lines("swapped", swapped_crcs, loaded_crcs)
     lines += expect_lines("aclbit", flipped_crcs, loaded_crcs)
+    lines += expect_lines("entrybad", wrong_crcs, loaded_crcs)
     lines.append("end")
     args.out.write_text("\n".join(lines) + "\n")
 

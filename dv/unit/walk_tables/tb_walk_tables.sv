@@ -183,6 +183,13 @@ module tb_walk_tables;
     logic [CmdDataW-1:0] data;
     logic [31:0] value;
     logic [31:0] expected[NumUnits];
+    logic [31:0] entrybad_crc;
+    logic [8:0] entrybad_mask;
+    logic [8:0] mask;
+    logic have_entrybad;
+    logic [CmdDataW-1:0] entry_data;
+    int unsigned entry_index;
+    logic have_entry;
     logic [NumUnits-1:0] have;
     logic ended;
     tbl_cmd_t command;
@@ -199,6 +206,9 @@ module tb_walk_tables;
     file = $fopen(CaseFile, "r");
     if (file == 0) fatal($sformatf("cannot open %s", CaseFile));
     have = '0;
+    have_entrybad = 1'b0;
+    have_entry = 1'b0;
+    entrybad_mask = '0;
     ended = 1'b0;
     line_number = 0;
     while (!$feof(
@@ -212,6 +222,13 @@ module tb_walk_tables;
       if (word == "cmd") begin
         if ($sscanf(line, "cmd %d %d %d %d %h", table_id, op, target, index, data) != 5) begin
           fatal($sformatf("%s:%0d: bad cmd line", CaseFile, line_number));
+        end
+        // The first trie entry in the view is the one the generator makes wrong
+        if (table_id == TableOf[UnitTrie] && target == 1 && data[35:34] != 2'b00 && !have_entry)
+        begin
+          entry_index = index;
+          entry_data  = data;
+          have_entry  = 1'b1;
         end
         for (int unit = 0; unit < NumUnits; unit++) begin
           if (TableOf[unit] == table_id) begin
@@ -236,14 +253,26 @@ module tb_walk_tables;
             have[unit] = 1'b1;
           end
         end
+        if (set == "entrybad" && slot == TableOf[UnitTrie]) begin
+          entrybad_crc  = value;
+          have_entrybad = 1'b1;
+        end
+      end else if (word == "mask") begin
+        if ($sscanf(line, "mask %s %h", set, mask) != 2) begin
+          fatal($sformatf("%s:%0d: bad mask line", CaseFile, line_number));
+        end
+        if (set == "entrybad") entrybad_mask = mask;
       end else if (word == "end") begin
         ended = 1'b1;
-      end else if (word != "glob" && word != "mask") begin
+      end else if (word != "glob") begin
         fatal($sformatf("%s:%0d: unknown line %s", CaseFile, line_number, line));
       end
     end
     $fclose(file);
-    if (!ended || have != '1) fatal($sformatf("%s: incomplete", CaseFile));
+    if (!ended || have != '1 || !have_entrybad || !have_entry) begin
+      fatal($sformatf("%s: incomplete", CaseFile));
+    end
+    if (entrybad_mask != 9'h040) fatal("the wrong-entry case does not name the trie alone");
 
     // Two walks in a row give the same checksums
     for (int pass = 0; pass < 2; pass++) begin
@@ -260,6 +289,37 @@ module tb_walk_tables;
                ));
         end
       end
+    end
+
+    // One wrong result index in a shadow entry: the walk gives zlib's checksum of the wrong
+    // image, which differs from the expected one, so the arm would be rejected.
+    command = '0;
+    command.op = TBL_WRITE;
+    command.target = 4'd1;
+    command.view = 1'b1;
+    command.index = CmdIndexW'(entry_index);
+    command.data = entry_data ^ (CmdDataW'(1) << 18);
+    send(UnitTrie, command, status);
+    if (status != ST_OK) fail($sformatf("wrong entry write: status %0d", status));
+    walk(cycles);
+    if (walk_crc[UnitTrie] != entrybad_crc || walk_crc[UnitTrie] == expected[UnitTrie] ||
+        walk_ue[UnitTrie]) begin
+      fail($sformatf(
+           "wrong entry %0d: walk checksum 0x%08h, zlib gives 0x%08h, expected 0x%08h",
+           entry_index,
+           walk_crc[UnitTrie],
+           entrybad_crc,
+           expected[UnitTrie]
+           ));
+    end
+    if (walk_crc[UnitAcl] != expected[UnitAcl] || walk_crc[UnitLabel] != expected[UnitLabel]) begin
+      fail("a wrong trie entry changed another table's checksum");
+    end
+    command.data = entry_data;
+    send(UnitTrie, command, status);
+    walk(cycles);
+    if (status != ST_OK || walk_crc[UnitTrie] != expected[UnitTrie]) begin
+      fail("restored entry does not give the expected checksum");
     end
 
     // A double error in a shadow trie node is reported, by the walk alone
@@ -280,7 +340,7 @@ module tb_walk_tables;
            ));
     end
     foreach (trie_ue_events[i]) begin
-      if (trie_ue_events[i] != '{target: 4'd0, index: CmdIndexW'(3)}) begin
+      if (trie_ue_events[i].target != 4'd0 || trie_ue_events[i].index != CmdIndexW'(3)) begin
         fail($sformatf(
              "trie event names target %0d index %0d, expected node 3",
              trie_ue_events[i].target,
