@@ -223,19 +223,19 @@ mapping of the large build is:
      - 2
      - 2
    * - trie node
-     - 273 + 10 x 8192
+     - 275 + 10 x 8192
      - 2048x39
      - 8 x 4
      - 1
      - 32
    * - trie entry
-     - 28 + 7 x 32768
+     - 30 + 7 x 32768
      - 2048x39
      - 1 x 16
      - 1
      - 16
    * - trie result
-     - 45 + 7 x 2048
+     - 47 + 7 x 2048
      - 256x64
      - 1 x 8
      - 1
@@ -432,8 +432,10 @@ Every table has the same command port, driven by the host register file:
 ``rsp_o`` (``tbl_rsp_t``). ``cmd_ready_o`` is high when the table's
 maintenance sequencer can take a command; exactly one response pulse follows
 every accepted command. Every table also has ``epoch_i`` (the active epoch,
-for write protection), ``init_done_o``, and the pulses ``ecc_corr_o`` and
-``ecc_uncorr_o``.
+for write protection), ``init_done_o``, the pulses ``ecc_corr_o`` and
+``ecc_uncorr_o``, and ``ue_evt_valid_o`` with ``ue_evt_o`` (``ue_loc_t``),
+a pulse for each uncorrectable word that scrub, the walk or a command reads.
+The ACL and the trie raise it in the cycle after the word's read data.
 
 ``wg_hash_table`` (parameters ``KeyW``, ``ResW``, ``Buckets``)
 
@@ -458,8 +460,11 @@ for write protection), ``init_done_o``, and the pulses ``ecc_corr_o`` and
   that has just become the shadow.
 * Command targets: 0 rule row (``data[127:0]`` value, ``data[255:128]`` mask,
   ``data[256]`` rule valid), 1 action word (``data[31:0]``). ``index`` is the
-  rule number. Writes go into the shadow bank.
+  rule number. Writes and repairs go into the shadow bank.
 * Lane maintenance uses the slots in which no scan runs.
+* Parts: ``wg_acl_best`` (compare and running best), ``wg_acl_maint`` (init,
+  commands, SYNC and scrub) and ``wg_acl_checksum`` (the walk of the shadow
+  bank, which reads in the sequencer's free cycles).
 
 ``wg_trie``
 
@@ -476,9 +481,17 @@ for write protection), ``init_done_o``, and the pulses ``ecc_corr_o`` and
   covering this slot at this level, so the last result seen on the walk
   wins.
 * Result record: ``route_res_t`` and one membership bit per view.
+* Every record also holds one repair mark per view, above the membership
+  bits and inside the SECDED word. The lookup pipeline reads a word marked
+  for its tag like an uncorrectable one, in the same stage, so the marks
+  add no latency.
 * Roots: one node per family and view; only the shadow roots are written.
 * Command targets: 0 node, 1 entry, 2 result, 3 root.
 * Scrub walks every word of the node, entry and result RAMs.
+* Parts: ``wg_trie_walk`` (the lookup pipeline), ``wg_trie_maint`` (init,
+  commands, SYNC and scrub, one word at a time), ``wg_trie_image``
+  (command images to stored words and back) and ``wg_trie_checksum`` (the
+  walk of the shadow view).
 
 Lookup control
 ~~~~~~~~~~~~~~
