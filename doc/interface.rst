@@ -1701,8 +1701,9 @@ A trie repair of a node, entry or result reads the word first:
        when the item is in the active view and the content differs
 
 A repair of a good word without a mark never sets one, so the host cannot
-use it to turn an active route into a safe one. A trie root repair is a
-root write.
+use it to turn an active route into a safe one. A repair is checked like a
+write first (index, pointers and the lock), and a trie root repair is a root
+write.
 
 A trie word marked for view ``v`` reads as uncorrectable to every lookup,
 walk and SYNC of view ``v``, although its code is good. Lookups tagged ``v``

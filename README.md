@@ -67,8 +67,8 @@ hand-written SystemVerilog, targeting ASAP7.
 - SECDED on every table RAM, with continuous scrub. RAMs over 4,096 bits map
   to ASAP7 fakeram macros.
 
-Policers, rule counters, frame-end charges, the log master and repair are
-not built yet. These and other open points are listed in
+Policers, rule counters, frame-end charges, the log master and the repair of
+hashed tables are not built yet. These and other open points are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
