@@ -123,8 +123,9 @@ Unit tests
      - arm-walk checksums of the ACL, the IPv4 label table and the trie
        against zlib values from a case file, two walks in a row equal, one
        wrong result index in a shadow trie entry giving zlib's checksum of
-       the wrong image, a double error in a shadow trie node reported by
-       the walk and its event
+       the wrong image, and double errors in a shadow trie node and a
+       shadow ACL row, each reported by the walk and by one event that
+       names the word
    * - ``fv_calendar``, ``fv_release``, ``fv_epoch_ctrl``, ``fv_acl_scan``
      - proof harnesses in ``formal/``
      - random stimulus within each harness's environment, with the

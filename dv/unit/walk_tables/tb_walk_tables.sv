@@ -42,11 +42,16 @@ module tb_walk_tables;
   ue_loc_t trie_ue_evt;
   ue_loc_t trie_ue_events[$];
   int unsigned acl_ue_events = 0;
+  ue_loc_t acl_ue_evt;
+  ue_loc_t acl_ue_last;
   logic trie_scrub_en = 1'b1;
 
   always @(negedge clk) begin
     if (rst_n && trie_ue_evt_valid) trie_ue_events.push_back(trie_ue_evt);
-    if (rst_n && acl_ue_evt_valid) acl_ue_events++;
+    if (rst_n && acl_ue_evt_valid) begin
+      acl_ue_events++;
+      acl_ue_last = acl_ue_evt;
+    end
   end
 
   wg_acl_scan #(
@@ -70,7 +75,7 @@ module tb_walk_tables;
       .walk_crc_o    (walk_crc[UnitAcl]),
       .walk_ue_o     (walk_ue[UnitAcl]),
       .ue_evt_valid_o(acl_ue_evt_valid),
-      .ue_evt_o      (),
+      .ue_evt_o      (acl_ue_evt),
       .init_done_o   (init_done[UnitAcl]),
       .ecc_corr_o    (),
       .ecc_uncorr_o  ()
@@ -347,6 +352,31 @@ module tb_walk_tables;
              trie_ue_events[i].index
              ));
       end
+    end
+
+    // A double error in rule 9 of the shadow ACL bank (row 2, lane 1); scrub reads the
+    // active bank only, so the walk is the one to report it.
+    u_acl.g_lane[1].u_ram.u_ram.mem[{
+      1'b1, 4'd2
+    }][5] = !u_acl.g_lane[1].u_ram.u_ram.mem[{
+      1'b1, 4'd2
+    }][5];
+    u_acl.g_lane[1].u_ram.u_ram.mem[{
+      1'b1, 4'd2
+    }][200] = !u_acl.g_lane[1].u_ram.u_ram.mem[{
+      1'b1, 4'd2
+    }][200];
+    walk(cycles);
+    @(negedge clk);
+    if (!walk_ue[UnitAcl] || acl_ue_events != 1 || acl_ue_last.target != 4'd0 ||
+        acl_ue_last.index != CmdIndexW'(9)) begin
+      fail($sformatf(
+           "uncorrectable ACL row: walk_ue %b, %0d events, last target %0d index %0d",
+           walk_ue,
+           acl_ue_events,
+           acl_ue_last.target,
+           acl_ue_last.index
+           ));
     end
 
     if (errors == 0) begin
