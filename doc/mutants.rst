@@ -118,7 +118,7 @@ Table
      - result
    * - M01
      - ``wg_acl_maint.sv``
-     - 126
+     - 129
      - control
      - ``end else if (quiet_q != '0) begin``
      - ``end else if (quiet_q == '0) begin``
@@ -126,7 +126,7 @@ Table
      - killed
    * - M02
      - ``wg_acl_maint.sv``
-     - 366
+     - 267
      - control
      - ``init_done_d = 1'b1;``
      - ``init_done_d = 1'b0;``
@@ -134,7 +134,7 @@ Table
      - killed
    * - M03
      - ``wg_acl_maint.sv``
-     - 456
+     - 357
      - control
      - ``issue_read = 1'b1;``
      - ``issue_read = 1'b0;``
@@ -142,7 +142,7 @@ Table
      - killed
    * - M04
      - ``wg_acl_scan.sv``
-     - 263
+     - 266
      - data
      - ``result_d.safe = 1'b1;``
      - ``result_d.safe = 1'b0;``
@@ -334,7 +334,7 @@ Table
      - killed
    * - M28
      - ``wg_trie_maint.sv``
-     - 306
+     - 236
      - control
      - ``if (state_q == SEQ_INIT) begin``
      - ``if (state_q != SEQ_INIT) begin``
@@ -342,7 +342,7 @@ Table
      - killed
    * - M29
      - ``wg_trie_maint.sv``
-     - 442
+     - 414
      - data
      - ``issued_all_q <= 1'b0;``
      - ``issued_all_q <= 1'b1;``
@@ -350,7 +350,7 @@ Table
      - waived
    * - M30
      - ``wg_trie_maint.sv``
-     - 621
+     - 596
      - control
      - ``if (op_q == OP_SCRUB) begin``
      - ``if (op_q != OP_SCRUB) begin``
