@@ -1663,9 +1663,9 @@ Policer state can only be read and repaired. Rule counters can be read,
 written and filled in every state, and a write clears ``invalid``.
 
 ``TBL_REPAIR`` takes the same image as a write. For banked state and
-counters it is a write. For versioned state it writes the given content
-and shadow bit even when the item is in the active view, and marks the word
-poisoned for the active view. Lookups of that view still read it as
+counters it is a write. For versioned state, a repair of an uncorrectable
+word writes the given content and shadow bit even when the item is in the
+active view, and marks the word poisoned for the active view. Lookups of that view still read it as
 uncorrectable, so they keep the safe action until an activation replaces the
 view. The mark is cleared by the next write of the word in a later shadow
 view and by SYNC. For policer state, a repair sets an empty bucket (tokens
