@@ -493,9 +493,10 @@ The ACL and the trie raise it in the cycle after the word's read data.
 * Command targets: 0 node, 1 entry, 2 result, 3 root.
 * Scrub walks every word of the node, entry and result RAMs.
 * Parts: ``wg_trie_walk`` (the lookup pipeline), ``wg_trie_maint`` (init,
-  commands, SYNC and scrub, one word at a time), ``wg_trie_image``
-  (command images to stored words and back) and ``wg_trie_checksum`` (the
-  walk of the shadow view).
+  commands, SYNC and scrub, one word at a time), ``wg_trie_decide`` (what a
+  command, SYNC or scrub writes back into the word it read, with the
+  protection and repair rules), ``wg_trie_image`` (command images to stored
+  words and back) and ``wg_trie_checksum`` (the walk of the shadow view).
 
 Lookup control
 ~~~~~~~~~~~~~~

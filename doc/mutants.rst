@@ -335,7 +335,7 @@ Table
      - killed
    * - M28
      - ``wg_trie_maint.sv``
-     - 236
+     - 206
      - control
      - ``if (state_q == SEQ_INIT) begin``
      - ``if (state_q != SEQ_INIT) begin``
@@ -343,7 +343,7 @@ Table
      - killed
    * - M29
      - ``wg_trie_maint.sv``
-     - 414
+     - 336
      - data
      - ``issued_all_q <= 1'b0;``
      - ``issued_all_q <= 1'b1;``
@@ -351,7 +351,7 @@ Table
      - waived
    * - M30
      - ``wg_trie_maint.sv``
-     - 596
+     - 518
      - control
      - ``if (op_q == OP_SCRUB) begin``
      - ``if (op_q != OP_SCRUB) begin``

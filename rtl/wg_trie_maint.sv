@@ -83,9 +83,6 @@ module wg_trie_maint #(
   localparam int unsigned NumResults = build_cfg(Build).trie_results;
   localparam int unsigned NumRams = 3;
   localparam int unsigned WordW = NodeWordW;
-  localparam int unsigned NodeContentW = NodeWordW - MarkW;
-  localparam int unsigned EntryContentW = EntryWordW - MarkW;
-  localparam int unsigned ResultContentW = ResultWordW - MarkW;
   localparam int unsigned SpanW = CmdIndexW + 1;
   localparam int unsigned PtrW = 16;  // pointer fields of the command data
 
@@ -118,15 +115,7 @@ module wg_trie_maint #(
     SEQ_WALK
   } seq_e;
 
-  // WORD HELPERS
-
-  function automatic int unsigned content_width(ram_e ram);
-    case (ram)
-      RAM_NODE:  return NodeContentW;
-      RAM_ENTRY: return EntryContentW;
-      default:   return ResultContentW;
-    endcase
-  endfunction
+  // TARGET DEPTHS
 
   function automatic int unsigned ram_depth(logic [3:0] target);
     case (target)
@@ -136,25 +125,6 @@ module wg_trie_maint #(
       4'd3: return NumFamilies;
       default: return 0;
     endcase
-  endfunction
-
-  function automatic logic [NumViews-1:0] word_member(ram_e ram, logic [WordW-1:0] word);
-    return word[content_width(ram)+:NumViews];
-  endfunction
-
-  // Views whose lookups read the word as uncorrectable since a repair
-  function automatic logic [NumViews-1:0] word_repaired(ram_e ram, logic [WordW-1:0] word);
-    return word[content_width(ram)+NumViews+:NumViews];
-  endfunction
-
-  function automatic logic [WordW-1:0] word_content(ram_e ram, logic [WordW-1:0] word);
-    return word & ((WordW'(1) << content_width(ram)) - WordW'(1));
-  endfunction
-
-  function automatic logic [WordW-1:0] word_join(ram_e ram, logic [WordW-1:0] content,
-                                                 logic [NumViews-1:0] member,
-                                                 logic [NumViews-1:0] repaired);
-    return content | (WordW'({repaired, member}) << content_width(ram));
   endfunction
 
   // STATE
@@ -312,80 +282,32 @@ module wg_trie_maint #(
 
   // DECIDE ON READ DATA
 
-  logic [NumViews-1:0] rmember;
-  logic [NumViews-1:0] rrepaired;
-  logic active_view;
-  logic active_unknown;
   logic word_protected;
-
-  assign rmember = word_member(sel_q, rword);
-  assign rrepaired = word_repaired(sel_q, rword);
-  assign active_view = !shadow_q;
-  assign active_unknown = rdouble || rrepaired[active_view];
-  assign word_protected = rmember[active_view] && !rrepaired[active_view] && (word_content(
-      sel_q, rword
-  ) != new_content_q);
-
-  // A write of the shadow bit ends the shadow view's own repair mark.
-  logic [NumViews-1:0] fill_members;
-  logic [NumViews-1:0] sync_members;
-  logic [NumViews-1:0] repair_members;
-  logic [NumViews-1:0] shadow_cleared;
-  logic [NumViews-1:0] active_marked;
-
-  always_comb begin
-    fill_members = rmember;
-    fill_members[shadow_q] = new_shadow_q;
-    sync_members = rmember;
-    sync_members[shadow_q] = rmember[active_view];
-    repair_members = '0;
-    repair_members[shadow_q] = new_shadow_q;
-    shadow_cleared = rrepaired;
-    shadow_cleared[shadow_q] = 1'b0;
-    active_marked = '0;
-    active_marked[active_view] = 1'b1;
-  end
-
   logic decide_write;
   logic [WordW-1:0] decide_wdata;
   tbl_status_e decide_status;
   tbl_status_e status_next;
   logic advance;
 
-  always_comb begin
-    decide_write  = 1'b0;
-    decide_status = ST_OK;
-    decide_wdata  = rword;
-    case (op_q)
-      OP_FILL: begin
-        decide_write = !rdouble && !word_protected;
-        decide_wdata = word_join(sel_q, new_content_q, fill_members, shadow_cleared);
-        if (rdouble) begin
-          decide_status = ST_UE;
-        end else if (word_protected) begin
-          decide_status = ST_PROTECT;
-        end
-      end
-      // The active bit of a lost word is unknown, so it is stored clear and the
-      // active view keeps reading the word as uncorrectable.
-      OP_REPAIR: begin
-        decide_write = active_unknown || !word_protected;
-        decide_wdata = active_unknown ?
-            word_join(sel_q, new_content_q, repair_members, active_marked) :
-            word_join(sel_q, new_content_q, fill_members, shadow_cleared);
-        if (!decide_write) begin
-          decide_status = ST_PROTECT;
-        end
-      end
-      OP_SYNC: begin
-        decide_write = !active_unknown &&
-            ((rmember[shadow_q] != rmember[active_view]) || rrepaired[shadow_q]);
-        decide_wdata = word_join(sel_q, word_content(sel_q, rword), sync_members, shadow_cleared);
-      end
-      OP_SCRUB: decide_write = rsingle;
-      default:  decide_write = 1'b0;
-    endcase
-  end
+  wg_trie_decide #(
+      .Build(Build)
+  ) u_decide (
+      .fill_i      (op_q == OP_FILL),
+      .repair_i    (op_q == OP_REPAIR),
+      .sync_i      (op_q == OP_SYNC),
+      .scrub_i     (op_q == OP_SCRUB),
+      .target_i    (sel_q),
+      .shadow_i    (shadow_q),
+      .word_i      (rword),
+      .single_i    (rsingle),
+      .double_i    (rdouble),
+      .content_i   (new_content_q),
+      .shadow_bit_i(new_shadow_q),
+      .protected_o (word_protected),
+      .write_o     (decide_write),
+      .wdata_o     (decide_wdata),
+      .status_o    (decide_status)
+  );
 
   // A word that needs no write moves straight on to the next index.
   assign status_next = (state_q == SEQ_DECIDE && decide_status != ST_OK) ? decide_status : status_q;

@@ -10,6 +10,7 @@ rtl/wg_crc32.sv
 rtl/wg_crc_walk.sv
 rtl/wg_trie_walk.sv
 rtl/wg_trie_image.sv
+rtl/wg_trie_decide.sv
 rtl/wg_trie_checksum.sv
 rtl/wg_trie_maint.sv
 rtl/wg_trie.sv

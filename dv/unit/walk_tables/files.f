@@ -20,6 +20,7 @@ rtl/wg_acl_maint.sv
 rtl/wg_acl_scan.sv
 rtl/wg_trie_walk.sv
 rtl/wg_trie_image.sv
+rtl/wg_trie_decide.sv
 rtl/wg_trie_checksum.sv
 rtl/wg_trie_maint.sv
 rtl/wg_trie.sv
