@@ -27,8 +27,11 @@ LINT_TOPS := \
   wg_hash_table \
   wg_acl_scan \
   wg_trie \
+  wg_policer \
   wg_resolve \
   wg_release \
+  wg_frame_end \
+  wg_rule_counters \
   wg_log_rec \
   wg_log_master \
   wg_host_log \

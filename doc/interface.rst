@@ -250,8 +250,14 @@ or by the open-header timeout. The events are:
        0
 
 A frame end that arrives before its header's result exists is held by the
-port and charged once the result is known. The FCS status does not change
-any charge or count.
+port and charged once the result is known, from the cycle after the
+decision is written (``t0 + 53``). The timeout closes a header that
+completed in cycle ``c`` in cycle ``c + HDR_TIMEOUT``, unless a frame end
+arrives in that cycle or earlier. A frame whose decision is not written
+before its due cycle overruns, and if its check admitted it, its
+reservation is released at once as by a close. Frame ends that arrive
+before the open cycle are ignored and counted nowhere. The FCS status does
+not change any charge or count.
 
 Key queues and the calendar
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1415,6 +1421,13 @@ Each table counts its ECC events as follows.
 * Trie: ``ECC_CORR`` counts the words that scrub writes back corrected.
   ``ECC_UNCORR`` counts the uncorrectable words read by scrub and by
   lookups. A word marked by a repair has a good code and is not counted.
+* Rule counters: every read of a counter word by an update, a command or
+  scrub counts, except a read whose word is replaced by a newer write
+  already in flight. A corrected word is written back.
+* Policers: a configuration word counts when scrub reads it, once per word
+  and pass. A state word counts each time a check, charge, close, sweep step
+  or host read takes it from the RAM. A repair counts nothing. A state word
+  is rewritten corrected by every operation but a host read.
 
 Every table also reports to the log each uncorrectable word that scrub, a
 walk or a command reads, with its target and index as in the command images.
@@ -1670,10 +1683,10 @@ written and filled in every state, and a write clears ``invalid``.
 ``TBL_REPAIR`` takes the same image as a write. For banked state and
 counters it is a write. For versioned state, a repair of an uncorrectable
 word writes the given content and shadow bit even when the item is in the
-active view, and marks the word poisoned for the active view. Lookups of that view still read it as
-uncorrectable, so they keep the safe action until an activation replaces the
-view. The mark is cleared by the next write of the word in a later shadow
-view and by SYNC. For policer state, a repair sets an empty bucket (tokens
+active view, and marks the word poisoned for the active view. Lookups of
+that view still read it as uncorrectable, so they keep the safe action until
+an activation replaces the view. The mark is cleared by the next write of
+the word in a later shadow view and by SYNC. For policer state, a repair sets an empty bucket (tokens
 0, reserved 0, last update now) whatever the image. A repair never changes
 what the active view decides.
 
@@ -1857,9 +1870,7 @@ item outside the shadow view keeps its full length, a membership byte of 0
 followed by all-zero content bytes, so the checksum depends only on the view.
 Each hashed table is summed over its own entries, so the checksum does not
 depend on placement. Every field is little-endian, the router MAC included,
-and the two roots follow the results (IPv4 first). Until the policers are
-built, checksum 7 is that of their boot image, ``8 * NumPolicers`` zero
-bytes, and it is compared like the others.
+and the two roots follow the results (IPv4 first).
 
 When all walks are done the nine checksums are compared with ``EXP_CRC``.
 The mismatch mask holds the result of that compare for a checksum or an
@@ -1886,8 +1897,9 @@ bytes, signed; reserved bytes ``V``; last update ``U``).
   0, to ``V``. A frame that is not admitted changes nothing more.
 * Check of a CAN frame: refill, then admit as above, and an admitted frame
   subtracts its payload bytes from ``T`` at once. Payload bytes are 0 for
-  ``rtr``, ``dlc + 1`` for XL, ``min(dlc, 8)`` for CC, and the FD table
-  (9: 12, 10: 16, 11: 20, 12: 24, 13: 32, 14: 48, 15: 64) otherwise.
+  ``rtr``, ``dlc + 1`` for XL, ``min(dlc, 8)`` for CC, and for FD ``dlc``
+  up to 8, then the table (9: 12, 10: 16, 11: 20, 12: 24, 13: 32, 14: 48,
+  15: 64), and 64 above 15.
 * Charge at the frame end of an admitted Ethernet frame: refill, subtract
   the frame-end byte count from ``T`` (which may go negative), and subtract
   the frame's reservation from ``V``. A frame closed without a frame end
@@ -1895,9 +1907,19 @@ bytes, signed; reserved bytes ``V``; last update ``U``).
 * An uncorrectable state word is repaired to an empty bucket before use, so
   that check exceeds. An uncorrectable configuration word read by a check
   makes the decision safe, and that check changes no state.
+* A charge, close or sweep step whose configuration word is uncorrectable
+  skips the refill and the burst limit, sets ``U = t`` and applies the rest
+  of its update.
+* A policer index at or above the build's count is never checked (below),
+  and a charge of such an index is ignored.
+* A burst of 2^31 bytes or more acts as 2^31 - 1 bytes, so that ``T``
+  always fits its 64 signed bits.
 
 A decision with ``reason.safe`` is never policed, whatever the police bit
-of ``SAFE_ACTION``. The check of a lookup dispatched in cycle ``t0`` refills
+of ``SAFE_ACTION``. An action that names a policer at or beyond the build's
+number of policers (``POOLS[31:16]``) is not policed either. The
+reservation of a frame without a length hint is the ``MAX_FRAME`` value of
+cycle ``t0 + 36``. The check of a lookup dispatched in cycle ``t0`` refills
 with ``time(t0 + 36)``. A charge or close is applied with the time of a
 cycle no earlier than the frame end (or the close) and no earlier than the
 cycle in which the frame's decision is written (``t0 + 52``), and less than
@@ -1915,9 +1937,15 @@ An Ethernet frame whose descriptor has ``rule_hit`` adds one packet and its
 frame-end byte count at its frame end (applied under the timing rule of a
 charge, see `Policers`_). A CAN frame with ``rule_hit`` adds one packet and
 its payload bytes when its decision is written, ``t0 + 52``, which is before
-its descriptor leaves. Test lookups, overruns, lost
-headers and frames closed without a frame end count nothing. An
+its descriptor leaves. A decision written in its due cycle or later is an
+overrun. Test lookups, overruns, lost
+headers and frames closed without a frame end count nothing. A rule index
+at or beyond the number of counters (``POOLS[31:16]``, below the rule count
+only in the formal build) counts nothing. An
 uncorrectable counter word is zeroed, flagged ``invalid`` and then updated.
+A ``TBL_READ`` that meets one answers ``ST_UE`` with the zeroed word and
+``invalid`` set, and leaves the word that way. The word is reported to the
+log when a command or scrub finds it, not when an update does.
 Host access to a counter and an update of it are serialized in either order.
 
 Log

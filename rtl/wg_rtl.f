@@ -2,6 +2,7 @@
 rtl/wg_pkg.sv
 rtl/wg_secded_pkg.sv
 rtl/wg_hash_pkg.sv
+rtl/wg_policer_pkg.sv
 rtl/wg_secded_enc.sv
 rtl/wg_secded_dec.sv
 rtl/wg_fakeram_tile.sv
@@ -34,9 +35,14 @@ rtl/wg_trie_decide.sv
 rtl/wg_trie_checksum.sv
 rtl/wg_trie_maint.sv
 rtl/wg_trie.sv
+rtl/wg_policer_pipe.sv
+rtl/wg_policer_maint.sv
+rtl/wg_policer.sv
 rtl/wg_resolve.sv
 rtl/wg_release_queue.sv
 rtl/wg_release.sv
+rtl/wg_frame_end.sv
+rtl/wg_rule_counters.sv
 rtl/wg_log_rec.sv
 rtl/wg_log_master.sv
 rtl/wg_host_cmd.sv
