@@ -766,9 +766,6 @@ cycles, so the decision is held in one register while a valid bit shifts to
 the write offset. The policer outcome is merged into that register in
 t0 + 50. ``decision_t.policer`` and ``reserve`` are 0 unless ``charged``.
 
-``wg_release`` also drives ``wr_taken_o``, high when a result write finds
-its entry before due.
-
 Log
 ~~~
 
