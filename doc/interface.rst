@@ -250,8 +250,9 @@ or by the open-header timeout. The events are:
        0
 
 A frame end that arrives before its header's result exists is held by the
-port and charged once the result is known, from the cycle after the
-decision is written (``t0 + 53``). The timeout closes a header that
+port and charged once the result is known. Its charge and count leave
+the port two cycles after the decision is written (``t0 + 54``) or later,
+within the window given in `Policers`_. The timeout closes a header that
 completed in cycle ``c`` in cycle ``c + HDR_TIMEOUT``, unless a frame end
 arrives in that cycle or earlier. A frame whose decision is not written
 before its due cycle overruns, and if its check admitted it, its
