@@ -90,9 +90,10 @@ Unit tests
        globals changed between lookups; the commit of t0 + 45, an exceed,
        an uncorrectable configuration word and a check cancelled by a trie
        word merged into the write, and the decision record beside it
-   * - ``frame_end``
+   * - ``frame_end``, ``frame_end_formal``
      - ``wg_frame_end``
-     - 60,000 cycles of every Ethernet port at once against an event model
+     - 60,000 cycles of every Ethernet port at once, in the large build and
+       in the formal build's two ports, against an event model
        of the frame-end rules: orphans, missing frame ends, the timeout,
        frame ends in the cycle of a header, frame ends held for their
        decision, lost headers, overruns and late decisions, with both

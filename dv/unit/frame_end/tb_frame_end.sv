@@ -1,8 +1,10 @@
 // Unit test of the frame-end unit against an event model of the frame-end rules.
-module tb_frame_end;
+module tb_frame_end
   import wg_pkg::*;
+#(
+    parameter build_e Build = BUILD_LARGE
+);
 
-  localparam build_e Build = BUILD_LARGE;
   localparam int unsigned NumEth = num_eth(Build);
   localparam int unsigned Cycles = 60000;
   localparam int unsigned Delay = 120;  // release delay of the model line
