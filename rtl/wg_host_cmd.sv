@@ -103,8 +103,8 @@ module wg_host_cmd
   assign shadow = op_q inside {TBL_WRITE, TBL_FILL, TBL_INSERT, TBL_DELETE, TBL_REPAIR} &&
       32'(table_q) <= LastShadowTable;
 
-  // A repair could rewrite a word of the active view, so it is refused for every table that
-  // versions its words or banks them by view. Policer state and rule counters have no view.
+  // A repair of tables 0-6 needs the per-view poison flag, which is not built, so it is refused
+  // there. The policers and rule counters take it.
   always_comb begin
     listed = 1'b0;
     if (table_built) begin
