@@ -254,7 +254,8 @@ port and charged once the result is known. Its charge and count leave
 the port two cycles after the decision is written (``t0 + 54``) or later,
 within the window given in `Policers`_. The timeout closes a header that
 completed in cycle ``c`` in cycle ``c + HDR_TIMEOUT``, unless a frame end
-arrives in that cycle or earlier. A frame whose decision is not written
+arrives in that cycle or earlier. A new ``HDR_TIMEOUT`` at or below the age
+of an open header closes it in the cycle the new value applies. A frame whose decision is not written
 before its due cycle overruns, and if its check admitted it, its
 reservation is released at once as by a close. Frame ends that arrive
 before the open cycle are ignored and counted nowhere. The FCS status does

@@ -165,7 +165,7 @@ module wg_frame_end
     assign alloc = hdr && !lost_i[p];
     assign alloc_slot = alloc_handle_i[p][EntryW-1:0];
     assign fe = open_i && fe_valid_i[p];
-    assign timeout = flag_q && (hdr_timeout_i != '0) && (age_q == hdr_timeout_i);
+    assign timeout = flag_q && (hdr_timeout_i != '0) && (age_q >= hdr_timeout_i);
     assign close = flag_q && (hdr || timeout) && !(fe && !hdr);
 
     // A decision of the due cycle or later was discarded by the release line

@@ -263,7 +263,7 @@ module tb_frame_end
         // Mostly paired traffic: a frame end follows an open header
         if (!hdr && !fe && flag[p] && $urandom_range(40) == 0) fe = 1'b1;
       end
-      timeout = flag[p] && timeout_value != 0 && (now - opened_at[p] == timeout_value);
+      timeout = flag[p] && timeout_value != 0 && (now - opened_at[p] >= timeout_value);
       if (hdr && fe) n_same_cycle++;
 
       // End of the open frame
@@ -436,7 +436,8 @@ module tb_frame_end
       cycle++;
       if (cycle == Cycles) break;
     end
-    // Let the pending sends drain with both ports ready
+    // Let the pending sends drain with both ports ready and no timeout closing a frame
+    hdr_timeout <= '0;
     chg_ready <= 1'b1;
     cnt_ready <= 1'b1;
     hdr_done <= '0;
