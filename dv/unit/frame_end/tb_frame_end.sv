@@ -135,7 +135,7 @@ module tb_frame_end
       want_chg.push_back('{cycle, 64'(c)});
     end
     if (f.has_dec && f.outcome.desc.rule_hit && f.with_bytes) begin
-      u.rule = f.outcome.desc.rule;
+      u.rule  = f.outcome.desc.rule;
       u.bytes = BytesW'(f.bytes);
       want_cnt.push_back('{cycle, 64'(u)});
     end
@@ -166,8 +166,18 @@ module tb_frame_end
     fe_valid <= '0;
     fe_bytes <= {NumEth{BytesW'($urandom)}};
     dec_valid <= 1'b0;
-    dec <= decision_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-                        $urandom, $urandom, $urandom});
+    dec <= decision_t'({
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom
+    });
     release_line <= '0;
     overrun <= '0;
     chg_ready <= ($urandom_range(9) != 0);
@@ -216,7 +226,7 @@ module tb_frame_end
         dec <= f.outcome;
         if (now < f.due) begin
           f.in_time = 1'b1;
-          f.known = 1'b1;
+          f.known   = 1'b1;
           f.has_dec = 1'b1;
           finish_frame(f);
         end else begin
@@ -250,7 +260,9 @@ module tb_frame_end
       fe = 1'b0;
       bytes = $urandom_range(64, 9000);
       if (now >= quiet_until[p]) begin
-        case ($urandom_range(99))
+        case ($urandom_range(
+            99
+        ))
           0, 1, 2: hdr = 1'b1;
           3, 4, 5: fe = 1'b1;
           6: begin
@@ -324,7 +336,9 @@ module tb_frame_end
           used[p]++;
           open_frame[p] = f;
           // Most decisions come well before due, some late, some never
-          case ($urandom_range(9))
+          case ($urandom_range(
+              9
+          ))
             0: f.dec_at = -1;
             1: f.dec_at = longint'(now + Delay - $urandom_range(10));
             2: f.dec_at = longint'(now + Delay + $urandom_range(60));
@@ -445,7 +459,7 @@ module tb_frame_end
     dec_valid <= 1'b0;
     release_line <= '0;
     overrun <= '0;
-    expected_orphan = '0;
+    expected_orphan  = '0;
     expected_missing = '0;
     repeat (200) begin
       @(negedge clk);

@@ -2,8 +2,6 @@
 module tb_frame_end_formal;
   import wg_pkg::*;
 
-  tb_frame_end #(
-      .Build(BUILD_FORMAL)
-  ) u_bench ();
+  tb_frame_end #(.Build(BUILD_FORMAL)) u_bench ();
 
 endmodule

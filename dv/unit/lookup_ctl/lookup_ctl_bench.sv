@@ -600,11 +600,15 @@ module lookup_ctl_bench
             action.police && action.policer < build_cfg(Build).num_policers;
         if (!want) seen_check_refused++;
       end
-      if (pol_chk_valid !== want) fail($sformatf("policer check %b, model %b", pol_chk_valid, want));
+      if (pol_chk_valid !== want)
+        fail($sformatf("policer check %b, model %b", pol_chk_valid, want));
       if (want) begin
         if (pol_chk.policer !== action.policer || pol_chk.view !== policed.epoch ||
-            pol_chk.can !== is_can_kind(policed.req.kind) ||
-            pol_chk.bytes !== BytesW'(model_bytes(policed.req, max_frame))) begin
+            pol_chk.can !== is_can_kind(
+                policed.req.kind
+            ) || pol_chk.bytes !== BytesW'(model_bytes(
+                policed.req, max_frame
+            ))) begin
           fail($sformatf(
                "policer check %h, model policer %0d view %b bytes %0d",
                pol_chk,

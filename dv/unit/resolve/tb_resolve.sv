@@ -66,15 +66,15 @@ module tb_resolve;
   // MODEL
 
   typedef struct {
-    longint unsigned due;
-    logic test;
-    logic [PortW-1:0] port;
+    longint unsigned    due;
+    logic               test;
+    logic [PortW-1:0]   port;
     logic [HandleW-1:0] handle;
-    desc_t desc;
-    decision_t dec;
-    logic commit_due;                 // a commit of 1 is expected
-    logic result_due;                 // the policer answers this lookup
-    pol_result_t result;
+    desc_t              desc;
+    decision_t          dec;
+    logic               commit_due;  // a commit of 1 is expected
+    logic               result_due;  // the policer answers this lookup
+    pol_result_t        result;
   } expect_t;
 
   expect_t pending[$];
@@ -281,8 +281,9 @@ module tb_resolve;
     pol_res_valid <= 1'b0;
     pol_res <= pol_result_t'($urandom);
 
-    if (now % SlotCycles == CheckPhase + 4 && !next_ready && pending.size() == 0 &&
-        $urandom_range(1) == 0) begin
+    if (now % SlotCycles == CheckPhase + 4 && !next_ready && pending.size() == 0 && $urandom_range(
+            1
+        ) == 0) begin
       globals[$urandom_range(1)] <= random_globals();
     end
 
@@ -300,8 +301,7 @@ module tb_resolve;
       next_ctx = random_ctx();
       next_trie = random_trie();
       next_key = {$urandom, $urandom, $urandom, $urandom};
-      action = next_ctx.acl.hit ? next_ctx.acl.action :
-          globals[next_ctx.epoch].default_action;
+      action = next_ctx.acl.hit ? next_ctx.acl.action : globals[next_ctx.epoch].default_action;
       eligible = !next_ctx.test && !next_ctx.ue && !next_ctx.acl.safe && action.permit &&
           action.police;
       chk = pol_check_t'($urandom);
@@ -354,7 +354,7 @@ module tb_resolve;
       // Policer outcome: a check of a decision turned safe is cancelled
       item.commit_due = item.result_due && !desc.reason.safe;
       if (item.result_due) begin
-        item.result.admit = 1'($urandom);
+        item.result.admit  = 1'($urandom);
         item.result.cfg_ue = ($urandom_range(5) == 0);
         seen_checks++;
       end
@@ -372,8 +372,7 @@ module tb_resolve;
         desc.reason.policer_exceed = 1'b1;
         seen_exceed++;
       end
-      if (!(item.commit_due && !item.result.cfg_ue && item.result.admit && item.dec.charged))
-      begin
+      if (!(item.commit_due && !item.result.cfg_ue && item.result.admit && item.dec.charged)) begin
         item.dec.charged = 1'b0;
         item.dec.policer = '0;
         item.dec.reserve = '0;

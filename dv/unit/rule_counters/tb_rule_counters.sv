@@ -136,8 +136,18 @@ module tb_rule_counters;
 
   task automatic drive_traffic(longint unsigned now);
     dec_valid <= 1'b0;
-    dec <= decision_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-                        $urandom, $urandom, $urandom});
+    dec <= decision_t'({
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom
+    });
     if (!traffic_on) return;
     if (now % SlotCycles == 4 && $urandom_range(3) != 0) begin
       decision_t d;
@@ -185,15 +195,27 @@ module tb_rule_counters;
   function automatic tbl_cmd_t random_command();
     tbl_cmd_t c;
     c = '0;
-    c.data = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-              $urandom, $urandom};
+    c.data = {
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom,
+      $urandom
+    };
     c.view = 1'($urandom);
     c.index = CmdIndexW'(($urandom_range(9) == 0) ? $urandom_range(NumCounters + 40) :
-                             $urandom_range(NumCounters - 1));
+                         $urandom_range(NumCounters - 1));
     if ($urandom_range(3) == 0) c.index = CmdIndexW'($urandom_range(3));
-    c.count = CmdIndexW'($urandom_range(12));
+    c.count  = CmdIndexW'($urandom_range(12));
     c.target = ($urandom_range(15) == 0) ? 4'd1 : 4'd0;
-    case ($urandom_range(11))
+    case ($urandom_range(
+        11
+    ))
       0, 1, 2, 3, 4: c.op = TBL_READ;
       5, 6: c.op = TBL_WRITE;
       7: c.op = TBL_FILL;
@@ -211,8 +233,7 @@ module tb_rule_counters;
       TBL_READ, TBL_WRITE, TBL_REPAIR:
       return (c.target == 0 && 32'(c.index) < NumCounters) ? ST_OK : ST_BAD_INDEX;
       TBL_FILL:
-      return (c.target == 0 && 32'(c.index) + 32'(c.count) <= NumCounters) ? ST_OK :
-          ST_BAD_INDEX;
+      return (c.target == 0 && 32'(c.index) + 32'(c.count) <= NumCounters) ? ST_OK : ST_BAD_INDEX;
       default: return ST_BAD_INDEX;
     endcase
   endfunction
@@ -221,12 +242,19 @@ module tb_rule_counters;
   task automatic finish_command(tbl_rsp_t r, logic allow_ue);
     tbl_status_e want;
     word_t image;
-    want = expected_status(cmd_sent);
+    want  = expected_status(cmd_sent);
     image = cmd_sent.data[128:0];
     if (want == ST_OK && cmd_sent.op == TBL_READ && allow_ue && r.status == ST_UE) want = ST_UE;
     if (r.status !== want) begin
-      fail($sformatf("%s index %0d count %0d target %0d: status %s, model %s", cmd_sent.op.name(),
-                     cmd_sent.index, cmd_sent.count, cmd_sent.target, r.status.name(), want.name()));
+      fail($sformatf(
+           "%s index %0d count %0d target %0d: status %s, model %s",
+           cmd_sent.op.name(),
+           cmd_sent.index,
+           cmd_sent.count,
+           cmd_sent.target,
+           r.status.name(),
+           want.name()
+           ));
     end
     if (want == ST_OK && cmd_sent.op == TBL_READ) begin
       logic match;
@@ -235,8 +263,8 @@ module tb_rule_counters;
         if (r.data == CmdDataW'(history[cmd_sent.index][v])) match = 1'b1;
       end
       if (!match) begin
-        fail($sformatf("read %0d: %h, model %h", cmd_sent.index, r.data,
-                       history[cmd_sent.index][$]));
+        fail($sformatf("read %0d: %h, model %h", cmd_sent.index, r.data, history[cmd_sent.index][$]
+             ));
       end
       if (history[cmd_sent.index].size() > read_from + 1) n_raced_reads++;
       n_reads++;
@@ -258,7 +286,7 @@ module tb_rule_counters;
       n_fills++;
     end
     if (want == ST_BAD_INDEX) n_refused++;
-    blocked = '0;
+    blocked  = '0;
     cmd_busy = 1'b0;
   endtask
 
@@ -407,7 +435,7 @@ module tb_rule_counters;
     flip(11, 1);
     flip(12, 2);
     uncorr_before = n_uncorr;
-    corr_before = n_corr;
+    corr_before   = n_corr;
     run_command(TBL_READ, 10, '0, 1'b1);
     if (n_uncorr != uncorr_before + 1 || evt_seen.size() != 1 || evt_seen[0].index != 10) begin
       fail("uncorrectable read not counted or reported");
@@ -417,7 +445,7 @@ module tb_rule_counters;
     if (n_corr != corr_before + 1) fail("corrected read not counted once");
     apply_repair(12);
     cnt_valid <= 1'b1;
-    cnt.rule <= 12;
+    cnt.rule  <= 12;
     cnt.bytes <= 333;
     cycle_step_quiet();
     while (!eth_taken) cycle_step_quiet();
@@ -436,15 +464,18 @@ module tb_rule_counters;
     flip(200, 2);
     flip(201, 1);
     uncorr_before = n_uncorr;
-    corr_before = n_corr;
+    corr_before   = n_corr;
     evt_seen.delete();
     scrub_en = 1'b1;
     repeat (ScrubPass) cycle_step_quiet();
     scrub_en = 1'b0;
     repeat (40) cycle_step_quiet();
     if (n_uncorr != uncorr_before + 1 || evt_seen.size() != 1 || evt_seen[0].index != 200) begin
-      fail($sformatf("scrub found %0d uncorrectable words, %0d events", n_uncorr - uncorr_before,
-                     evt_seen.size()));
+      fail($sformatf(
+           "scrub found %0d uncorrectable words, %0d events",
+           n_uncorr - uncorr_before,
+           evt_seen.size()
+           ));
     end
     if (n_corr != corr_before + 1) fail("scrub did not count the corrected word once");
     apply_repair(200);
