@@ -6,6 +6,7 @@ package wg_ref_police_pkg;
 
   localparam longint unsigned ElapsedCap = 64'h1 << ElapsedCapW;
   localparam int MaxAmbiguous = 8;
+  localparam longint Window = longint'(ChargeWindow);  // signed, for cycle arithmetic
 
   // Payload bytes a CAN check takes from the tokens
   function automatic int can_payload(can_fields_t rec);
@@ -71,7 +72,7 @@ package wg_ref_police_pkg;
     int reserve;
     bit observed;  // admission seen in the descriptor
     longint key_end;  // last cycle of a repair command
-    bit spoiled;  // a check came too close to the repair
+    bit wiped;  // a charge a repair may have wiped: the high bound leaves it out
     string what;
   endclass
 
@@ -83,6 +84,7 @@ package wg_ref_police_pkg;
     bound_t hi[];
     bit unknown[];
     longint repair_end[];
+    PolEvent recent[][$];  // admitted checks of the last 64 cycles
     PolEvent events[$];  // sorted by key, not yet applied
     PolEvent pending[][$];  // charges that a later check may still meet
     string errors[$];
@@ -99,6 +101,7 @@ package wg_ref_police_pkg;
       hi = new[count];
       unknown = new[count];
       repair_end = new[count];
+      recent = new[count];
       pending = new[count];
       boot();
     endfunction
@@ -110,6 +113,7 @@ package wg_ref_police_pkg;
         hi[p] = lo[p];
         unknown[p] = 0;
         repair_end[p] = -1000;
+        recent[p].delete();
         pending[p].delete();
       end
       events.delete();
@@ -132,16 +136,18 @@ package wg_ref_police_pkg;
       h = refill(h, c.rate, c.burst, c.t_early);
       if (c.with_bytes) begin
         l.tokens = l.tokens - (token_t'(c.bytes) <<< 32);
-        h.tokens = h.tokens - (token_t'(c.bytes) <<< 32);
         l.full = 0;
-        h.full = 0;
+        if (!c.wiped) begin
+          h.tokens = h.tokens - (token_t'(c.bytes) <<< 32);
+          h.full = 0;
+        end
       end
       if (credit > 0) begin
         h.tokens = h.tokens + token_t'(c.rate) * token_t'(credit);
         if (h.tokens > top) h.tokens = top;
       end
       l.reserved = (l.reserved > c.reserve) ? l.reserved - c.reserve : 0;
-      h.reserved = (h.reserved > c.reserve) ? h.reserved - c.reserve : 0;
+      if (!c.wiped) h.reserved = (h.reserved > c.reserve) ? h.reserved - c.reserve : 0;
     endfunction
 
     // Pending charges of a policer met before the given cycle by every order
@@ -165,8 +171,8 @@ package wg_ref_police_pkg;
         foreach (near[i]) if (subset[i]) fold(l, h, near[i], e.t_early);
         l = refill(l, e.rate, e.burst, e.t_early);
         h = refill(h, e.rate, e.burst, e.t_early);
-        if (l.tokens > (token_t'(l.reserved) <<< 32)) answer = 1;
-        else if (h.tokens <= (token_t'(h.reserved) <<< 32)) answer = 0;
+        if (l.tokens > (token_t'(h.reserved) <<< 32)) answer = 1;
+        else if (h.tokens <= (token_t'(l.reserved) <<< 32)) answer = 0;
         else answer = 2;
         if (verdict < 0) verdict = answer;
         else if (verdict != answer) verdict = 2;
@@ -178,6 +184,8 @@ package wg_ref_police_pkg;
       int p = e.policer;
       PolEvent near[$];
       int verdict;
+      bit after_repair;
+      bit near_repair;
       // The build has fewer policers than the field can name. Which state such an index
       // reaches is not specified, so the decision is free and the policer it may alias is
       // no longer predicted.
@@ -190,29 +198,27 @@ package wg_ref_police_pkg;
         return;
       end
       // A charge less than 64 cycles from the check may come before or after it
-      fold_before(p, e.key - 2 * longint'(ChargeWindow) + 1);
-      foreach (pending[p][i]) if (pending[p][i].key < e.key + ChargeWindow) near.push_back(pending[p][i]);
+      fold_before(p, e.key - 2 * Window + 1);
+      foreach (pending[p][i]) if (pending[p][i].key < e.key + Window) near.push_back(pending[p][i]);
       foreach (events[i]) begin
-        if (events[i].key >= e.key + ChargeWindow) break;
+        if (events[i].key >= e.key + Window) break;
         if (events[i].kind == EV_CHARGE && events[i].policer == p) near.push_back(events[i]);
       end
-      // A repair and a check less than 64 cycles apart leave the state open
-      if (e.key < repair_end[p] + ChargeWindow) unknown[p] = 1;
+      // A host repair less than 64 cycles from the check may wipe it or come before it
+      after_repair = e.key < repair_end[p] + Window;
+      near_repair = after_repair;
       foreach (events[i]) begin
-        if (events[i].key >= e.key + ChargeWindow) break;
-        if (events[i].kind == EV_REPAIR && events[i].policer == p) begin
-          events[i].spoiled = 1;
-          unknown[p] = 1;
-        end
+        if (events[i].key >= e.key + Window) break;
+        if (events[i].kind == EV_REPAIR && events[i].policer == p) near_repair = 1;
       end
-      verdict = judge(e, near);
+      verdict = near_repair ? 2 : judge(e, near);
       checks++;
-      if (verdict == 2 && debug) $display("either: %s policer %0d near %0d unknown %0d lo %0d hi %0d res %0d", e.what, p, near.size(), unknown[p], lo[p].tokens >>> 32, hi[p].tokens >>> 32, lo[p].reserved);
+      if (verdict == 2 && debug) $display("either: %s policer %0d near %0d unknown %0d repair %0d burst %0d lo %0d hi %0d res %0d", e.what, p, near.size(), unknown[p], near_repair, e.burst, lo[p].tokens >>> 32, hi[p].tokens >>> 32, lo[p].reserved);
       if (verdict == 2) either++;
       else exact++;
       if (verdict != 2 && verdict != int'(e.observed)) begin
         errors.push_back($sformatf(
-                         "%s: policer %0d %s, model %s (tokens %0d..%0d, reserved %0d, %0d charges near)",
+                         "%s: policer %0d %s, model %s (tokens %0d..%0d, reserved %0d..%0d, %0d charges near)",
                          e.what,
                          p,
                          e.observed ? "admitted" : "exceeded",
@@ -220,6 +226,7 @@ package wg_ref_police_pkg;
                          lo[p].tokens >>> 32,
                          hi[p].tokens >>> 32,
                          lo[p].reserved,
+                         hi[p].reserved,
                          near.size()
                          ));
       end
@@ -231,11 +238,18 @@ package wg_ref_police_pkg;
       lo[p] = refill(lo[p], e.rate, e.burst, e.t_early);
       hi[p] = refill(hi[p], e.rate, e.burst, e.t_early);
       if (!e.observed) return;
+      while (recent[p].size() > 0 && recent[p][0].key + Window <= e.key) begin
+        void'(recent[p].pop_front());
+      end
+      recent[p].push_back(e);
+
+      // After a repair that may have come later, the low bound leaves out the reservation
+      // and the high bound the payload
       if (e.can) begin
         lo[p].tokens = lo[p].tokens - (token_t'(e.bytes) <<< 32);
-        hi[p].tokens = hi[p].tokens - (token_t'(e.bytes) <<< 32);
+        if (!after_repair) hi[p].tokens = hi[p].tokens - (token_t'(e.bytes) <<< 32);
       end else begin
-        lo[p].reserved += e.bytes;
+        if (!after_repair) lo[p].reserved += e.bytes;
         hi[p].reserved += e.bytes;
       end
     endfunction
@@ -251,11 +265,24 @@ package wg_ref_police_pkg;
             if (p < num) pending[p].push_back(e);
           end
           EV_REPAIR: begin
-            fold_before(p, e.key + 1);
+            // Charges less than 64 cycles from the repair may come before it and be wiped
+            fold_before(p, e.key - Window + 1);
+            foreach (pending[p][i]) pending[p][i].wiped = 1;
+            foreach (events[i]) begin
+              if (events[i].key >= e.key_end + Window) break;
+              if (events[i].kind == EV_CHARGE && events[i].policer == p) events[i].wiped = 1;
+            end
             lo[p] = '{tokens: 0, last: e.t_late, reserved: 0, full: 0};
             hi[p] = '{tokens: 0, last: e.t_early, reserved: 0, full: 0};
-            unknown[p] = e.spoiled;
+            unknown[p] = 0;
             repair_end[p] = e.key_end;
+
+            // Checks of the last 64 cycles may also come after the repair
+            foreach (recent[p][i]) begin
+              if (recent[p][i].key + Window <= e.key) continue;
+              if (recent[p][i].can) lo[p].tokens -= token_t'(recent[p][i].bytes) <<< 32;
+              else hi[p].reserved += recent[p][i].bytes;
+            end
           end
           default: begin
             pending[p].delete();

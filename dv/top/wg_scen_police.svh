@@ -313,7 +313,16 @@
     tbl_status_e status;
     bit [319:0] rsp;
     PolEvent e = new();
-    longint issued = cycle;
+    longint issued;
+
+    // Registers first, so that the repair window is the command alone
+    wr_cached(RegCmdTable, TablePolicer);
+    wr_cached(RegCmdTable + 4, 32'(TBL_REPAIR));
+    wr_cached(RegCmdTable + 8, 32'h1);
+    wr_cached(RegCmdTable + 12, 32'h0);
+    wr_cached(RegCmdTable + 16, 32'(index));
+    for (int w = 0; w < 5; w++) wr_cached(RegCmdData + 16'(4 * w), 32'h0);
+    issued = cycle;
     table_cmd(TablePolicer, TBL_REPAIR, 1, index, 0, 0, '0, 5, resp, status, rsp);
     if (resp != RespOkay || status != ST_OK) begin
       fail($sformatf("repair of policer %0d: response %0d status %0d", index, resp, status));
@@ -423,10 +432,11 @@
       if (low.last > last) low.tokens -= token_t'(cfg[31:0]) * token_t'(low.last - last);
       $display("policer %0d: tokens %0d at %0d ns, model %0d..%0d, reserved %0d", i, tokens >>> 32,
                last, low.tokens >>> 32, high.tokens >>> 32, state[95:64]);
-      if (status != ST_OK || state[95:64] != 32'(pol.lo[i].reserved) || tokens < low.tokens ||
+      if (status != ST_OK || state[95:64] < 32'(pol.lo[i].reserved) ||
+          state[95:64] > 32'(pol.hi[i].reserved) || tokens < low.tokens ||
           tokens > high.tokens) begin
         fail($sformatf(
-             "policer %0d state: status %0d tokens %0d reserved %0d at %0d ns, model tokens %0d..%0d reserved %0d",
+             "policer %0d state: status %0d tokens %0d reserved %0d at %0d ns, model tokens %0d..%0d reserved %0d..%0d",
              i,
              status,
              tokens >>> 32,
@@ -434,7 +444,8 @@
              last,
              low.tokens >>> 32,
              high.tokens >>> 32,
-             pol.lo[i].reserved
+             pol.lo[i].reserved,
+             pol.hi[i].reserved
              ));
       end
     end
@@ -807,9 +818,23 @@
     end
   endtask
 
+  // A repair that meets a check leaves its policer unknown, so it is repeated
   task automatic police_all_ports_repair();
+    bit active = epoch_at(cycle);
     police_after_flip();
-    repair_all_used(epoch_at(cycle));
+    repair_all_used(active);
+    for (int round = 0; round < 3; round++) begin
+      int left = 0;
+      run_until(cycle + PoliceLag + 300);
+      for (int i = 0; i < NumPolicers; i++) begin
+        if (model.view[active].policer_cfg[i] != 0 && pol.unknown[i]) begin
+          repair_policer(i);
+          left++;
+        end
+      end
+      $display("policer repairs repeated: %0d", left);
+      if (left == 0) break;
+    end
   endtask
 
   // SCENARIO: UNCORRECTABLE POLICER AND COUNTER WORDS
