@@ -499,8 +499,8 @@
   // Frames on quiet ports, first beat in cycle start; fast frames send a beat a cycle and end
   // three cycles after the last beat
   task automatic start_frames(bit [31:0] ports, int index, longint start, bit fast);
-    while (cycle + 1 < start) @(posedge clk);
     @(negedge clk);
+    while (cycle + 1 < start) @(negedge clk);
     for (int p = 0; p < NumEth; p++) begin
       if (!ports[p]) continue;
       mac_frame[p] = index;
@@ -755,6 +755,20 @@
     run_until(cycle + 3000);
     read_policer_state(7, state, status);
     if (state[95:64] != 0) fail($sformatf("reservation %0d left after the timeout", state[95:64]));
+
+    // Frame ends one cycle inside and one cycle outside the timeout. A frame end in the
+    // cycle c + HDR_TIMEOUT is left alone: whether the flag has then been set for the whole
+    // timeout depends on whether the completion cycle counts.
+    for (int late = 0; late < 2; late++) begin
+      longint start = cycle + 10;
+      longint complete = start + longint'(mac_beats_of(minimum_list[0])) - 1;
+      fe_mute[3] = 1;
+      fe_at[3].push_back(complete + hdr_timeout + (late ? 1 : -1));
+      fe_bytes_at[3].push_back(frames[minimum_list[0]].frame_bytes);
+      start_frame(3, minimum_list[0], start, 1);
+      wait_quiet();
+      run_until(complete + hdr_timeout + 200);
+    end
 
     // Timeout off: the header stays open until its frame end
     wr(RegHdrTimeout, 0);
