@@ -70,8 +70,9 @@ planned name is the one used in ``verification.rst``.
        missing one closes the frame and releases its reservation.
      - ``top_frame_end`` (a frame end dropped, repeated, offered during
        reset and initialization, and in the cycle of the next header;
-       ``FE_ORPHAN`` and ``FE_MISSING`` against the harness), and the
-       frame-end pairing of every harness test
+       ``FE_ORPHAN`` and ``FE_MISSING`` against the harness), the
+       frame-end pairing of every harness test, and the unit test
+       ``frame_end`` (every port at once against an event model)
    * - R5
      - Read-modify-writes re-encoded uncorrectable words. A double-bit error
        in a policer token count was refilled and written back with fresh
@@ -85,9 +86,12 @@ planned name is the one used in ``verification.rst``.
      - unit tests ``hash_table`` (uncorrectable words kept through scrub
        and SYNC), ``hash_cuckoo`` (uncorrectable word on a kick path) and
        ``acl_scan`` (scrub leaves a poisoned word poisoned) cover the
-       table part; ``top_ecc_rmw`` (two flipped bits in a policer state
-       word with frames in flight, in a rule counter word and in a policer
-       configuration word) covers policers and counters
+       table part, and ``policer`` the policer state words (flipped while
+       idle, with a check and a charge in flight, and found by the sweep);
+       ``top_ecc_rmw`` (two flipped bits in a policer state word with
+       frames in flight, in a rule counter word and in a policer
+       configuration word) covers policers and counters, and the unit test
+       ``rule_counters`` a counter word met by a read, an update and scrub
    * - R6
      - The checksum of a hashed table was the XOR of per-entry CRCs, which
        is linear. With {A->3, B->7} expected and {A->7, B->3} in the shadow,
@@ -137,9 +141,11 @@ planned name is the one used in ``verification.rst``.
      - medium
      - One fixed-depth read-modify-write pipeline per stateful RAM, with
        forwarding from a write to a read of the same index.
-     - ``top_policer_rmw`` (a frame end swept cycle by cycle across the
-       check of another frame on one policer, counter sums against the
-       model)
+     - unit test ``policer`` (checks and frame ends of one policer a cycle
+       apart and within 64 cycles, sweeps meeting them, every outcome
+       against a model); ``top_policer_rmw`` (a frame end swept cycle by
+       cycle across the check of another frame on one policer, counter
+       sums against the model)
    * - L1
      - A cuckoo path that revisits a slot destroyed an active entry. The
        new key's path ran from slot 3 (entry A) to slot 9 (entry B), whose

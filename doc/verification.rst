@@ -79,17 +79,38 @@ Unit tests
      - large and small builds side by side against table models: the key,
        epoch and start of every label, route, trie and ACL read, and the
        context handed to resolve, with an uncorrectable word injected at
-       each of the eight table reads; FDB, CAN, trie and test lookups
+       each of the eight table reads; FDB, CAN, trie and test lookups; the
+       policer check of t0 + 36 (who is checked, the policer, the view, the
+       CAN payload, the length hint or ``MAX_FRAME``) and the ACL key handed
+       with the context
    * - ``resolve``
      - ``wg_resolve``
      - 20,000 lookups against a model of the merge rules: safe action, no
        match, default route, trie fault, own and route tunnel, test lookups,
-       globals changed between lookups
+       globals changed between lookups; the commit of t0 + 45, an exceed,
+       an uncorrectable configuration word and a check cancelled by a trie
+       word merged into the write, and the decision record beside it
+   * - ``frame_end``, ``frame_end_formal``
+     - ``wg_frame_end``
+     - 60,000 cycles of every Ethernet port at once, in the large build and
+       in the formal build's two ports, against an event model
+       of the frame-end rules: orphans, missing frame ends, the timeout,
+       frame ends in the cycle of a header, frame ends held for their
+       decision, lost headers, overruns and late decisions, with both
+       outputs stalled at random; every charge and count sent once and
+       within 64 cycles
+   * - ``rule_counters``
+     - ``wg_rule_counters``
+     - 40,000 cycles of CAN and Ethernet updates, with back-to-back updates
+       of one rule, and random table 8 commands, a read matching a value
+       the counter held during the read; then a read of every counter, an
+       uncorrectable word met by a read and by an update, a corrected
+       word, and scrub finding both kinds
    * - ``release``
      - ``wg_release``
      - exact due cycle, results before and at due, overrun descriptor of
-       the due cycle's epoch, stale handles discarded, lost headers at a
-       full queue
+       the due cycle's epoch, stale handles discarded and flagged as not
+       stored, lost headers at a full queue
    * - ``hash_table``
      - ``wg_hash_table``
      - lookups in both views against a view model, the insert cases,
@@ -117,6 +138,43 @@ Unit tests
      - arm-walk checksums of the ACL, the IPv4 label table and the trie
        against zlib values from a case file, two walks in a row equal, a
        double error in a shadow trie node reported
+   * - ``log_rec``
+     - ``wg_log_rec``
+     - large, small and formal builds side by side against a cycle model of
+       the log rules: record fields of every cause, event-cycle times,
+       decisions first and the round-robin order of the other sources,
+       events of many ports in one cycle, an event meeting a pending one,
+       a full FIFO, ``ENABLE`` toggling
+   * - ``log_master``
+     - ``wg_log_master``, ``wg_host_log``
+     - against a memory model with random backpressure on AW and W and
+       random response delay: burst form, address and content of every
+       record, the head and tail handshake of software, ring full at
+       ``LOG_SIZE - 1`` records, 16 records kept at a full FIFO, a beat in
+       every cycle of a ready slave, an error response with four writes
+       outstanding (head kept, 4 drops, ``BUSERR``, resume at the head),
+       reset with bursts outstanding, ``LOG_STATUS`` and ``LOG_OVF``
+   * - ``policer``, ``policer_large``
+     - ``wg_policer``
+     - every outcome and host state read against a token-bucket model
+       applied in the policer's issue order, with each operation's time
+       checked (the check's of t0 + 36, a charge's within 64 cycles);
+       boot image, commands and their status, walk checksum against a
+       bitwise CRC-32, SYNC over an uncorrectable word, checks and frame
+       ends of one policer a cycle apart and within 64 cycles, sweeps
+       meeting them, a 26-charge burst, tokens within a byte of the burst,
+       timebase steps over the elapsed-time cap, across 2^32 ns and
+       backward, state words flipped while idle and with a check and a
+       charge in flight, single-bit flips, uncorrectable configuration
+       words in checks, charges, host reads and scrub, reservations back
+       to 0 once every frame has ended (small build, four seeds; the large
+       build on one seed)
+   * - ``policer_accuracy_plus``, ``policer_accuracy_minus``
+     - ``wg_policer``
+     - eight policers (1, 10, 100 and 1,000 Mb/s, each with 64-byte and
+       1,518-byte frames offered above the rate) over a full 1 ms window of
+       400,000 cycles, with the timebase increment trimmed by +100 and
+       -100 ppm; every outcome also checked against the model
    * - ``fv_calendar``, ``fv_release``, ``fv_epoch_ctrl``, ``fv_acl_scan``
      - proof harnesses in ``formal/``
      - random stimulus within each harness's environment, with the
@@ -265,11 +323,15 @@ Other cases are checked as follows, or are planned:
   uncorrectable rows before, at and after the winner.
 * ``top_repair`` is planned for the design-review findings listed in
   ``design_review.rst``.
-* ``top_log`` waits for the log unit, which is not built.
+* ``top_log`` is planned for records of every cause through ``wg_top``
+  with the memory model backpressuring the ring, and ``top_irq`` for every
+  interrupt cause on its own line.
 * The background sweep of the policers cannot be steered from the ports, so
   ``top_policer_rmw`` meets it only by chance. The model does not depend on
   the sweep, because refills at any times in between add up to the same
   tokens.
+* The policer unit itself is checked by ``policer`` and the two accuracy
+  tests ``policer_accuracy_plus`` and ``policer_accuracy_minus``.
 
 Protocol model counterexamples
 ------------------------------
@@ -355,7 +417,14 @@ Targets
        window for 10, 500 and 1,000 Mb/s with the increment trimmed by
        +100 ppm. Rates of 1 and 100 Mb/s and a trim of -100 ppm are not
        run. At 10 Mb/s the limit is below one maximum frame, so only the
-       per-decision check of the model is tight there
+       per-decision check of the model is tight there. At unit level, admitted bytes are summed over 1 ms
+       windows for rates of 1, 10, 100 and 1,000 Mb/s, with the increment
+       trimmed by +100 and -100 ppm, in ``policer_accuracy_plus`` and
+       ``policer_accuracy_minus`` (``make test``). The largest error is
+       1,393 bytes, at 1 Mb/s with 1,518-byte frames, which is 92% of the
+       one-frame allowance. It comes from the admission rule, which lets a
+       whole frame through on any positive balance. At 1,000 Mb/s the error
+       is -36 bytes (-0.03%) with 64-byte frames
 
 Cover points
 ------------
@@ -379,7 +448,12 @@ yet, so the list below is the plan.
   that exceeds, CAN check, reservation released by a close, saturating
   reservation after a repair, uncorrectable policer state, configuration
   and counter word;
-* full log FIFO, full ring, error response;
+* full log FIFO, full ring, an error response with several writes
+  outstanding, four writes outstanding, AW and W each stalled (the
+  ``WG_COVER`` points of ``wg_log_master``);
+* an event meeting a pending event of its source, events of several ports
+  in one cycle (``wg_log_rec``);
+* every interrupt cause raised on its own line;
 * W1C against a set, counter clear against an event, read and write of one
   register in one cycle, access in the open cycle, reset in mid-frame;
 * every parse flag, zero, one and two tags, zero to three IPv6 extension
