@@ -15,6 +15,7 @@ package wg_ref_police_pkg;
     if (rec.xlf) return int'(rec.dlc) + 1;
     if (!rec.fdf) return (rec.dlc > 8) ? 8 : int'(rec.dlc);
     if (rec.dlc <= 8) return int'(rec.dlc);
+    if (rec.dlc > 15) return 64;
     return fd_bytes[(int'(rec.dlc[3:0])-9)];
   endfunction
 
@@ -37,7 +38,7 @@ package wg_ref_police_pkg;
   function automatic bound_t refill(bound_t b, bit [31:0] rate, bit [31:0] burst,
                                     longint unsigned t);
     longint unsigned elapsed = (t >= b.last) ? t - b.last : 0;
-    token_t top = token_t'(burst) <<< 32;
+    token_t top = token_t'(burst[31] ? 32'h7FFF_FFFF : burst) <<< 32;
     if (elapsed > ElapsedCap) elapsed = ElapsedCap;
     b.tokens = b.tokens + token_t'(rate) * token_t'(elapsed);
     b.full = 0;
@@ -71,6 +72,7 @@ package wg_ref_police_pkg;
     bit with_bytes;
     int reserve;
     bit observed;  // admission seen in the descriptor
+    bit unseen;  // check of a late lookup, whose admission no descriptor shows
     longint key_end;  // last cycle of a repair command
     bit wiped;  // a charge a repair may have wiped: the high bound leaves it out
     string what;
@@ -186,15 +188,19 @@ package wg_ref_police_pkg;
       int verdict;
       bit after_repair;
       bit near_repair;
-      // The build has fewer policers than the field can name. Which state such an index
-      // reaches is not specified, so the decision is free and the policer it may alias is
-      // no longer predicted.
       if (p >= num) begin
-        checks++;
-        either++;
-        if (e.observed) admitted++;
-        else exceeded++;
-        unknown[p%num] = 1;
+        errors.push_back($sformatf("%s: check of policer %0d beyond the pool", e.what, p));
+        return;
+      end
+
+      // A late lookup was checked, but its admission is not known: the high bound holds its
+      // reservation until the due cycle releases it, the low bound its CAN payload
+      if (e.unseen) begin
+        if (unknown[p]) return;
+        lo[p] = refill(lo[p], e.rate, e.burst, e.t_early);
+        hi[p] = refill(hi[p], e.rate, e.burst, e.t_early);
+        if (e.can) lo[p].tokens = lo[p].tokens - (token_t'(e.bytes) <<< 32);
+        else hi[p].reserved += e.bytes;
         return;
       end
       // A charge less than 64 cycles from the check may come before or after it

@@ -154,9 +154,12 @@
   function automatic void police_cycle();
     if (!rst_n) return;
     for (int p = 0; p < NumEth; p++) begin
+      // The timeout closes in cycle c + HDR_TIMEOUT unless a frame end arrives then
       FrameRec r = open_rec[p];
-      if (r != null && hdr_timeout != 0 && cycle >= r.complete + hdr_timeout) begin
-        close_open(p, r.complete + hdr_timeout);
+      bit fe_now = port_open && eth_fe_valid[p] === 1'b1;
+      if (r != null && hdr_timeout != 0 && cycle >= r.complete + hdr_timeout &&
+          !(fe_now && cycle == r.complete + hdr_timeout)) begin
+        close_open(p, cycle);
       end
       if (port_open && eth_fe_valid[p] === 1'b1) begin
         r = open_rec[p];
@@ -231,17 +234,43 @@
         r.outcome_known = 1;
         r.no_outcome = 1;
       end
-      // A late lookup may still have reserved bytes that no frame end releases
+      // A late lookup was still checked; an admitted Ethernet frame gives its reservation
+      // back in the due cycle
       if (!item.dropped) begin
         desc_t d = model.decide(item.req, epoch_at(item.dispatch));
         action_t a = d.rule_hit ? model.view[d.epoch].acl_action[d.rule] :
             model.view[d.epoch].globals.default_action;
         if (d.permit && a.police && a.policer < NumPolicers) begin
           PolEvent e = new();
-          e.kind = EV_UNKNOWN;
+          PolEvent c = new();
+          bit [63:0] cfg = policer_cfg(d.epoch, a.policer);
+          e.kind = EV_CHECK;
+          e.unseen = 1;
           e.key = item.dispatch + OfsPolCheck;
           e.policer = a.policer;
+          e.rate = cfg[31:0];
+          e.burst = cfg[63:32];
+          e.t_early = time_at(e.key);
+          e.t_late = e.t_early;
+          e.can = port >= NumEth;
+          if (e.can) e.bytes = can_payload(item.req.can);
+          else if (item.req.eth.length_hint != 0) e.bytes = int'(item.req.eth.length_hint);
+          else e.bytes = max_frame_bytes;
+          e.what = $sformatf("port %0d late header %0d", port, item.complete);
           pol.add(e);
+          if (!e.can) begin
+            cfg = policer_cfg(epoch_at(cycle), a.policer);
+            c.kind = EV_CHARGE;
+            c.key = item.complete + longint'(port_delay(Build, port));
+            c.policer = a.policer;
+            c.rate = cfg[31:0];
+            c.burst = cfg[63:32];
+            c.t_early = time_at(c.key);
+            c.t_late = time_at(c.key + ChargeWindow - 1);
+            c.reserve = e.bytes;
+            c.what = e.what;
+            pol.add(c);
+          end
         end
       end
       if (port < NumEth) settle(port);
@@ -259,7 +288,9 @@
       end
       return;
     end
-    if (predicted.permit && action.police && !predicted.reason.safe) begin
+    // An index beyond the pool is never checked
+    if (predicted.permit && action.police && !predicted.reason.safe &&
+        action.policer < NumPolicers) begin
       PolEvent e = new();
       bit [63:0] cfg = policer_cfg(predicted.epoch, action.policer);
       e.kind = EV_CHECK;
@@ -756,14 +787,12 @@
     read_policer_state(7, state, status);
     if (state[95:64] != 0) fail($sformatf("reservation %0d left after the timeout", state[95:64]));
 
-    // Frame ends one cycle inside and one cycle outside the timeout. A frame end in the
-    // cycle c + HDR_TIMEOUT is left alone: whether the flag has then been set for the whole
-    // timeout depends on whether the completion cycle counts.
-    for (int late = 0; late < 2; late++) begin
+    // Frame ends one cycle before, in and one cycle after the cycle of the timeout
+    for (int late = -1; late <= 1; late++) begin
       longint start = cycle + 10;
       longint complete = start + longint'(mac_beats_of(minimum_list[0])) - 1;
       fe_mute[3] = 1;
-      fe_at[3].push_back(complete + hdr_timeout + (late ? 1 : -1));
+      fe_at[3].push_back(complete + hdr_timeout + late);
       fe_bytes_at[3].push_back(frames[minimum_list[0]].frame_bytes);
       start_frame(3, minimum_list[0], start, 1);
       wait_quiet();
@@ -780,6 +809,21 @@
     fe_at[3].push_back(cycle + 5);
     fe_bytes_at[3].push_back(frames[frame].frame_bytes);
     run_until(cycle + 200);
+
+    // A timeout written below the age of an open header closes it at once
+    fe_mute[3] = 1;
+    start_frame(3, frame, cycle + 10, 0);
+    wait_quiet();
+    run_until(cycle + 2000);
+    read_policer_state(7, state, status);
+    if (state[95:64] == 0) fail("no reservation open before the timeout is lowered");
+    wr(RegHdrTimeout, 500);
+    hdr_timeout = 500;
+    run_until(cycle + 200);
+    read_policer_state(7, state, status);
+    if (state[95:64] != 0) begin
+      fail($sformatf("reservation %0d left after the timeout was lowered", state[95:64]));
+    end
     wr(RegHdrTimeout, 65536);
     hdr_timeout = 65536;
     check_frame_end_counters();
