@@ -154,9 +154,12 @@
   function automatic void police_cycle();
     if (!rst_n) return;
     for (int p = 0; p < NumEth; p++) begin
+      // The timeout closes in cycle c + HDR_TIMEOUT unless a frame end arrives then
       FrameRec r = open_rec[p];
-      if (r != null && hdr_timeout != 0 && cycle >= r.complete + hdr_timeout) begin
-        close_open(p, r.complete + hdr_timeout);
+      bit fe_now = port_open && eth_fe_valid[p] === 1'b1;
+      if (r != null && hdr_timeout != 0 && cycle >= r.complete + hdr_timeout &&
+          !(fe_now && cycle == r.complete + hdr_timeout)) begin
+        close_open(p, cycle);
       end
       if (port_open && eth_fe_valid[p] === 1'b1) begin
         r = open_rec[p];
@@ -231,17 +234,43 @@
         r.outcome_known = 1;
         r.no_outcome = 1;
       end
-      // A late lookup may still have reserved bytes that no frame end releases
+      // A late lookup was still checked; an admitted Ethernet frame gives its reservation
+      // back in the due cycle
       if (!item.dropped) begin
         desc_t d = model.decide(item.req, epoch_at(item.dispatch));
         action_t a = d.rule_hit ? model.view[d.epoch].acl_action[d.rule] :
             model.view[d.epoch].globals.default_action;
         if (d.permit && a.police && a.policer < NumPolicers) begin
           PolEvent e = new();
-          e.kind = EV_UNKNOWN;
+          PolEvent c = new();
+          bit [63:0] cfg = policer_cfg(d.epoch, a.policer);
+          e.kind = EV_CHECK;
+          e.unseen = 1;
           e.key = item.dispatch + OfsPolCheck;
           e.policer = a.policer;
+          e.rate = cfg[31:0];
+          e.burst = cfg[63:32];
+          e.t_early = time_at(e.key);
+          e.t_late = e.t_early;
+          e.can = port >= NumEth;
+          if (e.can) e.bytes = can_payload(item.req.can);
+          else if (item.req.eth.length_hint != 0) e.bytes = int'(item.req.eth.length_hint);
+          else e.bytes = max_frame_bytes;
+          e.what = $sformatf("port %0d late header %0d", port, item.complete);
           pol.add(e);
+          if (!e.can) begin
+            cfg = policer_cfg(epoch_at(cycle), a.policer);
+            c.kind = EV_CHARGE;
+            c.key = item.complete + longint'(port_delay(Build, port));
+            c.policer = a.policer;
+            c.rate = cfg[31:0];
+            c.burst = cfg[63:32];
+            c.t_early = time_at(c.key);
+            c.t_late = time_at(c.key + ChargeWindow - 1);
+            c.reserve = e.bytes;
+            c.what = e.what;
+            pol.add(c);
+          end
         end
       end
       if (port < NumEth) settle(port);
@@ -259,7 +288,9 @@
       end
       return;
     end
-    if (predicted.permit && action.police && !predicted.reason.safe) begin
+    // An index beyond the pool is never checked
+    if (predicted.permit && action.police && !predicted.reason.safe &&
+        action.policer < NumPolicers) begin
       PolEvent e = new();
       bit [63:0] cfg = policer_cfg(predicted.epoch, action.policer);
       e.kind = EV_CHECK;
@@ -313,7 +344,16 @@
     tbl_status_e status;
     bit [319:0] rsp;
     PolEvent e = new();
-    longint issued = cycle;
+    longint issued;
+
+    // Registers first, so that the repair window is the command alone
+    wr_cached(RegCmdTable, TablePolicer);
+    wr_cached(RegCmdTable + 4, 32'(TBL_REPAIR));
+    wr_cached(RegCmdTable + 8, 32'h1);
+    wr_cached(RegCmdTable + 12, 32'h0);
+    wr_cached(RegCmdTable + 16, 32'(index));
+    for (int w = 0; w < 5; w++) wr_cached(RegCmdData + 16'(4 * w), 32'h0);
+    issued = cycle;
     table_cmd(TablePolicer, TBL_REPAIR, 1, index, 0, 0, '0, 5, resp, status, rsp);
     if (resp != RespOkay || status != ST_OK) begin
       fail($sformatf("repair of policer %0d: response %0d status %0d", index, resp, status));
@@ -423,10 +463,11 @@
       if (low.last > last) low.tokens -= token_t'(cfg[31:0]) * token_t'(low.last - last);
       $display("policer %0d: tokens %0d at %0d ns, model %0d..%0d, reserved %0d", i, tokens >>> 32,
                last, low.tokens >>> 32, high.tokens >>> 32, state[95:64]);
-      if (status != ST_OK || state[95:64] != 32'(pol.lo[i].reserved) || tokens < low.tokens ||
+      if (status != ST_OK || state[95:64] < 32'(pol.lo[i].reserved) ||
+          state[95:64] > 32'(pol.hi[i].reserved) || tokens < low.tokens ||
           tokens > high.tokens) begin
         fail($sformatf(
-             "policer %0d state: status %0d tokens %0d reserved %0d at %0d ns, model tokens %0d..%0d reserved %0d",
+             "policer %0d state: status %0d tokens %0d reserved %0d at %0d ns, model tokens %0d..%0d reserved %0d..%0d",
              i,
              status,
              tokens >>> 32,
@@ -434,7 +475,8 @@
              last,
              low.tokens >>> 32,
              high.tokens >>> 32,
-             pol.lo[i].reserved
+             pol.lo[i].reserved,
+             pol.hi[i].reserved
              ));
       end
     end
@@ -488,8 +530,8 @@
   // Frames on quiet ports, first beat in cycle start; fast frames send a beat a cycle and end
   // three cycles after the last beat
   task automatic start_frames(bit [31:0] ports, int index, longint start, bit fast);
-    while (cycle + 1 < start) @(posedge clk);
     @(negedge clk);
+    while (cycle + 1 < start) @(negedge clk);
     for (int p = 0; p < NumEth; p++) begin
       if (!ports[p]) continue;
       mac_frame[p] = index;
@@ -745,6 +787,18 @@
     read_policer_state(7, state, status);
     if (state[95:64] != 0) fail($sformatf("reservation %0d left after the timeout", state[95:64]));
 
+    // Frame ends one cycle before, in and one cycle after the cycle of the timeout
+    for (int late = -1; late <= 1; late++) begin
+      longint start = cycle + 10;
+      longint complete = start + longint'(mac_beats_of(minimum_list[0])) - 1;
+      fe_mute[3] = 1;
+      fe_at[3].push_back(complete + hdr_timeout + late);
+      fe_bytes_at[3].push_back(frames[minimum_list[0]].frame_bytes);
+      start_frame(3, minimum_list[0], start, 1);
+      wait_quiet();
+      run_until(complete + hdr_timeout + 200);
+    end
+
     // Timeout off: the header stays open until its frame end
     wr(RegHdrTimeout, 0);
     hdr_timeout = 0;
@@ -755,6 +809,21 @@
     fe_at[3].push_back(cycle + 5);
     fe_bytes_at[3].push_back(frames[frame].frame_bytes);
     run_until(cycle + 200);
+
+    // A timeout written below the age of an open header closes it at once
+    fe_mute[3] = 1;
+    start_frame(3, frame, cycle + 10, 0);
+    wait_quiet();
+    run_until(cycle + 2000);
+    read_policer_state(7, state, status);
+    if (state[95:64] == 0) fail("no reservation open before the timeout is lowered");
+    wr(RegHdrTimeout, 500);
+    hdr_timeout = 500;
+    run_until(cycle + 200);
+    read_policer_state(7, state, status);
+    if (state[95:64] != 0) begin
+      fail($sformatf("reservation %0d left after the timeout was lowered", state[95:64]));
+    end
     wr(RegHdrTimeout, 65536);
     hdr_timeout = 65536;
     check_frame_end_counters();
@@ -807,9 +876,23 @@
     end
   endtask
 
+  // A repair that meets a check leaves its policer unknown, so it is repeated
   task automatic police_all_ports_repair();
+    bit active = epoch_at(cycle);
     police_after_flip();
-    repair_all_used(epoch_at(cycle));
+    repair_all_used(active);
+    for (int round = 0; round < 3; round++) begin
+      int left = 0;
+      run_until(cycle + PoliceLag + 300);
+      for (int i = 0; i < NumPolicers; i++) begin
+        if (model.view[active].policer_cfg[i] != 0 && pol.unknown[i]) begin
+          repair_policer(i);
+          left++;
+        end
+      end
+      $display("policer repairs repeated: %0d", left);
+      if (left == 0) break;
+    end
   endtask
 
   // SCENARIO: UNCORRECTABLE POLICER AND COUNTER WORDS
