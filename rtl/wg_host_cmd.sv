@@ -110,8 +110,7 @@ module wg_host_cmd
         TBL_NOP, TBL_READ: listed = 1'b1;
         TBL_WRITE, TBL_FILL:
         listed = 32'(table_q) inside {TableAcl, TableTrie, TablePolicer, TableCounter};
-        TBL_REPAIR:
-        listed = 32'(table_q) <= TableTrie || 32'(table_q) inside {TablePolicer, TableCounter};
+        TBL_REPAIR: listed = 1'b1;
         TBL_INSERT, TBL_DELETE, TBL_FIND:
         listed = 32'(table_q) >= TableFirstHash && 32'(table_q) <= TableLastHash;
         default: listed = 1'b0;
