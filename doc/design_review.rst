@@ -176,14 +176,16 @@ planned name is the one used in ``verification.rst``.
        the active view, so active lookups keep the safe action until a
        checked activation replaces it.
      - unit tests ``acl_scan`` (a repair of the active bank is refused and
-       writes nothing, a shadow repair lands at the flip), ``trie`` (repair
-       refused) and ``hash_table`` (an uncorrectable word repaired with a
-       new result stays uncorrectable for active lookups and finds through
-       scrub and SYNC, is seen by shadow lookups and covered by the
-       shadow walk, becomes active at the flip and loses its mark at the
-       next SYNC; a good word, a misplaced
-       key and a key stored elsewhere are refused); the host refuses every
-       repair command, and no top-level test sends a repair yet
+       writes nothing, a shadow repair lands at the flip), ``trie`` (a
+       repaired word keeps ``ue`` in the active view and reaches lookups at
+       the flip, its mark ends with a later shadow write or SYNC, and a
+       repair of a good active word with new content is refused) and
+       ``hash_table`` (an uncorrectable word and a stash entry repaired stay
+       uncorrectable for active lookups and finds through scrub and SYNC,
+       are seen by shadow lookups and the shadow walk, become active at the
+       flip and lose their mark at the next SYNC; a good word, a misplaced
+       key and a key stored elsewhere are refused). No top-level test sends
+       a repair yet
    * - L4
      - The checksums left out the trie's packed entries. A wrong child
        pointer or result index in the shadow passed the walk and
@@ -193,7 +195,9 @@ planned name is the one used in ``verification.rst``.
        each with its membership.
      - ``walk_tables`` and ``walk_top`` (the trie checksum over nodes,
        entries, results and roots equals zlib's over the specification's
-       serialization); a walk with one wrong entry is not tested yet
+       serialization) and ``walk_tables`` (one wrong result index in a
+       shadow entry gives zlib's checksum of the wrong image, not the
+       expected one)
    * - L5
      - A missing frame end on a port that then went quiet kept its
        reservation forever. A policer shared with other ports lost that

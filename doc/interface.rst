@@ -250,10 +250,12 @@ or by the open-header timeout. The events are:
        0
 
 A frame end that arrives before its header's result exists is held by the
-port and charged once the result is known, from the cycle after the
-decision is written (``t0 + 53``). The timeout closes a header that
+port and charged once the result is known. Its charge and count leave
+the port two cycles after the decision is written (``t0 + 54``) or later,
+within the window given in `Policers`_. The timeout closes a header that
 completed in cycle ``c`` in cycle ``c + HDR_TIMEOUT``, unless a frame end
-arrives in that cycle or earlier. A frame whose decision is not written
+arrives in that cycle or earlier. A new ``HDR_TIMEOUT`` at or below the age
+of an open header closes it in the cycle the new value applies. A frame whose decision is not written
 before its due cycle overruns, and if its check admitted it, its
 reservation is released at once as by a close. Frame ends that arrive
 before the open cycle are ignored and counted nowhere. The FCS status does
@@ -1425,7 +1427,7 @@ Each table counts its ECC events as follows.
   lookups report nothing. A poison mark is not an ECC event.
 * Trie: ``ECC_CORR`` counts the words that scrub writes back corrected.
   ``ECC_UNCORR`` counts the uncorrectable words read by scrub and by
-  lookups.
+  lookups. A word marked by a repair has a good code and is not counted.
 * Rule counters: every read of a counter word by an update, a command or
   scrub counts, except a read whose word is replaced by a newer write
   already in flight. A corrected word is written back.
@@ -1433,6 +1435,17 @@ Each table counts its ECC events as follows.
   and pass. A state word counts each time a check, charge, close, sweep step
   or host read takes it from the RAM. A repair counts nothing. A state word
   is rewritten corrected by every operation but a host read.
+
+Every table also reports to the log each uncorrectable word that scrub, a
+walk or a command reads, with its target and index as in the command images.
+Lookups report nothing. A word is reported once for every such read, so
+scrub reports it once per pass until it is repaired.
+
+* ACL: the words read by scrub, the walk, ``TBL_READ`` and SYNC. Writes and
+  fills read nothing.
+* Trie: the words read by scrub, the walk and every command, the range
+  check of a write or fill included. A word that the walk reads as marked
+  for the shadow view is reported like an uncorrectable one.
 
 Tables
 ------
@@ -1680,13 +1693,62 @@ Policer state can only be read and repaired. Rule counters can be read,
 written and filled in every state, and a write clears ``invalid``.
 
 ``TBL_REPAIR`` takes the same image as a write. For banked state and
-counters it is a write. For versioned state it writes the given content
-and shadow bit even when the item is in the active view, and marks the word
-poisoned for the active view. Lookups of that view still read it as
-uncorrectable, so they keep the safe action until an activation replaces the
-view. The mark is cleared by the next write of the word in a later shadow
-view and by SYNC. For policer state, a repair sets an empty bucket (tokens
-0, reserved 0, last update now) whatever the image.
+counters it is a write. For versioned state, a repair of an uncorrectable
+word writes the given content and shadow bit even when the item is in the
+active view, and marks the word poisoned for the active view. Lookups of
+that view still read it as uncorrectable, so they keep the safe action until
+an activation replaces the view. The mark is cleared by the next write of
+the word in a later shadow view and by SYNC. For policer state, a repair sets an empty bucket (tokens
+0, reserved 0, last update now) whatever the image. A repair never changes
+what the active view decides.
+
+The ACL's banks are separate words, so its shadow bank already is the
+shadow content. An ACL repair is a write into the bank that ``CMD_VIEW``
+names, and that must be the shadow bank:
+
+* ``CMD_VIEW`` names the shadow bank: the word is written as by
+  ``TBL_WRITE``, good or uncorrectable, and the answer is ``ST_OK``.
+* ``CMD_VIEW`` names the active bank: ``ST_PROTECT``, nothing is written.
+
+An uncorrectable word of the active bank stays as it is, and it is its own
+mark. Scans of the active view keep the safe case until a flip makes the
+repaired shadow bank active. The old bank's word is then replaced by a
+write, a fill or SYNC, and until then a walk of that bank rejects the arm.
+
+A trie repair of a node, entry or result reads the word first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - word read
+     - outcome
+   * - uncorrectable, or marked for the active view
+     - the content and the shadow bit of the image are written, the active
+       bit is stored as 0 and the word is marked for the active view;
+       ``ST_OK``
+   * - good and not marked for the active view
+     - as ``TBL_WRITE``: ``ST_OK``, or ``ST_PROTECT`` with nothing written
+       when the item is in the active view and the content differs
+
+A repair of a good word without a mark never sets one, so the host cannot
+use it to turn an active route into a safe one. A repair is checked like a
+write first (index, pointers and the lock), and a trie root repair is a root
+write.
+
+A trie word marked for view ``v`` reads as uncorrectable to every lookup,
+walk and SYNC of view ``v``, although its code is good. Lookups tagged ``v``
+give ``ue`` without counting in ``ECC_UNCORR``, a walk of ``v`` as the
+shadow rejects the arm with reason uncorrectable word, and a SYNC while
+``v`` is active skips the word. ``TBL_READ`` answers ``ST_OK`` with the
+stored content and bits, and the mark is not part of the image. A write or
+fill of a word marked for the active view keeps the mark, and it may change
+the content because the stored active bit is 0. The mark of view ``v`` ends
+when bit ``v`` is next written, by a write, fill, repair or SYNC, which can
+only happen once ``v`` is the shadow. A repair made while view ``a`` is
+active therefore reaches lookups only through the checked activation: the
+walk reads the repaired content in the shadow view, the flip makes it
+active, and view ``a`` keeps its mark until the word is rewritten or synced.
+Reset clears every mark.
 
 On a hashed table ``INDEX`` is the slot index of ``TBL_READ`` and the image
 is that of an insert, with the shadow view's bit ([192] or [193]) as the new

@@ -9,18 +9,12 @@ Features not built yet
 
    * - feature
      - reason
-   * - uncorrectable-word log records
+   * - uncorrectable-word log records of the policers and rule counters
      - the log takes ``ue_evt_valid`` and ``ue_evt`` of every table. The
-       hashed tables (ids 1-5) drive theirs, and the top level ties the
-       others to 0, so the ACL, the trie, the policers and the rule
-       counters make no record of cause 6 yet. The ECC counters and
+       ACL, the hashed tables and the trie drive them. The policers and rule
+       counters drive reports that are not connected yet, so their
+       uncorrectable words make no record of cause 6. The ECC counters and
        interrupts are not affected
-   * - repair of tables 0-6
-     - the hashed tables (1-5) carry the per-view poison flag and take
-       ``TBL_REPAIR``, but the host refuses the repair command for tables
-       0-6. Policer state and rule counters have no view and take it. An
-       uncorrectable ACL row is replaced through the shadow bank and a
-       flip. An uncorrectable trie word stays until the next reset
 
 Departures from the specification or the requirements
 -----------------------------------------------------
@@ -65,11 +59,10 @@ Design notes
 
    * - item
      - reason
-   * - the sequencers ``wg_trie_maint`` and ``wg_acl_maint`` and the
-       register file ``wg_host_regs`` are 670 to 840 lines, past the team's
-       split point of about 600 lines of logic
-     - the checksum walk and the kick engine's hook were added to them
-       last. A split into command, walk and scrub parts is planned
+   * - the register file ``wg_host_regs`` is past the team's split point
+       of about 600 lines of logic
+     - its register groups were added to it last. A split like that of
+       the table sequencers is planned
    * - the log builder holds a 64-bit time for each of its 61 sources in
        the large build, about 3,900 flops
      - the time of the event cycle is exact for every cause this way. A

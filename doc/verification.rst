@@ -90,9 +90,10 @@ Unit tests
        globals changed between lookups; the commit of t0 + 45, an exceed,
        an uncorrectable configuration word and a check cancelled by a trie
        word merged into the write, and the decision record beside it
-   * - ``frame_end``
+   * - ``frame_end``, ``frame_end_formal``
      - ``wg_frame_end``
-     - 60,000 cycles of every Ethernet port at once against an event model
+     - 60,000 cycles of every Ethernet port at once, in the large build and
+       in the formal build's two ports, against an event model
        of the frame-end rules: orphans, missing frame ends, the timeout,
        frame ends in the cycle of a header, frame ends held for their
        decision, lost headers, overruns and late decisions, with both
@@ -136,19 +137,28 @@ Unit tests
    * - ``acl_scan``, ``acl_scan_large``
      - ``wg_acl_scan``
      - lowest-index match, boot image, uncorrectable rows before, at and
-       after the winner, scrub, SYNC, write protection, writes during
-       scans, flips (small build; the large build runs one short pass)
+       after the winner, scrub, SYNC, write protection, repair of the
+       shadow bank and refusal of the active one, writes during scans,
+       flips, uncorrectable-word events of scrub and SYNC (small build;
+       the large build runs one short pass)
    * - ``trie``, ``trie_large``
      - ``wg_trie``
      - walks against a Python longest-prefix match on random, vehicle and
        worst-case capacity sets, faults on a clear bit, write protection,
-       uncorrectable words in lookups and commands, repair refused
-       (``trie_large`` runs the capacity set of the large build)
+       uncorrectable words in lookups and commands; repairs of a result,
+       an entry and a node under lookups of both views before and after
+       the flip, a refused repair of a good active word, marks ended by a
+       later shadow write and by SYNC, and the events of reads, writes,
+       SYNC and scrub but none of lookups (``trie_large`` runs the
+       capacity set of the large build)
    * - ``walk_tables``
      - ``wg_acl_scan``, ``wg_hash_table``, ``wg_trie``
      - arm-walk checksums of the ACL, the IPv4 label table and the trie
-       against zlib values from a case file, two walks in a row equal, a
-       double error in a shadow trie node reported
+       against zlib values from a case file, two walks in a row equal, one
+       wrong result index in a shadow trie entry giving zlib's checksum of
+       the wrong image, and double errors in a shadow trie node and a
+       shadow ACL row, each reported by the walk and by one event that
+       names the word
    * - ``log_rec``
      - ``wg_log_rec``
      - large, small and formal builds side by side against a cycle model of
@@ -325,8 +335,9 @@ Other cases are checked as follows, or are planned:
 
 * A late arm is checked in ``epoch_ctrl`` and ``walk_top``, a walk over
   swapped label results in ``walk_top``, and the trie checksum in
-  ``walk_tables`` and ``walk_top``. A walk with one wrong trie entry is not
-  tested yet.
+  ``walk_tables`` and ``walk_top``. A walk with one wrong trie entry is
+  checked in ``walk_tables``, whose case file also holds the expected
+  checksums of that image for a top-level arm.
 * Host test lookups are checked in ``top_host``, ``top_smoke`` and
   ``cex_drain_hold``. SLVERR is checked in ``top_protect`` and
   ``top_smoke``.

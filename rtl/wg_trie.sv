@@ -34,7 +34,11 @@ module wg_trie #(
     input  logic                    walk_start_i = 1'b0,
     output logic                    walk_done_o,
     output logic [wg_pkg::CrcW-1:0] walk_crc_o,
-    output logic                    walk_ue_o
+    output logic                    walk_ue_o,
+
+    // Uncorrectable word found outside lookups
+    output logic            ue_evt_valid_o,
+    output wg_pkg::ue_loc_t ue_evt_o
 );
 
   import wg_pkg::*;
@@ -50,9 +54,10 @@ module wg_trie #(
   localparam int unsigned NumViews = 2;
   localparam int unsigned NumFamilies = 2;
   localparam int unsigned StrideSlots = 256;
-  localparam int unsigned NodeWordW = StrideSlots + EntryIdxW + NumViews;
-  localparam int unsigned EntryWordW = 2 + NodeIdxW + ResultIdxW + NumViews;
-  localparam int unsigned ResultWordW = RouteResW + NumViews;
+  localparam int unsigned MarkW = 2 * NumViews;  // membership and repair marks
+  localparam int unsigned NodeWordW = StrideSlots + EntryIdxW + MarkW;
+  localparam int unsigned EntryWordW = 2 + NodeIdxW + ResultIdxW + MarkW;
+  localparam int unsigned ResultWordW = RouteResW + MarkW;
 
   // ROOTS AND RESERVATIONS
 
@@ -175,7 +180,9 @@ module wg_trie #(
       .walk_start_i   (walk_start_i),
       .walk_done_o    (walk_done_o),
       .walk_crc_o     (walk_crc_o),
-      .walk_ue_o      (walk_ue_o)
+      .walk_ue_o      (walk_ue_o),
+      .ue_evt_valid_o (ue_evt_valid_o),
+      .ue_evt_o       (ue_evt_o)
   );
 
   assign ecc_uncorr_o = maint_uncorr || walk_ue;

@@ -1,4 +1,4 @@
-// Maintenance sequencer of the route trie: init, host commands, sync, checksum walk and scrub.
+// Maintenance sequencer of the route trie: init, host commands, sync and scrub.
 module wg_trie_maint #(
     parameter  wg_pkg::build_e Build = wg_pkg::BUILD_LARGE,
     localparam int unsigned    NodeIdxW = $clog2(wg_pkg::build_cfg(Build).trie_nodes),
@@ -7,9 +7,10 @@ module wg_trie_maint #(
     localparam int unsigned    NumViews = 2,
     localparam int unsigned    NumFamilies = 2,
     localparam int unsigned    StrideSlots = 256,
-    localparam int unsigned    NodeWordW = StrideSlots + EntryIdxW + NumViews,
-    localparam int unsigned    EntryWordW = 2 + NodeIdxW + ResultIdxW + NumViews,
-    localparam int unsigned    ResultWordW = wg_pkg::RouteResW + NumViews
+    localparam int unsigned    MarkW = 2 * NumViews,
+    localparam int unsigned    NodeWordW = StrideSlots + EntryIdxW + MarkW,
+    localparam int unsigned    EntryWordW = 2 + NodeIdxW + ResultIdxW + MarkW,
+    localparam int unsigned    ResultWordW = wg_pkg::RouteResW + MarkW
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -66,7 +67,11 @@ module wg_trie_maint #(
     input  logic                    walk_start_i,
     output logic                    walk_done_o,
     output logic [wg_pkg::CrcW-1:0] walk_crc_o,
-    output logic                    walk_ue_o
+    output logic                    walk_ue_o,
+
+    // Uncorrectable word found outside lookups
+    output logic            ue_evt_valid_o,
+    output wg_pkg::ue_loc_t ue_evt_o
 );
 
   import wg_pkg::*;
@@ -78,21 +83,10 @@ module wg_trie_maint #(
   localparam int unsigned NumResults = build_cfg(Build).trie_results;
   localparam int unsigned NumRams = 3;
   localparam int unsigned WordW = NodeWordW;
-  localparam int unsigned NodeContentW = NodeWordW - NumViews;
-  localparam int unsigned EntryContentW = EntryWordW - NumViews;
-  localparam int unsigned ResultContentW = ResultWordW - NumViews;
   localparam int unsigned SpanW = CmdIndexW + 1;
   localparam int unsigned PtrW = 16;  // pointer fields of the command data
 
-  // Command data layout
-  localparam int unsigned NodeBasePos = 256;
-  localparam int unsigned NodeMemberPos = 272;
-  localparam int unsigned EntryChildPos = 1;
-  localparam int unsigned EntryResultValidPos = 17;
-  localparam int unsigned EntryResultPos = 18;
-  localparam int unsigned EntryMemberPos = 34;
-  localparam int unsigned ResultMemberPos = 63;
-  localparam int unsigned RootValidPos = 16;
+  localparam int unsigned RootValidPos = 16;  // root image
 
   typedef enum logic [1:0] {
     RAM_NODE   = 2'd0,
@@ -106,7 +100,8 @@ module wg_trie_maint #(
     OP_FILL,
     OP_SYNC,
     OP_SCRUB,
-    OP_WALK
+    OP_WALK,
+    OP_REPAIR
   } op_e;
 
   typedef enum logic [2:0] {
@@ -120,15 +115,7 @@ module wg_trie_maint #(
     SEQ_WALK
   } seq_e;
 
-  // WORD HELPERS
-
-  function automatic int unsigned content_width(ram_e ram);
-    case (ram)
-      RAM_NODE:  return NodeContentW;
-      RAM_ENTRY: return EntryContentW;
-      default:   return ResultContentW;
-    endcase
-  endfunction
+  // TARGET DEPTHS
 
   function automatic int unsigned ram_depth(logic [3:0] target);
     case (target)
@@ -138,84 +125,6 @@ module wg_trie_maint #(
       4'd3: return NumFamilies;
       default: return 0;
     endcase
-  endfunction
-
-  function automatic logic [NumViews-1:0] word_member(ram_e ram, logic [WordW-1:0] word);
-    return word[content_width(ram)+:NumViews];
-  endfunction
-
-  function automatic logic [WordW-1:0] word_content(ram_e ram, logic [WordW-1:0] word);
-    return word & ((WordW'(1) << content_width(ram)) - WordW'(1));
-  endfunction
-
-  function automatic logic [WordW-1:0] word_join(ram_e ram, logic [WordW-1:0] content,
-                                                 logic [NumViews-1:0] member);
-    return content | (WordW'(member) << content_width(ram));
-  endfunction
-
-  // Stored content of a command's data
-  function automatic logic [WordW-1:0] cmd_content(ram_e ram, logic [CmdDataW-1:0] data);
-    case (ram)
-      RAM_NODE: return WordW'({data[NodeBasePos+:EntryIdxW], data[StrideSlots-1:0]});
-      RAM_ENTRY:
-      return WordW'({
-        data[EntryResultPos+:ResultIdxW],
-        data[EntryResultValidPos],
-        data[EntryChildPos+:NodeIdxW],
-        data[0]
-      });
-      default: return WordW'(data[RouteResW-1:0]);
-    endcase
-  endfunction
-
-  // Shadow bit of a write, taken at the shadow view's position
-  // verilator lint_off UNUSEDSIGNAL
-  // Each target reads its own fields of the data.
-  function automatic logic cmd_shadow(ram_e ram, logic [CmdDataW-1:0] data, logic view);
-    case (ram)
-      RAM_NODE:  return data[NodeMemberPos+int'(view)];
-      RAM_ENTRY: return data[EntryMemberPos+int'(view)];
-      default:   return data[ResultMemberPos+int'(view)];
-    endcase
-  endfunction
-
-  function automatic logic cmd_pointers_ok(logic [3:0] target, logic [CmdDataW-1:0] data);
-    case (target)
-      4'd0: return 32'(data[NodeBasePos+:PtrW]) < NumEntries;
-      4'd1:
-      return (32'(data[EntryChildPos+:PtrW]) < NumNodes) &&
-          (32'(data[EntryResultPos+:PtrW]) < NumResults);
-      4'd3: return 32'(data[PtrW-1:0]) < NumNodes;
-      default: return 1'b1;
-    endcase
-  endfunction
-  // verilator lint_on UNUSEDSIGNAL
-
-  // Response data in the read layout
-  function automatic logic [CmdDataW-1:0] read_layout(ram_e ram, logic [WordW-1:0] word);
-    logic [CmdDataW-1:0] data;
-    logic [WordW-1:0] content;
-    data = '0;
-    content = word_content(ram, word);
-    case (ram)
-      RAM_NODE: begin
-        data[StrideSlots-1:0] = content[StrideSlots-1:0];
-        data[NodeBasePos+:PtrW] = PtrW'(content[StrideSlots+:EntryIdxW]);
-        data[NodeMemberPos+:NumViews] = word_member(ram, word);
-      end
-      RAM_ENTRY: begin
-        data[0] = content[0];
-        data[EntryChildPos+:PtrW] = PtrW'(content[1+:NodeIdxW]);
-        data[EntryResultValidPos] = content[1+NodeIdxW];
-        data[EntryResultPos+:PtrW] = PtrW'(content[2+NodeIdxW+:ResultIdxW]);
-        data[EntryMemberPos+:NumViews] = word_member(ram, word);
-      end
-      default: begin
-        data[RouteResW-1:0] = content[RouteResW-1:0];
-        data[ResultMemberPos+:NumViews] = word_member(ram, word);
-      end
-    endcase
-    return data;
   endfunction
 
   // STATE
@@ -229,6 +138,7 @@ module wg_trie_maint #(
   logic [CmdIndexW-1:0] last_q;
   logic issued_all_q;
   logic [1:0] read_pipe_q;  // check reads in flight
+  logic [1:0][CmdIndexW-1:0] read_idx_q;
   logic check_ue_q;
   logic check_protect_q;
   tbl_status_e status_q;
@@ -243,24 +153,14 @@ module wg_trie_maint #(
   logic [NumFamilies*NumViews-1:0] root_valid_q;
   logic pending_q;
 
-  // WALK STATE
+  // CHECKSUM WALK PORTS
 
-  logic walk_run_q;  // items left to read
-  logic walk_busy_q;  // started and not done
-  logic walk_shadow_q;
-  logic walk_ue_q;
-  ram_e walk_sel_q;
-  logic [CmdIndexW-1:0] walk_idx_q;
-  logic walk_issue;
+  logic walk_run;
   logic walk_in_flight;
-
-  typedef struct packed {
-    logic valid;
-    ram_e sel;
-  } walk_tag_t;
-
-  walk_tag_t [EccLat:1] walk_tag_q;
-  walk_tag_t walk_tag;
+  logic [NumRams-1:0] walk_req;
+  logic [CmdIndexW-1:0] walk_addr;
+  logic walk_ue_found;
+  ue_loc_t walk_ue_loc;
 
   // RAM ACCESS
 
@@ -308,10 +208,8 @@ module wg_trie_maint #(
         ram_we[ram]   = 1'b1;
         ram_addr[ram] = init_idx_q[ram];
       end else if (state_q == SEQ_WALK) begin
-        if (ram == int'(walk_sel_q)) begin
-          ram_req[ram]  = walk_issue;
-          ram_addr[ram] = walk_idx_q;
-        end
+        ram_req[ram]  = walk_req[ram];
+        ram_addr[ram] = walk_addr;
       end else if (ram == int'(sel_q)) begin
         ram_addr[ram]  = idx_q;
         ram_wdata[ram] = wdata_q;
@@ -353,6 +251,9 @@ module wg_trie_maint #(
   logic cmd_index_ok;
   logic cmd_range_ok;
   logic cmd_ptr_ok;
+  logic cmd_shadow;
+  logic [WordW-1:0] cmd_content;
+  logic [CmdDataW-1:0] read_image;
   logic root_index;
   logic [NodeIdxW-1:0] cmd_root_node;
 
@@ -362,58 +263,51 @@ module wg_trie_maint #(
   assign cmd_end = SpanW'(cmd_i.index) + SpanW'(cmd_i.count);
   assign cmd_index_ok = 32'(cmd_i.index) < ram_depth(cmd_i.target);
   assign cmd_range_ok = 32'(cmd_end) <= ram_depth(cmd_i.target);
-  assign cmd_ptr_ok = cmd_pointers_ok(cmd_i.target, cmd_i.data);
   assign root_index = cmd_i.index[0];
   assign cmd_root_node = cmd_i.data[NodeIdxW-1:0];
 
+  wg_trie_image #(
+      .Build(Build)
+  ) u_image (
+      .cmd_target_i (cmd_i.target),
+      .cmd_data_i   (cmd_i.data),
+      .shadow_view_i(!epoch_i),
+      .content_o    (cmd_content),
+      .shadow_bit_o (cmd_shadow),
+      .pointers_ok_o(cmd_ptr_ok),
+      .word_target_i(sel_q),
+      .word_i       (rword),
+      .rsp_data_o   (read_image)
+  );
+
   // DECIDE ON READ DATA
 
-  logic [NumViews-1:0] rmember;
-  logic active_view;
   logic word_protected;
-
-  assign rmember = word_member(sel_q, rword);
-  assign active_view = !shadow_q;
-  assign word_protected = rmember[active_view] && (word_content(sel_q, rword) != new_content_q);
-
-  logic [NumViews-1:0] fill_members;
-  logic [NumViews-1:0] sync_members;
-
-  always_comb begin
-    fill_members = rmember;
-    fill_members[shadow_q] = new_shadow_q;
-    sync_members = rmember;
-    sync_members[shadow_q] = rmember[active_view];
-  end
-
   logic decide_write;
   logic [WordW-1:0] decide_wdata;
   tbl_status_e decide_status;
   tbl_status_e status_next;
   logic advance;
 
-  always_comb begin
-    decide_write  = 1'b0;
-    decide_status = ST_OK;
-    decide_wdata  = rword;
-    case (op_q)
-      OP_FILL: begin
-        decide_write = !rdouble && !word_protected;
-        decide_wdata = word_join(sel_q, new_content_q, fill_members);
-        if (rdouble) begin
-          decide_status = ST_UE;
-        end else if (word_protected) begin
-          decide_status = ST_PROTECT;
-        end
-      end
-      OP_SYNC: begin
-        decide_write = !rdouble && (rmember[shadow_q] != rmember[active_view]);
-        decide_wdata = word_join(sel_q, word_content(sel_q, rword), sync_members);
-      end
-      OP_SCRUB: decide_write = rsingle;
-      default:  decide_write = 1'b0;
-    endcase
-  end
+  wg_trie_decide #(
+      .Build(Build)
+  ) u_decide (
+      .fill_i      (op_q == OP_FILL),
+      .repair_i    (op_q == OP_REPAIR),
+      .sync_i      (op_q == OP_SYNC),
+      .scrub_i     (op_q == OP_SCRUB),
+      .target_i    (sel_q),
+      .shadow_i    (shadow_q),
+      .word_i      (rword),
+      .single_i    (rsingle),
+      .double_i    (rdouble),
+      .content_i   (new_content_q),
+      .shadow_bit_i(new_shadow_q),
+      .protected_o (word_protected),
+      .write_o     (decide_write),
+      .wdata_o     (decide_wdata),
+      .status_o    (decide_status)
+  );
 
   // A word that needs no write moves straight on to the next index.
   assign status_next = (state_q == SEQ_DECIDE && decide_status != ST_OK) ? decide_status : status_q;
@@ -441,6 +335,7 @@ module wg_trie_maint #(
       last_q <= '0;
       issued_all_q <= 1'b0;
       read_pipe_q <= '0;
+      read_idx_q <= '0;
       check_ue_q <= 1'b0;
       check_protect_q <= 1'b0;
       status_q <= ST_OK;
@@ -464,6 +359,7 @@ module wg_trie_maint #(
       ecc_corr_o   <= 1'b0;
       ecc_uncorr_o <= 1'b0;
       read_pipe_q  <= {read_pipe_q[0], state_q == SEQ_CHECK && !issued_all_q && grant};
+      read_idx_q   <= {read_idx_q[0], idx_q};
 
       if (accept) begin
         pending_q <= 1'b1;
@@ -501,8 +397,8 @@ module wg_trie_maint #(
             idx_q <= cmd_i.index;
             first_q <= cmd_i.index;
             last_q <= cmd_i.index;
-            new_content_q <= cmd_content(cmd_ram, cmd_i.data);
-            new_shadow_q <= cmd_shadow(cmd_ram, cmd_i.data, !epoch_i);
+            new_content_q <= cmd_content;
+            new_shadow_q <= cmd_shadow;
             rsp_o <= '0;
             case (cmd_i.op)
               TBL_NOP: rsp_valid_o <= 1'b1;
@@ -519,7 +415,7 @@ module wg_trie_maint #(
                   state_q <= SEQ_READ;
                 end
               end
-              TBL_WRITE, TBL_FILL: begin
+              TBL_WRITE, TBL_FILL, TBL_REPAIR: begin
                 if (cmd_i.op == TBL_FILL && cmd_i.count == '0 && cmd_ram != RAM_ROOT &&
                     cmd_index_ok) begin
                   rsp_valid_o <= 1'b1;
@@ -531,6 +427,9 @@ module wg_trie_maint #(
                   rsp_valid_o <= 1'b1;
                   root_node_q[{root_index, !epoch_i}] <= cmd_root_node;
                   root_valid_q[{root_index, !epoch_i}] <= cmd_i.data[RootValidPos];
+                end else if (cmd_i.op == TBL_REPAIR) begin
+                  op_q <= OP_REPAIR;
+                  state_q <= SEQ_READ;
                 end else begin
                   if (cmd_i.op == TBL_FILL) begin
                     last_q <= CmdIndexW'(cmd_end - SpanW'(1));
@@ -550,14 +449,12 @@ module wg_trie_maint #(
                 last_q <= CmdIndexW'(NumNodes - 1);
                 state_q <= SEQ_READ;
               end
-              // A repair would set membership bits while the word's active bit
-              // is unknown, so it is refused with the other unsupported ops.
               default: begin
                 rsp_valid_o  <= 1'b1;
                 rsp_o.status <= ST_BAD_INDEX;
               end
             endcase
-          end else if (walk_run_q && !walk_start_i) begin
+          end else if (walk_run && !walk_start_i) begin
             op_q <= OP_WALK;
             shadow_q <= !epoch_i;
             state_q <= SEQ_WALK;
@@ -613,7 +510,7 @@ module wg_trie_maint #(
             state_q <= SEQ_IDLE;
             rsp_valid_o <= 1'b1;
             rsp_o.status <= rdouble ? ST_UE : ST_OK;
-            rsp_o.data <= read_layout(sel_q, rword);
+            rsp_o.data <= read_image;
           end else if (decide_write) begin
             state_q <= SEQ_WRITE;
             wdata_q <= decide_wdata;
@@ -628,7 +525,7 @@ module wg_trie_maint #(
 
         // Reads already issued drain before the sequencer serves anything else
         SEQ_WALK: begin
-          if ((!walk_run_q || cmd_valid_i) && !walk_in_flight) begin
+          if ((!walk_run || cmd_valid_i) && !walk_in_flight) begin
             state_q <= SEQ_IDLE;
           end
         end
@@ -666,146 +563,63 @@ module wg_trie_maint #(
   assign root_valid_o = root_valid_q;
 
   // CHECKSUM WALK
-  // Nodes, entries and results are read back to back in free cycles, then both roots of the
-  // shadow view are fed as one item. A command waiting at the port stops the burst.
 
-  localparam int unsigned NodeBytes = 35;
-  localparam int unsigned EntryBytes = 6;
-  localparam int unsigned ResultBytes = 7;
-  localparam int unsigned RootBytes = 3;
-  localparam int unsigned NodeContentBits = 8 * (NodeBytes - 1);
-  localparam int unsigned EntryContentBits = EntryMemberPos;
-  localparam int unsigned ResultContentBits = 8 * (ResultBytes - 1);
-  localparam logic [1:0] LengthNode = 2'd0;
-  localparam logic [1:0] LengthShort = 2'd1;  // entries and the roots
-  localparam logic [1:0] LengthResult = 2'd2;
+  wg_trie_checksum #(
+      .Build(Build)
+  ) u_checksum (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .epoch_i        (epoch_i),
+      .walk_start_i   (walk_start_i),
+      .walk_done_o    (walk_done_o),
+      .walk_crc_o     (walk_crc_o),
+      .walk_ue_o      (walk_ue_o),
+      .granted_i      (state_q == SEQ_WALK),
+      .cmd_waiting_i  (cmd_valid_i),
+      .run_o          (walk_run),
+      .in_flight_o    (walk_in_flight),
+      .root_node_i    (root_node_q),
+      .root_valid_i   (root_valid_q),
+      .busy_i         (busy),
+      .req_o          (walk_req),
+      .addr_o         (walk_addr),
+      .node_rdata_i   (node_rdata_i),
+      .node_double_i  (node_double_i),
+      .entry_rdata_i  (entry_rdata_i),
+      .entry_double_i (entry_double_i),
+      .result_rdata_i (result_rdata_i),
+      .result_double_i(result_double_i),
+      .ue_found_o     (walk_ue_found),
+      .ue_loc_o       (walk_ue_loc)
+  );
 
-  logic walk_last_idx;
-  logic walk_roots;
-  logic walk_crc_busy;
-  logic walk_feed;
-  logic [1:0] walk_length;
-  logic [8*NodeBytes-1:0] walk_item;
-  logic [WordW-1:0] walk_word;
-  logic walk_word_ue;
-  logic [NodeContentBits-1:0] walk_layout;  // command image without membership bits
+  // UNCORRECTABLE WORD EVENTS
+  // The walk holds the RAMs until its reads drain, so its words never meet a
+  // command's or a scrub's in one cycle.
 
-  assign walk_tag = walk_tag_q[EccLat];
-  assign walk_in_flight = |{walk_tag_q[1].valid, walk_tag_q[EccLat].valid};
-  assign walk_last_idx = 32'(walk_idx_q) + 1 == ram_depth({2'b00, walk_sel_q});
-  assign walk_roots = state_q == SEQ_WALK && walk_run_q && walk_sel_q == RAM_ROOT &&
-      !walk_in_flight && !walk_start_i;
-  assign walk_issue = state_q == SEQ_WALK && walk_run_q && walk_sel_q != RAM_ROOT &&
-      !busy[walk_sel_q] && !cmd_valid_i && !walk_start_i;
+  logic seq_ue;
+  logic check_ue;
+  logic walk_evt;
 
-  always_comb begin
-    case (walk_tag.sel)
-      RAM_NODE: begin
-        walk_word = WordW'(node_rdata_i);
-        walk_word_ue = node_double_i;
-      end
-      RAM_ENTRY: begin
-        walk_word = WordW'(entry_rdata_i);
-        walk_word_ue = entry_double_i;
-      end
-      default: begin
-        walk_word = WordW'(result_rdata_i);
-        walk_word_ue = result_double_i;
-      end
-    endcase
-  end
-
-  // A membership byte and then the content bytes, all zero for an item outside the view
-  always_comb begin
-    walk_layout = NodeContentBits'(read_layout(walk_tag.sel, walk_word));
-    walk_item   = '0;
-    walk_length = LengthNode;
-    if (walk_roots) begin
-      walk_length = LengthShort;
-      walk_item[0+:8*RootBytes] = (8 * RootBytes)'({
-        root_valid_q[{1'b0, walk_shadow_q}], PtrW'(root_node_q[{1'b0, walk_shadow_q}])
-      });
-      walk_item[8*RootBytes+:8*RootBytes] = (8 * RootBytes)'({
-        root_valid_q[{1'b1, walk_shadow_q}], PtrW'(root_node_q[{1'b1, walk_shadow_q}])
-      });
-    end else if (word_member(walk_tag.sel, walk_word) [walk_shadow_q]) begin
-      walk_item[7:0] = 8'd1;
-      case (walk_tag.sel)
-        RAM_NODE:  walk_item[8+:NodeContentBits] = walk_layout[NodeContentBits-1:0];
-        RAM_ENTRY: walk_item[8+:EntryContentBits] = walk_layout[EntryContentBits-1:0];
-        default:   walk_item[8+:ResultContentBits] = walk_layout[ResultContentBits-1:0];
-      endcase
-    end
-    if (!walk_roots) begin
-      case (walk_tag.sel)
-        RAM_NODE:  walk_length = LengthNode;
-        RAM_ENTRY: walk_length = LengthShort;
-        default:   walk_length = LengthResult;
-      endcase
-    end
-  end
-
-  assign walk_feed = walk_roots || (walk_tag.valid && !walk_start_i);
+  assign seq_ue   = state_q == SEQ_DECIDE && rdouble;
+  assign check_ue = state_q == SEQ_CHECK && read_pipe_q[1] && rdouble;
+  assign walk_evt = walk_ue_found;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      walk_run_q <= 1'b0;
-      walk_busy_q <= 1'b0;
-      walk_shadow_q <= 1'b0;
-      walk_ue_q <= 1'b0;
-      walk_sel_q <= RAM_NODE;
-      walk_idx_q <= '0;
-      walk_tag_q <= '0;
-    end else if (walk_start_i) begin
-      walk_run_q <= 1'b1;
-      walk_busy_q <= 1'b1;
-      walk_shadow_q <= !epoch_i;
-      walk_ue_q <= 1'b0;
-      walk_sel_q <= RAM_NODE;
-      walk_idx_q <= '0;
-      walk_tag_q <= '0;
+      ue_evt_valid_o <= 1'b0;
+      ue_evt_o <= '0;
     end else begin
-      walk_tag_q[1] <= '{valid: walk_issue, sel: walk_sel_q};
-      for (int stage = 2; stage <= EccLat; stage++) begin
-        walk_tag_q[stage] <= walk_tag_q[stage-1];
-      end
-      if (walk_issue) begin
-        walk_idx_q <= walk_idx_q + CmdIndexW'(1);
-        if (walk_last_idx) begin
-          walk_idx_q <= '0;
-          walk_sel_q <= ram_e'(walk_sel_q + 2'd1);
-        end
-      end
-      if (walk_roots) begin
-        walk_run_q <= 1'b0;
-      end
-      if (walk_tag.valid && walk_word_ue) begin
-        walk_ue_q <= 1'b1;
-      end
-      if (walk_busy_q && !walk_run_q && !walk_in_flight && !walk_crc_busy) begin
-        walk_busy_q <= 1'b0;
+      ue_evt_valid_o <= seq_ue || check_ue || walk_evt;
+      if (walk_evt) begin
+        ue_evt_o <= walk_ue_loc;
+      end else if (check_ue) begin
+        ue_evt_o <= '{target: 4'(sel_q), index: read_idx_q[1]};
+      end else if (seq_ue) begin
+        ue_evt_o <= '{target: 4'(sel_q), index: idx_q};
       end
     end
   end
-
-  wg_crc_walk #(
-      .MaxBytes  (NodeBytes),
-      .NumLengths(3),
-      .Lengths   ({8'(ResultBytes), 8'(EntryBytes), 8'(NodeBytes)}),
-      .Sum       (1'b0)
-  ) u_walk_crc (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .clear_i (walk_start_i),
-      .valid_i (walk_feed),
-      .length_i(walk_length),
-      .data_i  (walk_item),
-      .busy_o  (walk_crc_busy),
-      .crc_o   (walk_crc_o)
-  );
-
-  assign walk_done_o = !walk_busy_q;
-  assign walk_ue_o   = walk_ue_q;
 
   // ASSERTIONS
 
@@ -823,7 +637,7 @@ module wg_trie_maint #(
   `WG_ASSERT(a_ready_after_init, cmd_ready_o |-> init_done_o)
   `WG_ASSERT(a_epoch_held, command_busy |-> (epoch_i == !shadow_q))
   `WG_ASSERT(a_walk_reads_only, state_q == SEQ_WALK |-> ram_we == '0)
-  `WG_ASSERT(a_walk_one_source, !(walk_roots && walk_tag.valid))
+  `WG_ASSERT(a_one_ue_source, $onehot0({seq_ue, check_ue, walk_evt}))
   `WG_ASSERT(a_scrub_enabled,
              state_q == SEQ_IDLE && !scrub_en_i |=> !(state_q == SEQ_READ && op_q == OP_SCRUB))
 

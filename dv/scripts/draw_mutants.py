@@ -15,7 +15,7 @@ SKIPPED_FILES = {"wg_pkg.sv", "wg_top.sv"}  # shared package, top-level wiring
 
 # Each unit's own test folder in dv/unit. A unit matched by none of these is refused.
 TEST_OF = [
-    (r"wg_acl_", "acl_scan"), (r"wg_calendar", "calendar"), (r"wg_can_keygen", "can_keygen"),
+    (r"wg_acl_checksum|wg_trie_checksum", "walk_tables"), (r"wg_acl_", "acl_scan"), (r"wg_calendar", "calendar"), (r"wg_can_keygen", "can_keygen"),
     (r"wg_crc32", "crc32"), (r"wg_ecc_ram", "ecc_ram"), (r"wg_epoch_ctrl", "epoch_ctrl"),
     (r"wg_eth_parser", "eth_parser"), (r"wg_fakeram_tile|wg_ram_1p", "ram_1p"),
     (r"wg_fifo", "fifo"), (r"wg_hash_", "hash_table"), (r"wg_host_test", "top_test_lookup"),

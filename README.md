@@ -75,8 +75,7 @@ hand-written SystemVerilog, targeting ASAP7.
   as 32-byte records to a host ring by a 128-bit AXI4 master with up to four
   writes outstanding, with overflow counting.
 
-The host still refuses repairs of tables 0-6, although the hashed tables
-take them. These and other open points are listed in
+These and other open points are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
