@@ -101,9 +101,6 @@ module wg_hash_plan #(
     end
   end
 
-  // Every change of one command lands in a single write cycle on both ways and
-  // the stash, so a lookup never sees a key twice or half moved.
-
   function automatic logic [CmdDataW-1:0] entry_data(entry_t entry);
     logic [CmdDataW-1:0] data;
     data = '0;
@@ -170,6 +167,10 @@ module wg_hash_plan #(
     free_found = |free_q;
     free_index = first_set(free_pick);
   end
+
+  // DECISION
+  // Every change of one command lands in a single write cycle on both ways and
+  // the stash, so a lookup never sees a key twice or half moved.
 
   always_comb begin
     entry_t fresh;
