@@ -229,6 +229,10 @@ package wg_ref_pkg;
     trie_entry_t entries[];
     trie_result_t results[];
 
+    // Uncorrectable ACL words of each bank, by rule index
+    bit acl_row_ue[2][int];
+    bit acl_action_ue[2][int];
+
     function new(build_e build_sel);
       build_cfg_t cfg = build_cfg(build_sel);
       build = build_sel;
@@ -251,6 +255,10 @@ package wg_ref_pkg;
       foreach (nodes[i]) nodes[i] = '{default: '0};
       foreach (entries[i]) entries[i] = '{default: '0};
       foreach (results[i]) results[i] = '{default: '0};
+      for (int e = 0; e < 2; e++) begin
+        acl_row_ue[e].delete();
+        acl_action_ue[e].delete();
+      end
     endfunction
 
     // ACL key
@@ -316,6 +324,24 @@ package wg_ref_pkg;
       return -1;
     endfunction
 
+    // Scan that honours uncorrectable words: a bad row before every match is a safe hit,
+    // and so is a winner whose action word is bad. Bad rows after the winner are ignored.
+    function int acl_scan_safe(acl_key_t key, bit epoch, output bit safe);
+      View v = view[epoch];
+      safe = 0;
+      for (int i = 0; i < num_rules; i++) begin
+        if (acl_row_ue[epoch].exists(i)) begin
+          safe = 1;
+          return i;
+        end
+        if (v.acl_valid[i] && ((key.bits ^ v.acl_value[i]) & v.acl_mask[i]) == '0) begin
+          safe = acl_action_ue[epoch].exists(i);
+          return i;
+        end
+      end
+      return -1;
+    endfunction
+
     function bit lpm(bit family, bit [63:0] addr, bit epoch, output route_res_t route);
       int best = -1;
       route = '0;
@@ -354,10 +380,20 @@ package wg_ref_pkg;
       action_t action;
       route_res_t route;
       globals_t g = view[epoch].globals;
-      int rule = acl_scan(acl_key(req, epoch), epoch);
+      bit safe;
+      int rule = acl_scan_safe(acl_key(req, epoch), epoch, safe);
       bit route_hit = route_lookup(req, epoch, route);
 
       desc = '0;
+      if (safe) begin
+        desc.rule_hit = 1;
+        desc.rule = RuleW'(rule);
+        desc.reason.safe = 1;
+        merge(desc, g.safe_action, g.safe_route);
+        desc.epoch = epoch;
+        desc.reason.parse = req.flags;
+        return desc;
+      end
       if (rule >= 0) begin
         action = view[epoch].acl_action[rule];
         desc.rule_hit = 1;
