@@ -15,6 +15,15 @@ package wg_tb_pkg;
   localparam int unsigned ScenHost = 7;
   localparam int unsigned ScenEcc = 8;
 
+  // Switchover and integrity corners
+  localparam int unsigned ScenStep = 30;
+  localparam int unsigned ScenRegs = 31;
+  localparam int unsigned ScenEccWinner = 32;
+  localparam int unsigned ScenActCorner = 33;
+  localparam int unsigned ScenResetCorner = 34;
+  localparam int unsigned ScenRepair = 35;
+  localparam int unsigned ScenCuckooFlip = 36;
+
   // FRAMES
 
   class Frame;

@@ -189,6 +189,7 @@ module wg_top_harness
   longint open_reset_cycle = -1;
   bit was_open = 0;
   bit readback_failed = 0;
+  bit irq_free = 0;  // a scenario checks irq_o itself
 
   // Calendar alignment: a round whose CAN index is 0 starts at cal_base
   bit aligned = 0;
@@ -650,7 +651,7 @@ module wg_top_harness
       if (open_cycle < 0) open_cycle = cycle;
       if (can_ready !== '1 || eth_tready !== '1) fail("ports open unevenly");
     end
-    if (rst_n && irq !== '0) fail("interrupt line raised with every cause disabled");
+    if (rst_n && !irq_free && irq !== '0) fail("interrupt line raised with every cause disabled");
 
     for (int p = 0; p < NumEth; p++) mac_sample(p);
     for (int k = 0; k < NumCan; k++) can_step(k);
@@ -2054,6 +2055,8 @@ module wg_top_harness
     check_event_counters();
   endtask
 
+  `include "dv/top/wg_scen_corner.svh"
+
   // First open cycle after the last reset
   always @(posedge clk) begin
     if (!rst_n) was_open <= 0;
@@ -2114,6 +2117,8 @@ module wg_top_harness
       ScenOverrun: scenario_overrun();
       ScenHost: scenario_host();
       ScenEcc: scenario_ecc();
+      ScenStep, ScenRegs, ScenEccWinner, ScenActCorner, ScenResetCorner, ScenRepair, ScenCuckooFlip:
+      scenario_corner();
       default: scenario_reset();
     endcase
     report();

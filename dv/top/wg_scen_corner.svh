@@ -1,0 +1,1361 @@
+  // SWITCHOVER AND INTEGRITY CORNERS
+
+  localparam bit [15:0] AddrMaxFrame = 16'h0050;
+  localparam bit [15:0] AddrHdrTimeout = 16'h0054;
+  localparam bit [15:0] AddrTimerLo = 16'h0220;
+  localparam bit [15:0] AddrTimerHi = 16'h0224;
+  localparam bit [15:0] AddrRouterLo = 16'h0318;
+  localparam bit [15:0] AddrRouterHi = 16'h031C;
+  localparam bit [15:0] AddrIrqStatus = 16'h0600;
+  localparam bit [15:0] AddrIrqEnable = 16'h0604;
+  localparam bit [15:0] AddrIrqPending = 16'h0608;
+  localparam bit [15:0] AddrLogBaseLo = 16'h0700;
+  localparam bit [15:0] AddrLogBaseHi = 16'h0704;
+  localparam bit [15:0] AddrLogSize = 16'h0708;
+  localparam bit [15:0] AddrLogHead = 16'h070C;
+  localparam bit [15:0] AddrLogTail = 16'h0710;
+  localparam bit [15:0] AddrLogCtrl = 16'h0714;
+  localparam bit [15:0] AddrLogStatus = 16'h0718;
+  localparam bit [15:0] AddrLogOvf = 16'h071C;
+  localparam bit [15:0] AddrFeOrphan = 16'h1180;
+  localparam bit [15:0] AddrFeMissing = 16'h1200;
+
+  localparam int IrqArmReject = 1;
+  localparam int IrqEccUncorr = 3;
+  localparam int IrqCmdDone = 8;
+  localparam int IrqTimer = 9;
+
+  longint corner_walk_max = 0;
+  longint corner_walk_min = 0;
+  int corner_walks = 0;
+  bit corner_writer_on = 0;
+  bit corner_writer_busy = 0;
+  int corner_writes = 0;
+  bit corner_no_bresp = 0;
+
+  // Safe decisions of traffic, each checked by the scoreboard
+  longint corner_safe_seen = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (desc_valid[p] === 1'b1 && desc[p].reason.safe && !desc[p].reason.overrun)
+          corner_safe_seen++;
+      end
+    end
+  end
+
+  // A write cut by a reset must never be answered
+  always @(posedge clk) begin
+    if (corner_no_bresp && bvalid === 1'b1 && eth_tready[0] !== 1'b1) fail("write response for a write cut by the reset");
+  end
+
+  // ARM, FLIP AND TIME
+
+  task automatic corner_time_check(string what);
+    bit [31:0] low;
+    bit [31:0] high;
+    longint accept;
+    longint high_accept;
+    rd(RegTimeLo, low, accept);
+    rd(RegTimeHi, high, high_accept);
+    if ({high, low} != time_at(accept)) begin
+      fail($sformatf("%s: TIME %h in cycle %0d, model %h", what, {high, low}, accept, time_at(accept)));
+    end
+  endtask
+
+  // Step rule: time(w + 5) is the written value with a zero fraction
+  task automatic corner_step(longint unsigned value, output longint write_cycle);
+    bit [1:0] resp;
+    wr(RegStepLo, value[31:0]);
+    axil_write(RegStepHi, value[63:32], resp, write_cycle);
+    if (resp != RespOkay) fail("STEP_HI write refused");
+    time_ref_cycle = write_cycle + 5;
+    time_ref = {value, 32'h0};
+  endtask
+
+  task automatic corner_arm(longint unsigned act, bit shadow, output longint arm_accept);
+    bit [1:0] resp;
+    corner_time_check("before the arm");
+    wr(RegActLo, act[31:0]);
+    wr(RegActHi, act[63:32]);
+    for (int k = 0; k < 9; k++) wr(RegExpCrc + 16'(4 * k), model.checksum(k, shadow));
+    axil_write(RegEpochCmd, 32'h1, resp, arm_accept);
+    if (resp != RespOkay) fail($sformatf("ARM refused with response %0d", resp));
+  endtask
+
+  // Polls EPOCH_STATE until the walk ends; armed_accept is the first read that saw ARMED
+  task automatic corner_wait_armed(longint arm_accept, bit shadow, output bit armed,
+                                   output longint armed_accept);
+    bit [2:0] state;
+    bit epoch;
+    bit [31:0] value;
+    longint accept;
+    longint guard = cycle + 400000;
+    armed = 0;
+    armed_accept = -1;
+    do begin
+      read_state(state, epoch, accept);
+      if (cycle > guard) begin
+        fail("arm never left HELD and WALK");
+        return;
+      end
+    end while (state inside {EPOCH_HELD, EPOCH_WALK});
+    armed_accept = accept;
+    if (state != EPOCH_ARMED) begin
+      rd(RegEpochResult, value, accept);
+      fail($sformatf("arm ended in state %0d, EPOCH_RESULT %h", state, value));
+      compare_walk(shadow, 0);
+      return;
+    end
+    armed = 1;
+    if (corner_walks == 0 || armed_accept - arm_accept > corner_walk_max)
+      corner_walk_max = armed_accept - arm_accept;
+    if (corner_walks == 0 || armed_accept - arm_accept < corner_walk_min)
+      corner_walk_min = armed_accept - arm_accept;
+    corner_walks++;
+    $display("arm walk: ARM accepted in cycle %0d, ARMED read in cycle %0d, %0d cycles", arm_accept,
+             armed_accept, armed_accept - arm_accept);
+    compare_walk(shadow, 1);
+  endtask
+
+  // Flip boundary of a pending activation whose time segment starts at cycle from
+  function automatic void corner_plan_flip(longint unsigned act, bit shadow, longint from,
+                                           output longint boundary, output longint reach);
+    boundary = next_boundary(from);
+    while (time_at(boundary) < act) boundary += SlotCycles;
+    reach = from;
+    while (time_at(reach) < act) reach++;
+    if (boundary + 30 <= cycle) begin
+      fail($sformatf("activation time %0d due at %0d, before the test could follow it", act,
+                     boundary));
+    end
+    flip_at.push_back(boundary);
+    flip_epoch.push_back(shadow);
+  endfunction
+
+  task automatic corner_follow_flip(longint unsigned act, bit shadow, longint from);
+    longint boundary;
+    longint reach;
+    corner_plan_flip(act, shadow, from, boundary, reach);
+    corner_watch_flip(act, shadow, boundary, reach);
+  endtask
+
+  // EPOCH_STATE around the flip, then FLIP_TIME and the timing rule
+  task automatic corner_watch_flip(longint unsigned act, bit shadow, longint boundary,
+                                   longint reach);
+    bit [2:0] state;
+    bit epoch;
+    bit [31:0] value;
+    bit [31:0] high;
+    longint accept;
+    longint guard;
+    bit reported = 0;
+
+    guard = boundary + 4000;
+    forever begin
+      bit wrong = 0;
+      read_state(state, epoch, accept);
+      if (accept < boundary - 1) begin
+        wrong = epoch == shadow || state != EPOCH_ARMED;
+      end else if (accept >= boundary + 1 && accept < boundary + DrainCycles - 1) begin
+        wrong = epoch != shadow || state != EPOCH_DRAIN;
+      end else if (accept >= boundary + DrainCycles + 1) begin
+        wrong = epoch != shadow || state != EPOCH_IDLE;
+      end
+      if (wrong && !reported) begin
+        reported = 1;
+        fail($sformatf(
+             "read in cycle %0d, flip expected at %0d: state %0d epoch %0d",
+             accept,
+             boundary,
+             state,
+             epoch
+             ));
+      end
+      if (accept >= boundary + DrainCycles + 1 && state == EPOCH_IDLE) break;
+      if (cycle > guard) begin
+        fail("no return to IDLE after the flip");
+        return;
+      end
+    end
+    rd(RegEpochResult, value, accept);
+    if (value[2:0] != 3'd1) fail($sformatf("EPOCH_RESULT %h after a flip", value));
+    rd(RegFlipLo, value, accept);
+    rd(RegFlipHi, high, accept);
+    flip_obs_time = {high, value};
+    flip_act_time = act;
+    flip_reach_cycle = reach;
+    flip_obs_boundary = -1;
+    for (
+        longint b = next_boundary(boundary - 256 * SlotCycles);
+        b <= boundary + 256 * SlotCycles;
+        b += SlotCycles
+    ) begin
+      if (time_at(b) == flip_obs_time) flip_obs_boundary = b;
+    end
+    if (flip_obs_boundary != boundary) begin
+      fail($sformatf(
+           "FLIP_TIME %0d is the time of boundary %0d, expected %0d (activation time %0d)",
+           flip_obs_time,
+           flip_obs_boundary,
+           boundary,
+           act
+           ));
+    end
+    $display("flip at boundary %0d for activation time %0d reached in cycle %0d", boundary, act,
+             reach);
+    @(negedge clk);
+    flip_seen = (flip_obs_boundary >= 0);
+    @(negedge clk);
+    flip_seen = 0;
+  endtask
+
+  // Every header in flight has finished its lookup and no new one starts
+  task automatic corner_quiesce();
+    longint guard = cycle + 20000;
+    traffic_on = 0;
+    forever begin
+      bit busy = 0;
+      @(posedge clk);
+      for (int p = 0; p < NumEth; p++) busy |= mac_busy[p];
+      busy |= (can_valid != '0);
+      for (int p = 0; p < NumPorts; p++) begin
+        foreach (pend[p][i]) begin
+          if (!pend[p][i].dropped && (pend[p][i].dispatch < 0 ||
+                                      cycle <= pend[p][i].dispatch + LookupLat + 8)) begin
+            busy = 1;
+          end
+        end
+      end
+      if (!busy) break;
+      if (cycle > guard) begin
+        fail("lookups did not settle");
+        break;
+      end
+    end
+  endtask
+
+  // Non-shadow host writes while an activation runs
+  task automatic corner_writer();
+    bit [1:0] resp;
+    longint accept;
+    corner_writer_busy = 1;
+    while (corner_writer_on) begin
+      bit [15:0] addr;
+      bit [31:0] data;
+      case ($urandom_range(5))
+        0: begin
+          addr = AddrMaxFrame;
+          data = 32'($urandom_range(64, 9000));
+        end
+        1: begin
+          addr = AddrHdrTimeout;
+          data = 32'($urandom_range(1000, 200000));
+        end
+        2: begin
+          addr = RegCtrl;
+          data = 32'h1;
+        end
+        3: begin
+          addr = ($urandom_range(1)) ? AddrTimerLo : AddrTimerHi;
+          data = 32'hFFFF_FFFF;
+        end
+        4: begin
+          addr = RegTestReq + 16'(4 * $urandom_range(18));
+          data = $urandom();
+        end
+        default: begin
+          addr = AddrIrqEnable;
+          data = 32'h0;
+        end
+      endcase
+      axil_write(addr, data, resp, accept);
+      if (resp != RespOkay) fail($sformatf("write %h = %h during an activation got %0d", addr, data, resp));
+      corner_writes++;
+      repeat ($urandom_range(0, 12)) @(posedge clk);
+    end
+    corner_writer_busy = 0;
+  endtask
+
+  task automatic corner_writer_stop();
+    corner_writer_on = 0;
+    while (corner_writer_busy) @(posedge clk);
+    reg_cache.delete();
+  endtask
+
+  // ACTIVATION ON A BOUNDARY AND MID-SLOT
+
+  task automatic scenario_act_corner();
+    Policy p;
+    int phases[3];
+    bring_up();
+    traffic_on = 1;
+    p = make_tables();
+    program_policy(p, 1);
+    phases[0] = 0;
+    phases[1] = $urandom_range(1, 14);
+    phases[2] = 15;
+    for (int n = 0; n < 3; n++) begin
+      bit s = !epoch_at(cycle);
+      longint unsigned act;
+      longint arm_accept;
+      longint armed_accept;
+      bit armed;
+      if (n > 0) begin
+        tweak_policy(s);
+        background_writes(cycle + 3000);
+      end
+      act = act_time_at(phases[n], ArmLead);
+      corner_arm(act, s, arm_accept);
+      corner_writer_on = 1;
+      fork
+        corner_writer();
+      join_none
+      corner_wait_armed(arm_accept, s, armed, armed_accept);
+      if (armed) corner_follow_flip(act, s, arm_accept);
+      corner_writer_stop();
+      $display("activation %0d: phase %0d, epoch %0d", n, phases[n], s);
+    end
+    wr(AddrMaxFrame, 32'd1522);
+    wr(AddrHdrTimeout, 32'd65536);
+    background_writes(cycle + longint'(TrafficCycles));
+    drain_traffic();
+    check_event_counters();
+    $display("arm walk over %0d arms: %0d to %0d cycles (%0d to %0d ns), %0d host writes during the activations",
+             corner_walks, corner_walk_min, corner_walk_max, corner_walk_min * 5 / 2,
+             corner_walk_max * 5 / 2, corner_writes);
+    if (corner_walks != 3) fail("an arm did not reach ARMED");
+  endtask
+
+  // TIMEBASE STEPS ACROSS A PENDING ACTIVATION
+
+  task automatic scenario_step();
+    Policy p;
+    longint unsigned act;
+    longint unsigned target;
+    longint arm_accept;
+    longint armed_accept;
+    longint write_cycle;
+    bit armed;
+    bit [2:0] state;
+    bit epoch;
+    bit [31:0] value;
+    longint accept;
+    bit s;
+
+    bring_up();
+    traffic_on = 1;
+    p = make_tables();
+    program_policy(p, 1);
+
+    // Step backward while armed: the flip waits for the time to come again
+    act = act_time_at($urandom_range(15), ArmLead);
+    corner_arm(act, 1, arm_accept);
+    corner_wait_armed(arm_accept, 1, armed, armed_accept);
+    if (armed) begin
+      longint boundary;
+      longint reach;
+      target = time_at(cycle) - 20000 - longint'($urandom_range(5000));
+      corner_step(target, write_cycle);
+      corner_plan_flip(act, 1, write_cycle + 5, boundary, reach);
+      while (cycle < write_cycle + 6) @(posedge clk);
+      corner_time_check("after a step back");
+      $display("step back to %0d in cycle %0d, activation time %0d", target, write_cycle, act);
+      corner_watch_flip(act, 1, boundary, reach);
+    end
+
+    // Step forward past the time while armed: the flip lands at the next boundary
+    s = !epoch_at(cycle);
+    tweak_policy(s);
+    act = act_time_at($urandom_range(15), ArmLead);
+    corner_arm(act, s, arm_accept);
+    corner_wait_armed(arm_accept, s, armed, armed_accept);
+    if (armed) begin
+      longint boundary;
+      longint reach;
+      target = ($urandom_range(1) != 0) ? act : act + longint'($urandom_range(1, 50000));
+      corner_step(target, write_cycle);
+      corner_plan_flip(act, s, write_cycle + 5, boundary, reach);
+      while (cycle < write_cycle + 6) @(posedge clk);
+      corner_time_check("after a step forward");
+      $display("step forward to %0d in cycle %0d, activation time %0d", target, write_cycle, act);
+      corner_watch_flip(act, s, boundary, reach);
+    end
+
+    // Step to one nanosecond short of the time: the flip waits for the next tick
+    s = !epoch_at(cycle);
+    tweak_policy(s);
+    act = act_time_at($urandom_range(15), ArmLead);
+    corner_arm(act, s, arm_accept);
+    corner_wait_armed(arm_accept, s, armed, armed_accept);
+    if (armed) begin
+      longint boundary;
+      longint reach;
+      corner_step(act - 1, write_cycle);
+      corner_plan_flip(act, s, write_cycle + 5, boundary, reach);
+      while (cycle < write_cycle + 6) @(posedge clk);
+      corner_time_check("after a step to one short of the time");
+      corner_watch_flip(act, s, boundary, reach);
+    end
+
+    // Step forward past the time while the walk runs: a late reject
+    s = !epoch_at(cycle);
+    tweak_policy(s);
+    wr(AddrIrqStatus, 32'h3FF);
+    act = act_time_at($urandom_range(15), ArmLead);
+    corner_arm(act, s, arm_accept);
+    do read_state(state, epoch, accept); while (state == EPOCH_HELD && cycle < arm_accept + 20000);
+    if (state != EPOCH_WALK) begin
+      fail($sformatf("state %0d after the arm, WALK expected", state));
+    end else begin
+      target = act + longint'($urandom_range(0, 100000));
+      corner_step(target, write_cycle);
+      while (cycle < write_cycle + 8) @(posedge clk);
+      corner_time_check("after a step past the time");
+      read_state(state, epoch, accept);
+      if (state != EPOCH_IDLE || epoch == s) begin
+        fail($sformatf("state %0d epoch %0d in cycle %0d after a step past the time in WALK", state,
+                       epoch, accept));
+      end
+      rd(RegEpochResult, value, accept);
+      if (value[2:0] != 3'd2 || value[6:4] != 3'd1 || value[24:16] != 0) begin
+        fail($sformatf("EPOCH_RESULT %h after a step past the time in WALK, late reject expected",
+                       value));
+      end
+      rd(AddrIrqStatus, value, accept);
+      if (!value[IrqArmReject]) fail($sformatf("IRQ_STATUS %h after a late reject", value));
+      wr(AddrIrqStatus, 32'(1 << IrqArmReject));
+      rd(AddrIrqStatus, value, accept);
+      if (value[IrqArmReject]) fail($sformatf("IRQ_STATUS %h after its W1C", value));
+      $display("step past the activation time in WALK, cycle %0d: rejected as late", write_cycle);
+    end
+
+    // The rejected shadow arms again at the stepped time
+    act = act_time_at($urandom_range(15), ArmLead);
+    corner_arm(act, s, arm_accept);
+    corner_wait_armed(arm_accept, s, armed, armed_accept);
+    if (armed) corner_follow_flip(act, s, arm_accept);
+
+    run_until(cycle + longint'(TrafficCycles));
+    drain_traffic();
+    check_event_counters();
+  endtask
+
+  // REGISTER MAP
+
+  typedef enum int {
+    AccRo,
+    AccRw,
+    AccWo,
+    AccW1c,
+    AccWc,
+    AccPair  // word of a 64-bit pair, checked on its own
+  } access_e;
+
+  typedef struct {
+    bit [15:0] addr;
+    access_e access;
+    bit [31:0] reset;
+    bit [31:0] mask;
+    string name;
+  } reg_row_t;
+
+  reg_row_t reg_rows[$];
+
+  function automatic void reg_row(bit [15:0] addr, access_e access, bit [31:0] reset,
+                                  bit [31:0] mask, string name);
+    reg_row_t row;
+    row.addr = addr;
+    row.access = access;
+    row.reset = reset;
+    row.mask = mask;
+    row.name = name;
+    reg_rows.push_back(row);
+  endfunction
+
+  // Reset values from the register tables of the specification
+  function automatic void reg_table();
+    bit is_large = (Build == BUILD_LARGE);
+    bit [31:0] egress = (NumPorts == 32) ? 32'hFFFF_FFFF : (32'h1 << NumPorts) - 1;
+    reg_row(16'h0000, AccRo, 32'h5747_4143, 0, "ID");
+    reg_row(16'h0004, AccRo, 32'h0001_0000, 0, "VERSION");
+    reg_row(16'h0008, AccRo, is_large ? 32'h1010_1000 : 32'h1004_0801, 0, "BUILD");
+    reg_row(16'h000C, AccRo, is_large ? 32'h1A10_0208 : 32'h0C08_0004, 0, "PORTS");
+    reg_row(16'h0010, AccRo, is_large ? 32'h0400_0200 : 32'h0080_0080, 0, "HASH_SIZE");
+    reg_row(16'h0014, AccRo, is_large ? 32'h8000_2000 : 32'h2000_0800, 0, "TRIE_SIZE");
+    reg_row(16'h0018, AccRo, is_large ? 32'h0100_0800 : 32'h0040_0200, 0, "POOLS");
+    reg_row(16'h001C, AccRo, is_large ? 32'h00A0_0140 : 32'h0000_00C0, 0, "DELAY_ETH");
+    reg_row(16'h0020, AccRo, is_large ? 32'h0000_1040 : 32'h0000_0440, 0, "DELAY_CAN");
+    reg_row(16'h0040, AccRw, 32'h1, 32'h1, "CTRL");
+    reg_row(16'h0044, AccRo, 32'h1, 0, "STATUS");
+    reg_row(16'h0050, AccRw, 32'd1522, 32'hFFFF, "MAX_FRAME");
+    reg_row(16'h0054, AccRw, 32'd65536, 32'hFFFF_FFFF, "HDR_TIMEOUT");
+    reg_row(16'h0100, AccPair, 0, 0, "ACT_TIME_LO");
+    reg_row(16'h0104, AccPair, 0, 0, "ACT_TIME_HI");
+    reg_row(16'h0108, AccWo, 0, 0, "EPOCH_CMD");
+    reg_row(16'h010C, AccRo, 0, 0, "EPOCH_STATE");
+    reg_row(16'h0110, AccRo, 0, 0, "EPOCH_RESULT");
+    reg_row(16'h0114, AccRo, 0, 0, "FLIP_TIME_LO");
+    reg_row(16'h0118, AccRo, 0, 0, "FLIP_TIME_HI");
+    for (int k = 0; k < 9; k++) begin
+      reg_row(16'h0140 + 16'(4 * k), AccRw, 0, 32'hFFFF_FFFF, $sformatf("EXP_CRC[%0d]", k));
+      reg_row(16'h0180 + 16'(4 * k), AccRo, 0, 0, $sformatf("WALK_CRC[%0d]", k));
+    end
+    reg_row(16'h0208, AccPair, 32'h8000_0000, 0, "INCR_LO");
+    reg_row(16'h020C, AccPair, 32'h2, 0, "INCR_HI");
+    reg_row(16'h0210, AccWo, 0, 0, "ADJUST");
+    reg_row(16'h0218, AccPair, 0, 0, "STEP_LO");
+    reg_row(16'h021C, AccPair, 0, 0, "STEP_HI");
+    reg_row(16'h0220, AccPair, 32'hFFFF_FFFF, 0, "TIMER_CMP_LO");
+    reg_row(16'h0224, AccPair, 32'hFFFF_FFFF, 0, "TIMER_CMP_HI");
+    reg_row(16'h0300, AccRw, 0, 32'hFFFF_FFFC, "DEFAULT_ACTION");
+    reg_row(16'h0304, AccRw, 0, egress, "DEFAULT_ROUTE_EGRESS");
+    reg_row(16'h0308, AccRw, 0, 32'h7FF, "DEFAULT_ROUTE_INFO");
+    reg_row(16'h030C, AccRw, 0, 32'hFFFF_FFFC, "SAFE_ACTION");
+    reg_row(16'h0310, AccRw, 0, egress, "SAFE_ROUTE_EGRESS");
+    reg_row(16'h0314, AccRw, 0, 32'h7FF, "SAFE_ROUTE_INFO");
+    reg_row(16'h0318, AccPair, 0, 0, "ROUTER_MAC_LO");
+    reg_row(16'h031C, AccPair, 0, 0, "ROUTER_MAC_HI");
+    reg_row(16'h0400, AccRw, 0, 32'hF, "CMD_TABLE");
+    reg_row(16'h0404, AccRw, 0, 32'hF, "CMD_OP");
+    reg_row(16'h0408, AccRw, 0, 32'hF, "CMD_TARGET");
+    reg_row(16'h040C, AccRw, 0, 32'h1, "CMD_VIEW");
+    reg_row(16'h0410, AccRw, 0, 32'hFFFF, "CMD_INDEX");
+    reg_row(16'h0414, AccRw, 0, 32'hFFFF, "CMD_COUNT");
+    reg_row(16'h0418, AccWo, 0, 0, "CMD_GO");
+    reg_row(16'h041C, AccRo, 0, 0, "CMD_STATUS");
+    for (int k = 0; k < 10; k++) begin
+      reg_row(16'h0440 + 16'(4 * k), AccRw, 0, 32'hFFFF_FFFF, $sformatf("CMD_DATA[%0d]", k));
+      reg_row(16'h0480 + 16'(4 * k), AccRo, 0, 0, $sformatf("CMD_RSP[%0d]", k));
+    end
+    for (int k = 0; k < 20; k++) begin
+      reg_row(16'h0500 + 16'(4 * k), AccRw, 0, (k == 19) ? 32'h000F_FFFF : 32'hFFFF_FFFF,
+              $sformatf("TEST_REQ[%0d]", k));
+    end
+    reg_row(16'h0580, AccRw, 0, 32'h1, "TEST_VIEW");
+    reg_row(16'h0584, AccWo, 0, 0, "TEST_GO");
+    reg_row(16'h0588, AccRo, 0, 0, "TEST_STATUS");
+    for (int k = 0; k < 3; k++) reg_row(16'h0590 + 16'(4 * k), AccRo, 0, 0, $sformatf("TEST_RESULT[%0d]", k));
+    reg_row(16'h0600, AccW1c, 0, 0, "IRQ_STATUS");
+    reg_row(16'h0604, AccRw, 0, 32'h3FF, "IRQ_ENABLE");
+    reg_row(16'h0608, AccRo, 0, 0, "IRQ_PENDING");
+    reg_row(16'h0700, AccPair, 0, 0, "LOG_BASE_LO");
+    reg_row(16'h0704, AccPair, 0, 0, "LOG_BASE_HI");
+    reg_row(16'h0708, AccPair, 0, 0, "LOG_SIZE");
+    reg_row(16'h070C, AccRo, 0, 0, "LOG_HEAD");
+    reg_row(16'h0710, AccPair, 0, 0, "LOG_TAIL");
+    reg_row(16'h0714, AccPair, 0, 0, "LOG_CTRL");
+    reg_row(16'h0718, AccRo, 0, 0, "LOG_STATUS");
+    reg_row(16'h071C, AccWc, 0, 0, "LOG_OVF");
+    for (int p = 0; p < NumPorts; p++) begin
+      reg_row(16'h1000 + 16'(4 * p), AccWc, 0, 0, $sformatf("KEYQ_OVF[%0d]", p));
+      reg_row(16'h1080 + 16'(4 * p), AccWc, 0, 0, $sformatf("OVERRUN[%0d]", p));
+      reg_row(16'h1100 + 16'(4 * p), AccWc, 0, 0, $sformatf("LOST[%0d]", p));
+    end
+    for (int p = 0; p < NumEth; p++) begin
+      reg_row(16'h1180 + 16'(4 * p), AccWc, 0, 0, $sformatf("FE_ORPHAN[%0d]", p));
+      reg_row(16'h1200 + 16'(4 * p), AccWc, 0, 0, $sformatf("FE_MISSING[%0d]", p));
+    end
+    for (int t = 0; t < 9; t++) begin
+      reg_row(16'h1280 + 16'(4 * t), AccWc, 0, 0, $sformatf("ECC_CORR[%0d]", t));
+      reg_row(16'h12C0 + 16'(4 * t), AccWc, 0, 0, $sformatf("ECC_UNCORR[%0d]", t));
+    end
+  endfunction
+
+  task automatic expect_read(bit [15:0] addr, bit [31:0] want, bit [1:0] want_resp, string what);
+    bit [31:0] value;
+    bit [1:0] resp;
+    longint accept;
+    axil_read(addr, value, resp, accept);
+    if (value != want || resp != want_resp) begin
+      fail($sformatf("%s: read %h gave %h response %0d, expected %h response %0d", what, addr,
+                     value, resp, want, want_resp));
+    end
+  endtask
+
+  function automatic bit [31:0] cal_pos_at(longint c);
+    longint rel = c - cal_base;
+    bit [31:0] value = '0;
+    value[3:0]  = 4'(rel % SlotCycles);
+    value[7:4]  = 4'((rel / SlotCycles) % NumSlots);
+    value[12:8] = 5'((rel / RoundCycles) % NumCan);
+    return value;
+  endfunction
+
+  // Reset value and access type of every row
+  task automatic regs_access();
+    bit [31:0] value;
+    bit [1:0] resp;
+    longint accept;
+    reg_table();
+    foreach (reg_rows[i]) begin
+      reg_row_t row = reg_rows[i];
+      expect_read(row.addr, row.reset, RespOkay, {row.name, " reset value"});
+      case (row.access)
+        AccRo: begin
+          wr_expect(row.addr, ~row.reset, RespSlverr, {row.name, " (RO) write"});
+          expect_read(row.addr, row.reset, RespOkay, {row.name, " after a refused write"});
+        end
+        AccRw: begin
+          bit [31:0] pattern = $urandom() & row.mask;
+          if (pattern == row.reset) pattern = ~row.reset & row.mask;
+          wr_expect(row.addr, pattern, RespOkay, {row.name, " (RW) write"});
+          expect_read(row.addr, pattern, RespOkay, {row.name, " read back"});
+          wr_expect(row.addr, row.reset, RespOkay, {row.name, " restore"});
+          expect_read(row.addr, row.reset, RespOkay, {row.name, " restored"});
+        end
+        AccWc: begin
+          wr_expect(row.addr, $urandom(), RespOkay, {row.name, " (WC) write"});
+          expect_read(row.addr, 0, RespOkay, {row.name, " after a clear"});
+        end
+        default: ;
+      endcase
+    end
+    reg_cache.delete();
+
+    // Write-only rows: a write of 0 changes nothing
+    wr_expect(RegEpochCmd, 32'h0, RespOkay, "EPOCH_CMD no-op");
+    expect_read(RegEpochState, 32'h0, RespOkay, "EPOCH_STATE after an EPOCH_CMD of 0");
+    expect_read(RegEpochResult, 32'h0, RespOkay, "EPOCH_RESULT after an EPOCH_CMD of 0");
+    wr_expect(RegAdjust, 32'h0, RespOkay, "ADJUST of 0");
+    wr_expect(RegTimeLo, 32'h0, RespSlverr, "TIME_LO (RO) write");
+    wr_expect(RegTimeHi, 32'h0, RespSlverr, "TIME_HI (RO) write");
+    wr_expect(RegCalPos, 32'h0, RespSlverr, "CAL_POS (RO) write");
+    repeat (8) @(posedge clk);
+    corner_time_check("after an ADJUST of 0 and a refused TIME write");
+
+    // CAL_POS follows the calendar
+    for (int n = 0; n < 4; n++) begin
+      axil_read(RegCalPos, value, resp, accept);
+      if (resp != RespOkay || value != cal_pos_at(accept)) begin
+        fail($sformatf("CAL_POS %h in cycle %0d, expected %h", value, accept, cal_pos_at(accept)));
+      end
+      repeat ($urandom_range(1, 100)) @(posedge clk);
+    end
+  endtask
+
+  // Rows that are not mapped, including per-port rows of ports that do not exist
+  task automatic regs_unmapped();
+    bit [15:0] holes[$];
+    holes = '{
+        16'h0002,
+        16'h0028,
+        16'h0041,
+        16'h0048,
+        16'h0058,
+        16'h011C,
+        16'h0164,
+        16'h01A4,
+        16'h0214,
+        16'h0228,
+        16'h0320,
+        16'h0418 + 16'h8,
+        16'h0468,
+        16'h04A8,
+        16'h0550,
+        16'h058C,
+        16'h059C,
+        16'h060C,
+        16'h0720,
+        16'h12A4,
+        16'h12E4,
+        16'h1300,
+        16'h2000,
+        16'hFFFC
+    };
+    if (NumPorts < 32) begin
+      holes.push_back(16'h1000 + 16'(4 * NumPorts));
+      holes.push_back(16'h1080 + 16'(4 * NumPorts));
+      holes.push_back(16'h1100 + 16'(4 * NumPorts));
+      holes.push_back(16'h107C);
+    end
+    holes.push_back(16'h1180 + 16'(4 * NumEth));
+    holes.push_back(16'h1200 + 16'(4 * NumEth));
+    foreach (holes[i]) begin
+      expect_read(holes[i], 32'h0, RespSlverr, "unmapped row");
+      wr_expect(holes[i], 32'hFFFF_FFFF, RespSlverr, $sformatf("unmapped row %h", holes[i]));
+    end
+    $display("register map: %0d rows read and written, %0d unmapped rows refused", reg_rows.size(),
+             holes.size());
+  endtask
+
+  // 64-bit pairs: the low word is held and the high word commits both
+  task automatic regs_pair(bit [15:0] low_addr, bit [31:0] low_reset, bit [31:0] high_reset,
+                           bit [31:0] low_mask, bit [31:0] high_mask, string name);
+    bit [31:0] low = $urandom() & low_mask;
+    bit [31:0] high = $urandom() & high_mask;
+    if (low == low_reset) low = ~low_reset & low_mask;
+    wr_expect(low_addr, low, RespOkay, {name, " low write"});
+    expect_read(low_addr, low_reset, RespOkay, {name, " low word before the commit"});
+    expect_read(low_addr + 4, high_reset, RespOkay, {name, " high word before the commit"});
+    wr_expect(low_addr + 4, high, RespOkay, {name, " high write"});
+    expect_read(low_addr, low, RespOkay, {name, " low word after the commit"});
+    expect_read(low_addr + 4, high, RespOkay, {name, " high word after the commit"});
+    wr_expect(low_addr, low_reset, RespOkay, {name, " low restore"});
+    wr_expect(low_addr + 4, high_reset, RespOkay, {name, " high restore"});
+    expect_read(low_addr, low_reset, RespOkay, {name, " low word restored"});
+    expect_read(low_addr + 4, high_reset, RespOkay, {name, " high word restored"});
+  endtask
+
+  // Tear-free 64-bit access
+  task automatic regs_tear_free();
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [31:0] value;
+    longint accept;
+    longint high_accept;
+    longint write_cycle;
+    bit [1:0] resp;
+
+    regs_pair(RegActLo, 0, 0, 32'hFFFF_FFFF, 32'hFFFF_FFFF, "ACT_TIME");
+    regs_pair(AddrRouterLo, 0, 0, 32'hFFFF_FFFF, 32'hFFFF, "ROUTER_MAC");
+    regs_pair(AddrLogBaseLo, 0, 0, 32'hFFFF_FFE0, 32'hFFFF_FFFF, "LOG_BASE");
+    wr_expect(AddrLogBaseLo, 32'h1F, RespOkay, "LOG_BASE low bits");
+    wr_expect(AddrLogBaseHi, 32'h0, RespOkay, "LOG_BASE commit");
+    expect_read(AddrLogBaseLo, 32'h0, RespOkay, "LOG_BASE bits 4:0");
+
+    // INCR: a held low word leaves the rate alone
+    wr_expect(RegIncrLo, 32'h4000_0000, RespOkay, "INCR low write");
+    expect_read(RegIncrLo, 32'h8000_0000, RespOkay, "INCR low word before the commit");
+    repeat (200) @(posedge clk);
+    corner_time_check("with an INCR low word held");
+    wr_expect(RegIncrLo, 32'h8000_0000, RespOkay, "INCR low restore");
+    wr_expect(RegIncrHi, 32'h2, RespOkay, "INCR commit of the reset value");
+    repeat (50) @(posedge clk);
+    corner_time_check("after an INCR commit of the reset value");
+
+    // STEP: the low word is held, the high word steps the timebase to just short of a carry
+    wr_expect(RegStepLo, 32'hFFFF_FE00, RespOkay, "STEP low write");
+    expect_read(RegStepLo, 32'h0, RespOkay, "STEP low word before the commit");
+    repeat (100) @(posedge clk);
+    corner_time_check("with a STEP low word held");
+    axil_write(RegStepHi, 32'h1, resp, write_cycle);
+    if (resp != RespOkay) fail("STEP_HI write refused");
+    time_ref_cycle = write_cycle + 5;
+    time_ref = {64'h0000_0001_FFFF_FE00, 32'h0};
+    repeat (8) @(posedge clk);
+    expect_read(RegStepLo, 32'hFFFF_FE00, RespOkay, "STEP low word after the commit");
+    expect_read(RegStepHi, 32'h1, RespOkay, "STEP high word after the commit");
+
+    // TIME pairs across the carry, the high word read late
+    for (int n = 0; n < 40; n++) begin
+      rd(RegTimeLo, low, accept);
+      repeat ($urandom_range(0, 60)) @(posedge clk);
+      rd(RegTimeHi, high, high_accept);
+      if ({high, low} != time_at(accept)) begin
+        fail($sformatf("TIME pair %h read at %0d and %0d, the low word's cycle holds %h", {high, low},
+                       accept, high_accept, time_at(accept)));
+      end
+    end
+    if (time_at(cycle) < 64'h2_0000_0000) fail("TIME reads did not cross the carry");
+
+    // TIMER_CMP: a held low word must not raise IRQ_TIMER
+    wr(AddrTimerLo, 32'hFFFF_FFFF);
+    wr(AddrTimerHi, 32'h2);
+    wr(AddrIrqStatus, 32'h3FF);
+    expect_read(AddrIrqStatus, 32'h0, RespOkay, "IRQ_STATUS with TIMER_CMP ahead");
+    wr(AddrTimerLo, 32'h0);
+    repeat (20) @(posedge clk);
+    rd(AddrIrqStatus, value, accept);
+    if (value[IrqTimer]) fail("IRQ_TIMER raised by a held TIMER_CMP low word");
+    expect_read(AddrTimerLo, 32'hFFFF_FFFF, RespOkay, "TIMER_CMP low word before the commit");
+    wr(AddrTimerHi, 32'h5);
+    expect_read(AddrTimerLo, 32'h0, RespOkay, "TIMER_CMP low word after the commit");
+    expect_read(AddrTimerHi, 32'h5, RespOkay, "TIMER_CMP high word after the commit");
+    wr(AddrTimerLo, 32'h0);
+    wr(AddrTimerHi, 32'h0);
+    repeat (4) @(posedge clk);
+    rd(AddrIrqStatus, value, accept);
+    if (!value[IrqTimer]) fail("IRQ_TIMER not raised with time past TIMER_CMP");
+    wr(AddrIrqStatus, 32'(1 << IrqTimer));
+    rd(AddrIrqStatus, value, accept);
+    if (!value[IrqTimer]) fail("IRQ_TIMER cleared by a W1C while its condition holds");
+    wr(AddrTimerLo, 32'hFFFF_FFFF);
+    wr(AddrTimerHi, 32'hFFFF_FFFF);
+    wr(AddrIrqStatus, 32'(1 << IrqTimer));
+    rd(AddrIrqStatus, value, accept);
+    if (value[IrqTimer]) fail("IRQ_TIMER stays set after TIMER_CMP moved ahead and a W1C");
+    expect_read(AddrTimerLo, 32'hFFFF_FFFF, RespOkay, "TIMER_CMP low restored");
+    expect_read(AddrTimerHi, 32'hFFFF_FFFF, RespOkay, "TIMER_CMP high restored");
+  endtask
+
+  // W1C, pending and the interrupt line
+  task automatic regs_irq();
+    bit [1:0] resp;
+    tbl_status_e status;
+    bit [319:0] rsp;
+    bit [31:0] value;
+    longint accept;
+    wr(AddrIrqStatus, 32'h3FF);
+    table_cmd(0, TBL_NOP, 0, 0, 0, 0, '0, 0, resp, status, rsp);
+    if (resp != RespOkay || status != ST_OK) fail($sformatf("NOP: response %0d status %0d", resp, status));
+    rd(AddrIrqStatus, value, accept);
+    if (value != 32'(1 << IrqCmdDone)) fail($sformatf("IRQ_STATUS %h after a NOP command", value));
+    expect_read(AddrIrqPending, 32'h0, RespOkay, "IRQ_PENDING with every cause disabled");
+    wr(AddrIrqStatus, 32'h0);
+    wr(AddrIrqStatus, ~32'(1 << IrqCmdDone));
+    expect_read(AddrIrqStatus, 32'(1 << IrqCmdDone), RespOkay, "IRQ_STATUS after W1C of other bits");
+    irq_free = 1;
+    wr(AddrIrqEnable, 32'(1 << IrqCmdDone));
+    repeat (3) @(negedge clk);
+    if (irq !== NumIrq'(1 << IrqCmdDone)) fail($sformatf("irq_o %b with CMD_DONE pending", irq));
+    expect_read(AddrIrqPending, 32'(1 << IrqCmdDone), RespOkay, "IRQ_PENDING");
+    wr(AddrIrqStatus, 32'(1 << IrqCmdDone));
+    repeat (3) @(negedge clk);
+    if (irq !== '0) fail($sformatf("irq_o %b after the W1C", irq));
+    expect_read(AddrIrqStatus, 32'h0, RespOkay, "IRQ_STATUS after the W1C");
+    expect_read(AddrIrqPending, 32'h0, RespOkay, "IRQ_PENDING after the W1C");
+
+    // A refused command sets DONE and its status without IRQ_CMD_DONE
+    table_cmd(9, TBL_READ, 0, 0, 0, 0, '0, 0, resp, status, rsp);
+    if (resp != RespSlverr || status != ST_BAD_INDEX) begin
+      fail($sformatf("command to table 9: response %0d status %0d", resp, status));
+    end
+    table_cmd(1, TBL_SYNC, 0, 0, 0, 0, '0, 0, resp, status, rsp);
+    if (resp != RespSlverr || status != ST_BAD_INDEX) begin
+      fail($sformatf("host TBL_SYNC: response %0d status %0d", resp, status));
+    end
+    repeat (4) @(posedge clk);
+    if (irq !== '0) fail($sformatf("irq_o %b after refused commands", irq));
+    expect_read(AddrIrqStatus, 32'h0, RespOkay, "IRQ_STATUS after refused commands");
+    wr(AddrIrqEnable, 32'h0);
+    irq_free = 0;
+    reg_cache.delete();
+  endtask
+
+  // Log ring registers with the engine off
+  task automatic regs_log();
+    wr_expect(AddrLogTail, 32'h0, RespSlverr, "LOG_TAIL with LOG_SIZE 0");
+    wr_expect(AddrLogSize, 32'h0, RespSlverr, "LOG_SIZE 0");
+    wr_expect(AddrLogSize, 32'h1, RespSlverr, "LOG_SIZE 1");
+    wr_expect(AddrLogSize, 32'h10001, RespSlverr, "LOG_SIZE 65537");
+    expect_read(AddrLogSize, 32'h0, RespOkay, "LOG_SIZE after refused writes");
+    wr_expect(AddrLogSize, 32'h10000, RespOkay, "LOG_SIZE 65536");
+    expect_read(AddrLogSize, 32'h10000, RespOkay, "LOG_SIZE 65536");
+    wr_expect(AddrLogSize, 32'd16, RespOkay, "LOG_SIZE 16");
+    wr_expect(AddrLogTail, 32'd15, RespOkay, "LOG_TAIL 15");
+    expect_read(AddrLogTail, 32'd15, RespOkay, "LOG_TAIL");
+    wr_expect(AddrLogTail, 32'd16, RespSlverr, "LOG_TAIL at the size");
+    expect_read(AddrLogTail, 32'd15, RespOkay, "LOG_TAIL after a refused write");
+    wr_expect(AddrLogSize, 32'd8, RespOkay, "LOG_SIZE 8");
+    expect_read(AddrLogTail, 32'd0, RespOkay, "LOG_TAIL after a LOG_SIZE write");
+    expect_read(AddrLogHead, 32'd0, RespOkay, "LOG_HEAD after a LOG_SIZE write");
+    wr_expect(AddrLogCtrl, 32'h0, RespOkay, "LOG_CTRL 0");
+    expect_read(AddrLogCtrl, 32'h0, RespOkay, "LOG_CTRL");
+    expect_read(AddrLogStatus, 32'h0, RespOkay, "LOG_STATUS");
+  endtask
+
+  // One read and one write of a register accepted in one cycle
+  task automatic regs_same_cycle(bit [15:0] addr, bit [31:0] mask, bit counter, string name);
+    bit same = 0;
+    for (int attempt = 0; attempt < 8 && !same; attempt++) begin
+      bit [31:0] old_value;
+      bit [31:0] new_value;
+      bit [31:0] got;
+      bit [31:0] data = $urandom() & mask;
+      bit [1:0] write_resp;
+      bit [1:0] read_resp;
+      longint write_accept;
+      longint read_accept;
+      longint accept;
+      rd(addr, old_value, accept);
+      if (data == old_value) data = ~old_value & mask;
+      fork
+        axil_write(addr, data, write_resp, write_accept);
+        axil_read(addr, got, read_resp, read_accept);
+      join
+      new_value = counter ? 32'h0 : data;
+      if (write_resp != RespOkay || read_resp != RespOkay) fail($sformatf("%s: responses %0d and %0d", name, write_resp, read_resp));
+      if (read_accept <= write_accept && got != old_value) begin
+        fail($sformatf("%s: read accepted in %0d, write in %0d: read %h, value before the write %h",
+                       name, read_accept, write_accept, got, old_value));
+      end
+      if (read_accept > write_accept && got != new_value) begin
+        fail($sformatf("%s: read accepted in %0d after the write in %0d: read %h, expected %h", name,
+                       read_accept, write_accept, got, new_value));
+      end
+      same = read_accept == write_accept;
+      if (same) $display("%s: read and write accepted in cycle %0d, read %h, written %h", name,
+                         read_accept, got, data);
+    end
+    if (!same) fail($sformatf("%s: no read and write accepted in one cycle in 8 attempts", name));
+  endtask
+
+  // Clearing counters that have counted
+  task automatic regs_counters();
+    bit [31:0] value;
+    longint accept;
+    burst(5);
+    burst(4);
+    drain_traffic();
+    traffic_on = 1;
+    if (keyq_expected[0] == 0 || overrun_expected[0] == 0) begin
+      fail("the bursts made no dropped key or no overrun");
+      return;
+    end
+    rd(RegKeyqOvf, value, accept);
+    if (value != keyq_expected[0]) fail($sformatf("KEYQ_OVF[0] %0d, expected %0d", value, keyq_expected[0]));
+    regs_same_cycle(RegKeyqOvf, 32'hFFFF_FFFF, 1, "KEYQ_OVF[0]");
+    keyq_expected[0] = 0;
+    expect_read(RegKeyqOvf, 32'h0, RespOkay, "KEYQ_OVF[0] after the clear");
+    rd(RegOverrun, value, accept);
+    if (value != overrun_expected[0]) fail($sformatf("OVERRUN[0] %0d, expected %0d", value, overrun_expected[0]));
+    wr(RegOverrun, 32'h0);
+    overrun_expected[0] = 0;
+    expect_read(RegOverrun, 32'h0, RespOkay, "OVERRUN[0] after the clear");
+    rd(RegLost, value, accept);
+    if (value != lost_expected[0]) fail($sformatf("LOST[0] %0d, expected %0d", value, lost_expected[0]));
+    wr(RegLost, 32'hFFFF_FFFF);
+    lost_expected[0] = 0;
+    expect_read(RegLost, 32'h0, RespOkay, "LOST[0] after the clear");
+  endtask
+
+  task automatic scenario_regs();
+    bit [31:0] value;
+    longint accept;
+    bring_up();
+    traffic_on = 1;
+    regs_access();
+    regs_unmapped();
+    regs_irq();
+    regs_log();
+    regs_same_cycle(AddrMaxFrame, 32'hFFFF, 0, "MAX_FRAME");
+    regs_same_cycle(RegExpCrc + 12, 32'hFFFF_FFFF, 0, "EXP_CRC[3]");
+    wr(AddrMaxFrame, 32'd1522);
+    wr(RegExpCrc + 12, 32'h0);
+    regs_tear_free();
+    regs_counters();
+
+    // The map still holds after a flip
+    begin
+      Policy p = make_tables();
+      program_policy(p, 1);
+      activate(act_time_at($urandom_range(15), ArmLead), 1);
+    end
+    expect_read(RegStatus, 32'h3, RespOkay, "STATUS in epoch 1");
+    rd(RegFlipLo, value, accept);
+    expect_read(RegFlipHi, 32'(flip_obs_time >> 32), RespOkay, "FLIP_TIME_HI");
+    run_until(cycle + longint'(TrafficCycles));
+    drain_traffic();
+    check_event_counters();
+  endtask
+
+  // ACL WORD INJECTION
+
+  int corner_inject_ram = -1;  // 0 ACL lane, 1 ACL action, 2 trie node, 3 entry, 4 result
+  int corner_inject_unit;  // lane or bank
+  int corner_inject_addr;
+
+  if (Scenario >= 30 && Scenario <= 39 && Build == BUILD_SMALL) begin : g_corner_ram
+    // Two flipped data bits make a word uncorrectable
+    always @(negedge clk) begin
+      if (corner_inject_ram >= 0) begin
+        case (corner_inject_ram)
+          0: begin
+            case (corner_inject_unit)
+              0: u_dut.u_acl.g_lane[0].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+              1: u_dut.u_acl.g_lane[1].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+              2: u_dut.u_acl.g_lane[2].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+              default: u_dut.u_acl.g_lane[3].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+            endcase
+          end
+          1: begin
+            if (corner_inject_unit == 0)
+              u_dut.u_acl.g_action[0].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+            else u_dut.u_acl.g_action[1].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+          end
+          2: u_dut.u_trie.u_node_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+          3: u_dut.u_trie.u_entry_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+          default: u_dut.u_trie.u_result_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+        endcase
+        corner_inject_ram = -1;
+      end
+    end
+
+    // Address of the only lane word that holds the given rule image, or -1
+    function automatic int lane_find(int lane, bit [256:0] image);
+      int found = -1;
+      int count = 0;
+      for (int a = 0; a < 2 * int'(Cfg.acl_rows); a++) begin
+        bit [256:0] word;
+        case (lane)
+          0: word = u_dut.u_acl.g_lane[0].u_ram.u_ram.mem[a][256:0];
+          1: word = u_dut.u_acl.g_lane[1].u_ram.u_ram.mem[a][256:0];
+          2: word = u_dut.u_acl.g_lane[2].u_ram.u_ram.mem[a][256:0];
+          default: word = u_dut.u_acl.g_lane[3].u_ram.u_ram.mem[a][256:0];
+        endcase
+        if (word == image) begin
+          found = a;
+          count++;
+        end
+      end
+      return (count == 1) ? found : -1;
+    endfunction
+
+    function automatic int action_find(int bank, bit [31:0] action);
+      int found = -1;
+      int count = 0;
+      for (int a = 0; a < NumRules; a++) begin
+        bit [31:0] word = (bank == 0) ? u_dut.u_acl.g_action[0].u_ram.u_ram.mem[a][31:0] :
+            u_dut.u_acl.g_action[1].u_ram.u_ram.mem[a][31:0];
+        if (word == action) begin
+          found = a;
+          count++;
+        end
+      end
+      return (count == 1) ? found : -1;
+    endfunction
+  end else begin : g_corner_ram
+    function automatic int lane_find(int lane, bit [256:0] image);
+      return -1;
+    endfunction
+    function automatic int action_find(int bank, bit [31:0] action);
+      return -1;
+    endfunction
+  end
+
+  task automatic corner_inject(int ram, int unit, int addr);
+    corner_inject_unit = unit;
+    corner_inject_addr = addr;
+    corner_inject_ram  = ram;
+    while (corner_inject_ram >= 0) @(posedge clk);
+  endtask
+
+  // Makes rule row or action word index of a bank uncorrectable and checks it with TBL_READ
+  task automatic acl_poison(bit bank, int index, bit action_word);
+    bit [1:0] resp;
+    tbl_status_e status;
+    bit [319:0] rsp;
+    View v = model.view[bank];
+    int lane = index % int'(Cfg.acl_lanes);
+    int addr;
+    if (action_word) addr = g_corner_ram.action_find(bank, v.acl_action[index]);
+    else addr = g_corner_ram.lane_find(lane, {v.acl_valid[index], v.acl_mask[index], v.acl_value[index]});
+    if (addr < 0) begin
+      fail($sformatf("%s of rule %0d, bank %0d, not found once in its RAM", action_word ? "action" :
+                     "row", index, bank));
+      return;
+    end
+    corner_inject(action_word ? 1 : 0, action_word ? int'(bank) : lane, addr);
+    if (action_word) model.acl_action_ue[bank][index] = 1;
+    else model.acl_row_ue[bank][index] = 1;
+    table_cmd(0, TBL_READ, action_word ? 1 : 0, index, 0, bank, '0, 0, resp, status, rsp);
+    if (resp != RespOkay || status != ST_UE) begin
+      fail($sformatf("TBL_READ of the poisoned %s of rule %0d bank %0d: response %0d status %0d",
+                     action_word ? "action" : "row", index, bank, resp, status));
+    end
+    $display("%s of rule %0d, bank %0d, made uncorrectable (RAM word %0d)", action_word ? "action" :
+             "row", index, bank, addr);
+  endtask
+
+  // UNCORRECTABLE WORDS AROUND THE ACL WINNER
+
+  task automatic scenario_ecc_winner();
+    Policy p;
+    int wins[int];
+    lookup_req_t sample[int];
+    int first = -1;
+    int second = -1;
+    int row_after;
+    int row_before;
+    bit [31:0] value;
+    longint accept;
+    desc_t want;
+
+    bring_up();
+    traffic_on = 1;
+    p = make_tables();
+    program_policy(p, 1);
+
+    // IPv4 frames stop early at row 20 and every other frame at row 40
+    begin
+      acl_key_t mask;
+      acl_key_t key;
+      mask.bits = '0;
+      mask.bits[90:88] = '1;
+      key.bits = {$urandom(), $urandom(), $urandom(), $urandom()};
+      key.bits[90:88] = KIND_IPV4;
+      write_rule(20, key.bits, mask.bits, 1, random_action(), 1);
+      write_rule(40, {$urandom(), $urandom(), $urandom(), $urandom()}, '0, 1, random_action(), 1);
+    end
+
+    // Distinct content in every row, so each word is found once in its lane
+    for (int i = 0; i < NumRules; i++) begin
+      if (!model.view[1].acl_valid[i]) begin
+        write_rule(i, {$urandom(), $urandom(), $urandom(), $urandom()},
+                   {$urandom(), $urandom(), $urandom(), $urandom()}, 0, random_action(), 1);
+      end
+    end
+    activate(act_time_at($urandom_range(15), ArmLead), 1);
+
+    // Winners of the frame set on every Ethernet port and of random CAN records
+    foreach (frames[i]) begin
+      for (int port = 0; port < NumEth; port++) begin
+        lookup_req_t req = frames[i].req;
+        int w;
+        req.port = PortW'(port);
+        w = model.acl_scan(model.acl_key(req, 1), 1);
+        if (w >= 0) begin
+          wins[w] = wins.exists(w) ? wins[w] + 1 : 1;
+          sample[w] = req;
+        end
+      end
+    end
+    for (int n = 0; n < 200; n++) begin
+      lookup_req_t req = can_request(random_can(), NumEth + $urandom_range(NumCan - 1));
+      int w = model.acl_scan(model.acl_key(req, 1), 1);
+      if (w >= 0) begin
+        wins[w] = wins.exists(w) ? wins[w] + 1 : 1;
+        sample[w] = req;
+      end
+    end
+    foreach (wins[w]) if (w >= 1 && w < 40 && (first < 0 || wins[w] > wins[first])) first = w;
+    foreach (wins[w])
+    if (w > first && w <= NumRules - 2 && (second < 0 || wins[w] > wins[second])) second = w;
+    if (first < 0 || second < 0) begin
+      fail("the policy has no two winners to poison");
+      return;
+    end
+    row_after = $urandom_range(second + 1, NumRules - 1);
+    row_before = $urandom_range(0, first - 1);
+    $display("winners %0d (%0d keys) and %0d (%0d keys), rows %0d before and %0d after",
+             first, wins[first], second, wins[second], row_before, row_after);
+
+    // A bad row after every winner is ignored
+    corner_quiesce();
+    acl_poison(1, row_after, 0);
+    want = model.decide(sample[first], 1);
+    if (want.reason.safe || want.rule != RuleW'(first)) fail("model: a row after the winner changed it");
+    test_lookup(sample[first], 1);
+    test_lookup(sample[second], 1);
+    traffic_on = 1;
+    run_until(cycle + 4000);
+
+    // A bad action word of the winner gives the safe action with the winner's index
+    corner_quiesce();
+    acl_poison(1, first, 1);
+    want = model.decide(sample[first], 1);
+    if (!want.reason.safe || want.rule != RuleW'(first)) fail("model: the winner's action is not safe");
+    test_lookup(sample[first], 1);
+    test_lookup(sample[second], 1);
+    traffic_on = 1;
+    run_until(cycle + 4000);
+
+    // A bad row of the winner, and rules after it that now lie behind a bad row
+    corner_quiesce();
+    acl_poison(1, second, 0);
+    want = model.decide(sample[second], 1);
+    if (!want.reason.safe || want.rule != RuleW'(second)) fail("model: the winner's row is not safe");
+    test_lookup(sample[second], 1);
+    test_lookup(sample[first], 1);
+    traffic_on = 1;
+    run_until(cycle + 4000);
+
+    // A bad row before the winner takes the hit
+    corner_quiesce();
+    acl_poison(1, row_before, 0);
+    want = model.decide(sample[first], 1);
+    if (!want.reason.safe || want.rule != RuleW'(row_before)) fail("model: a row before the winner is not the hit");
+    test_lookup(sample[first], 1);
+    test_lookup(sample[second], 1);
+    traffic_on = 1;
+    run_until(cycle + longint'(TrafficCycles));
+
+    $display("%0d safe decisions of traffic", corner_safe_seen);
+    if (corner_safe_seen == 0) fail("no traffic decision met an uncorrectable ACL word");
+
+    // Scrub of the active bank counts the bad rows and actions
+    rd(RegEccUncorr, value, accept);
+    if (value == 0) fail("ECC_UNCORR[0] is 0 with four uncorrectable words under scrub");
+    $display("ECC_UNCORR[0] = %0d", value);
+    rd(RegEccCorr, value, accept);
+    if (value != 0) fail($sformatf("ECC_CORR[0] = %0d without a single-bit error", value));
+    rd(AddrIrqStatus, value, accept);
+    if (!value[IrqEccUncorr]) fail($sformatf("IRQ_STATUS %h without IRQ_ECC_UNCORR", value));
+    drain_traffic();
+    check_event_counters();
+  endtask
+
+  // RESET CORNERS
+
+  // A write whose response a reset may cut
+  task automatic write_unanswered(input bit [15:0] addr, input bit [31:0] data,
+                                  output longint accept);
+    bit aw_done = 0;
+    bit w_done = 0;
+    @(negedge clk);
+    awaddr  = addr;
+    awvalid = 1'b1;
+    wdata   = data;
+    wstrb   = 4'hF;
+    wvalid  = 1'b1;
+    bready  = 1'b1;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (awvalid && awready) aw_done = 1;
+      if (wvalid && wready) w_done = 1;
+      accept = cycle;
+      @(negedge clk);
+      if (aw_done) awvalid = 1'b0;
+      if (w_done) wvalid = 1'b0;
+    end
+  endtask
+
+  // Held transfers on every port and the host port through initialization
+  task automatic reset_release_held(int cycles, bit [31:0] default_action);
+    bit [31:0] value;
+    bit [1:0] read_resp;
+    bit [1:0] write_resp;
+    longint read_accept;
+    longint write_accept;
+    apply_reset(cycles);
+    for (int port = 0; port < NumEth; port++) begin
+      mac_hold[port] = 1;
+      mac_start_frame(port, cycle);
+      held_accept[port] = -1;
+    end
+    for (int k = 0; k < NumCan; k++) begin
+      can_hold[k] = 1;
+      can_next[k] = 0;
+      held_accept[NumEth+k] = -1;
+    end
+    fork
+      axil_read(RegCalPos, value, read_resp, read_accept);
+      axil_write(RegDefaultAction, default_action, write_resp, write_accept);
+    join
+    if (read_accept != open_reset_cycle || write_accept != open_reset_cycle) begin
+      fail($sformatf("read and write held through initialization accepted in %0d and %0d, open cycle %0d",
+                     read_accept, write_accept, open_reset_cycle));
+    end
+    corner_no_bresp = 0;
+    if (read_resp != RespOkay || write_resp != RespOkay) fail("access in the open cycle refused");
+    model.view[1].globals.default_action = default_action;
+    cal_base = read_accept - longint'(value[7:4]) * SlotCycles - longint'(value[3:0]) -
+        longint'(value[12:8]) * RoundCycles - 64 * longint'(NumCan) * RoundCycles;
+    aligned = 1;
+    align_time();
+    for (int port = 0; port < NumPorts; port++) begin
+      if (held_accept[port] != open_reset_cycle) begin
+        fail($sformatf("port %0d: transfer held through initialization accepted in %0d, open cycle %0d",
+                       port, held_accept[port], open_reset_cycle));
+      end
+    end
+  endtask
+
+  // Registers and tables back at their reset state
+  task automatic reset_state_check(string what);
+    bit [31:0] value;
+    longint accept;
+    bit [1:0] resp;
+    tbl_status_e status;
+    bit [319:0] rsp;
+    expect_read(RegStatus, 32'h1, RespOkay, {what, ": STATUS"});
+    expect_read(RegEpochState, 32'h0, RespOkay, {what, ": EPOCH_STATE"});
+    expect_read(RegEpochResult, 32'h0, RespOkay, {what, ": EPOCH_RESULT"});
+    expect_read(RegFlipLo, 32'h0, RespOkay, {what, ": FLIP_TIME_LO"});
+    expect_read(RegCmdStatus, 32'h0, RespOkay, {what, ": CMD_STATUS"});
+    expect_read(AddrMaxFrame, 32'd1522, RespOkay, {what, ": MAX_FRAME"});
+    rd(AddrIrqStatus, value, accept);
+    if (value[IrqCmdDone] || value[IrqArmReject] || value[0])
+      fail($sformatf("%s: IRQ_STATUS %h", what, value));
+    for (int k = 0; k < 9; k++) expect_read(RegWalkCrc + 16'(4 * k), 32'h0, RespOkay, {what, ": WALK_CRC"});
+    table_cmd(6, TBL_READ, 0, int'(Cfg.trie_nodes) / 2 + 7, 0, 0, '0, 0, resp, status, rsp);
+    if (resp != RespOkay || status != ST_OK || rsp != '0) begin
+      fail($sformatf("%s: trie node %0d reads %h status %0d, boot image expected", what,
+                     int'(Cfg.trie_nodes) / 2 + 7, rsp, status));
+    end
+    table_cmd(0, TBL_READ, 0, 3, 0, 1, '0, 0, resp, status, rsp);
+    if (resp != RespOkay || status != ST_OK || rsp != '0) begin
+      fail($sformatf("%s: ACL rule 3 of bank 1 reads %h status %0d, boot image expected", what, rsp,
+                     status));
+    end
+  endtask
+
+  task automatic scenario_reset_corner();
+    Policy p;
+    bit [2:0] state;
+    bit epoch;
+    bit [31:0] value;
+    longint accept;
+    longint guard;
+    int mid_port;
+    bit [31:0] action;
+    longint unsigned act;
+
+    // Reset in mid-traffic with one port of each kind held
+    scenario_reset();
+    traffic_on = 1;
+
+    // Reset with a walk running, a snoop half taken and CAN headers in flight
+    p = make_tables();
+    program_policy(p, 0);
+    act = act_time_at(0, ArmLead);
+    wr(RegActLo, act[31:0]);
+    wr(RegActHi, act[63:32]);
+    for (int k = 0; k < 9; k++) wr(RegExpCrc + 16'(4 * k), model.checksum(k, 0));
+    wr(RegEpochCmd, 32'h1);
+    do read_state(state, epoch, accept); while (state == EPOCH_HELD);
+    if (state != EPOCH_WALK) fail($sformatf("state %0d after the arm, WALK expected", state));
+    guard = cycle + 4000;
+    mid_port = -1;
+    while (mid_port < 0 && cycle < guard) begin
+      @(negedge clk);
+      for (int port = 0; port < NumEth; port++) begin
+        bit can_pending = 0;
+        for (int k = 0; k < NumCan; k++) can_pending |= (pend[NumEth+k].size() > 0);
+        if (mid_port < 0 && mac_snoop[port] && mac_beat[port] > 0 && can_pending) mid_port = port;
+      end
+    end
+    if (mid_port < 0) fail("no snoop in mid-frame while the walk runs");
+    read_state(state, epoch, accept);
+    if (state != EPOCH_WALK) fail($sformatf("state %0d when the reset came, WALK expected", state));
+    $display("reset in WALK, port %0d after beat %0d of its snoop, cycle %0d", mid_port,
+             mac_beat[mid_port], cycle);
+    action = random_action();
+    reset_release_held(3 + $urandom_range(6), action);
+    reset_state_check("reset in WALK");
+    test_lookup(random_request(), 1);
+
+    // Reset with a host command in flight: a trie fill of the shadow half
+    traffic_on = 1;
+    run_until(cycle + 500);
+    wr(RegCmdTable, 32'd6);
+    wr(RegCmdTable + 4, 32'(TBL_FILL));
+    wr(RegCmdTable + 8, 32'd0);
+    wr(RegCmdTable + 16, 32'(int'(Cfg.trie_nodes) / 2));
+    wr(RegCmdTable + 20, 32'(int'(Cfg.trie_nodes) / 2));
+    for (int w = 0; w < 9; w++) wr(RegCmdData + 16'(4 * w), (w == 8) ? 32'h0002_0000 : $urandom());
+    write_unanswered(RegCmdGo, 32'h1, accept);
+    run_until(cycle + 200 + $urandom_range(400));
+    rd(RegCmdStatus, value, accept);
+    if (!value[0]) fail($sformatf("CMD_STATUS %h with a trie fill running, BUSY expected", value));
+    $display("reset with a trie fill in flight, cycle %0d", cycle);
+    corner_no_bresp = 1;
+    action = random_action();
+    reset_release_held(3 + $urandom_range(6), action);
+    bready = 1'b0;
+    reset_state_check("reset with a command in flight");
+    test_lookup(random_request(), 1);
+
+    // A new policy after the resets
+    traffic_on = 1;
+    p = make_tables();
+    program_policy(p, 1);
+    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    run_until(cycle + longint'(TrafficCycles));
+    drain_traffic();
+    check_event_counters();
+  endtask
+
+  // DISPATCH
+
+  task automatic scenario_corner();
+    case (Scenario)
+      ScenStep: scenario_step();
+      ScenRegs: scenario_regs();
+      ScenEccWinner: scenario_ecc_winner();
+      ScenActCorner: scenario_act_corner();
+      ScenResetCorner: scenario_reset_corner();
+      default: fail($sformatf("scenario %0d is not written yet", Scenario));
+    endcase
+  endtask
