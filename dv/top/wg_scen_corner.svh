@@ -1067,15 +1067,19 @@
     p = make_tables();
     program_policy(p, 1);
 
-    // IPv4 frames stop early at row 20 and every other frame at row 40
+    // IPv4 frames stop at row 10 and every other frame by row 40; rows before 10 never match
     begin
       acl_key_t mask;
       acl_key_t key;
+      for (int i = 0; i < 20; i++) begin
+        write_rule(i, {$urandom(), $urandom(), $urandom(), $urandom()},
+                   {$urandom(), $urandom(), $urandom(), $urandom()}, 0, random_action(), 1);
+      end
       mask.bits = '0;
       mask.bits[90:88] = '1;
       key.bits = {$urandom(), $urandom(), $urandom(), $urandom()};
       key.bits[90:88] = KIND_IPV4;
-      write_rule(20, key.bits, mask.bits, 1, random_action(), 1);
+      write_rule(10, key.bits, mask.bits, 1, random_action(), 1);
       write_rule(40, {$urandom(), $urandom(), $urandom(), $urandom()}, '0, 1, random_action(), 1);
     end
 
@@ -1109,11 +1113,19 @@
         sample[w] = req;
       end
     end
-    foreach (wins[w]) if (w >= 1 && w < 40 && (first < 0 || wins[w] > wins[first])) first = w;
+    // The two most frequent winners, in index order
+    foreach (wins[w]) if (w >= 1 && w <= NumRules - 2 && (first < 0 || wins[w] > wins[first])) first = w;
     foreach (wins[w])
-    if (w > first && w <= NumRules - 2 && (second < 0 || wins[w] > wins[second])) second = w;
+    if (w >= 1 && w <= NumRules - 2 && w != first && (second < 0 || wins[w] > wins[second])) second = w;
+    if (second >= 0 && second < first) begin
+      int swap = first;
+      first  = second;
+      second = swap;
+    end
     if (first < 0 || second < 0) begin
       fail("the policy has no two winners to poison");
+      foreach (wins[w]) $display("  rule %0d wins for %0d keys", w, wins[w]);
+      drain_traffic();
       return;
     end
     row_after = $urandom_range(second + 1, NumRules - 1);
