@@ -1677,8 +1677,17 @@ The epoch register names the active view. The other view is the shadow.
    read by the walk, rejects the arm. A walk reads one word in each free
    maintenance cycle of its table. The trie is the longest, with about
    10,800 words in the small build and 43,000 in the large one, and lookups
-   take some of its cycles, so the host should place ``ACT_TIME`` at least
-   100 us (small) or 300 us (large) after the arm. Every walk starts from
+   take some of its cycles. With minimum-size frames on every port, scrub on
+   and host writes running, the longest walk we measured from the accept of
+   ARM to the first read of ARMED was 10,902 cycles (27.3 us) in the small
+   build and 45,018 cycles (112.5 us) in the large one (``make test``, tests
+   ``top_all_ports_act_small`` and ``top_all_ports_act``, three seeds and
+   three arms each). The host must place ``ACT_TIME`` at least 60 us (small)
+   or 250 us (large) after the arm, about twice the measured walk, so a
+   heavier lookup load or a slow poll of ``EPOCH_STATE`` still leaves the arm
+   in time. The lead does not cover a long host command that the arm waits
+   for in HELD, so such a command should be finished before the arm. Every
+   walk starts from
    the beginning of each table. A walk abandoned by a disarm or a late
    reject is stopped, and its completion is dropped, even when a new arm
    has already started the next walk. Only a walk that runs whole within
