@@ -25,12 +25,11 @@ Features not built yet
        every response. The ``LOG`` registers are storage with their SLVERR
        rules, ``LOG_HEAD``, ``LOG_STATUS`` and ``LOG_OVF`` read 0, and the
        three log interrupts are never raised
-   * - repair
-     - the per-view poison flag that a repair needs is not built, so the
-       host's repair command is refused. An uncorrectable ACL row is
-       replaced through the shadow bank and a flip. An uncorrectable word
-       of a hashed table or the trie stays until the next reset, and an
-       insert whose buckets hold one answers ``ST_UE``
+   * - repair of the hashed tables
+     - the repair mark is built in the trie only, and the ACL needs none.
+       A hashed table answers a repair with ``ST_BAD_INDEX``, its
+       uncorrectable words stay until the next reset, and an insert whose
+       buckets hold one answers ``ST_UE``
 
 Departures from the specification or the requirements
 -----------------------------------------------------
@@ -86,11 +85,12 @@ Design notes
 
    * - item
      - reason
-   * - the sequencers ``wg_hash_maint``, ``wg_trie_maint`` and
-       ``wg_acl_maint`` and the register file ``wg_host_regs`` are 670 to
-       840 lines, past the team's split point of about 600 lines of logic
+   * - the sequencer ``wg_hash_maint`` and the register file
+       ``wg_host_regs`` are past the team's split point of about 600 lines
+       of logic
      - the checksum walk and the kick engine's hook were added to them
-       last. A split into command, walk and scrub parts is planned
+       last. A split like that of the ACL and trie sequencers, whose
+       checksum walks now stand in their own modules, is planned
    * - three paths had little slack in synthesis: the safe descriptor from
        the epoch register through the release line to ``desc_o`` (about
        1,600 loads), the host write decode from the AXI4-Lite inputs, and
