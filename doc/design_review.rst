@@ -167,11 +167,15 @@ planned name is the one used in ``verification.rst``.
        the active view, so active lookups keep the safe action until a
        checked activation replaces it.
      - unit tests ``acl_scan`` (a repair of the active bank is refused and
-       writes nothing, a shadow repair lands at the flip) and ``trie`` (a
+       writes nothing, a shadow repair lands at the flip), ``trie`` (a
        repaired word keeps ``ue`` in the active view and reaches lookups at
        the flip, its mark ends with a later shadow write or SYNC, and a
-       repair of a good active word with new content is refused). No
-       top-level test sends a repair yet
+       repair of a good active word with new content is refused) and
+       ``hash_table`` (an uncorrectable word repaired with a new result
+       stays uncorrectable for active lookups and finds through scrub and
+       SYNC, is seen by shadow lookups, becomes active at the flip and loses
+       its mark at the next SYNC; a good word, a misplaced key and a key
+       stored elsewhere are refused). No top-level test sends a repair yet
    * - L4
      - The checksums left out the trie's packed entries. A wrong child
        pointer or result index in the shadow passed the walk and
@@ -243,8 +247,11 @@ planned name is the one used in ``verification.rst``.
      - A kick path executed from the new key's end overwrote each victim
        before it had moved, so a lookup of that key missed.
      - high
-     - The path is executed from its free end backward.
-     - unit test ``hash_cuckoo`` (lookups checked during every move)
+     - The path is executed from its free end backward, and each move
+       writes the new place before it frees the old one.
+     - unit test ``hash_cuckoo`` (lookups of the moved key in every state
+       of a move, two copies seen between its two writes); ``make model``
+       with ``ExecuteForward`` or ``ClearBeforeWrite``
    * - H3
      - A scrub read a bucket, an insert wrote it, and the scrub's write-back
        restored the old word, so the inserted entry was lost.
