@@ -233,6 +233,11 @@ package wg_ref_pkg;
     bit acl_row_ue[2][int];
     bit acl_action_ue[2][int];
 
+    // Lookups of a view that meet an uncorrectable or marked word: trie walks of a family,
+    // and label lookups of a MAC+VLAN key
+    bit trie_family_ue[2][2];
+    bit mac_label_ue[2][bit [59:0]];
+
     function new(build_e build_sel);
       build_cfg_t cfg = build_cfg(build_sel);
       build = build_sel;
@@ -258,6 +263,8 @@ package wg_ref_pkg;
       for (int e = 0; e < 2; e++) begin
         acl_row_ue[e].delete();
         acl_action_ue[e].delete();
+        mac_label_ue[e].delete();
+        trie_family_ue[e] = '{0, 0};
       end
     endfunction
 
@@ -385,8 +392,14 @@ package wg_ref_pkg;
       bit route_hit = route_lookup(req, epoch, route);
 
       desc = '0;
-      if (safe) begin
+      if (!safe && lookup_ue(req, epoch)) begin
+        safe = 1;
+        if (rule < 0) rule = 0;
+        else desc.rule_hit = 1;
+      end else if (safe) begin
         desc.rule_hit = 1;
+      end
+      if (safe) begin
         desc.rule = RuleW'(rule);
         desc.reason.safe = 1;
         merge(desc, g.safe_action, g.safe_route);
@@ -410,6 +423,19 @@ package wg_ref_pkg;
       desc.epoch = epoch;
       desc.reason.parse = req.flags;
       return desc;
+    endfunction
+
+    // Uncorrectable words outside the ACL that a lookup reads
+    function bit lookup_ue(lookup_req_t req, bit epoch);
+      View v = view[epoch];
+      if (req.kind inside {KIND_CAN_CC, KIND_CAN_FD, KIND_CAN_XL}) return 0;
+      if (mac_label_ue[epoch].exists({req.eth.vid, req.eth.src_mac})) return 1;
+      if (mac_label_ue[epoch].exists({req.eth.vid, req.eth.dst_mac})) return 1;
+      if (req.kind inside {KIND_IPV4, KIND_IPV6} && req.eth.dst_mac == v.globals.router_mac) begin
+        bit family = (req.kind == KIND_IPV6);
+        if (v.root[family][16] && trie_family_ue[epoch][family]) return 1;
+      end
+      return 0;
     endfunction
 
     function void merge(ref desc_t desc, input action_t action, input route_res_t route);

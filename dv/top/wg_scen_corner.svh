@@ -942,7 +942,7 @@
 
   // ACL WORD INJECTION
 
-  int corner_inject_ram = -1;  // 0 ACL lane, 1 ACL action, 2 trie node, 3 entry, 4 result
+  int corner_inject_ram = -1;  // 0 ACL lane, 1 ACL action, 2 trie node, 3 entry, 4 result, 5 label
   int corner_inject_unit;  // lane or bank
   int corner_inject_addr;
 
@@ -965,6 +965,18 @@
             else u_dut.u_acl.g_action[1].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
           end
           2: u_dut.u_trie.u_node_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+          5: begin
+            case (corner_inject_unit)
+              0: u_dut.u_mac_label.gen_way[0].gen_col[0].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+              1: u_dut.u_mac_label.gen_way[0].gen_col[1].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+              2: u_dut.u_mac_label.gen_way[0].gen_col[2].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+              3: u_dut.u_mac_label.gen_way[0].gen_col[3].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+              4: u_dut.u_mac_label.gen_way[1].gen_col[0].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+              5: u_dut.u_mac_label.gen_way[1].gen_col[1].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+              6: u_dut.u_mac_label.gen_way[1].gen_col[2].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+              default: u_dut.u_mac_label.gen_way[1].gen_col[3].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+            endcase
+          end
           3: u_dut.u_trie.u_entry_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
           default: u_dut.u_trie.u_result_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
         endcase
@@ -972,8 +984,9 @@
       end
     end
 
-    // Address of the only lane word that holds the given rule image, or -1
-    function automatic int lane_find(int lane, bit [256:0] image);
+    // Lane word of a rule image: the bank-major address if it holds the image, else the only
+    // word that does, else -1
+    function automatic int lane_find(int lane, int preferred, bit [256:0] image);
       int found = -1;
       int count = 0;
       for (int a = 0; a < 2 * int'(Cfg.acl_rows); a++) begin
@@ -985,6 +998,7 @@
           default: word = u_dut.u_acl.g_lane[3].u_ram.u_ram.mem[a][256:0];
         endcase
         if (word == image) begin
+          if (a == preferred) return a;
           found = a;
           count++;
         end
@@ -992,13 +1006,14 @@
       return (count == 1) ? found : -1;
     endfunction
 
-    function automatic int action_find(int bank, bit [31:0] action);
+    function automatic int action_find(int bank, int preferred, bit [31:0] action);
       int found = -1;
       int count = 0;
       for (int a = 0; a < NumRules; a++) begin
         bit [31:0] word = (bank == 0) ? u_dut.u_acl.g_action[0].u_ram.u_ram.mem[a][31:0] :
             u_dut.u_acl.g_action[1].u_ram.u_ram.mem[a][31:0];
         if (word == action) begin
+          if (a == preferred) return a;
           found = a;
           count++;
         end
@@ -1006,10 +1021,10 @@
       return (count == 1) ? found : -1;
     endfunction
   end else begin : g_corner_ram
-    function automatic int lane_find(int lane, bit [256:0] image);
+    function automatic int lane_find(int lane, int preferred, bit [256:0] image);
       return -1;
     endfunction
-    function automatic int action_find(int bank, bit [31:0] action);
+    function automatic int action_find(int bank, int preferred, bit [31:0] action);
       return -1;
     endfunction
   end
@@ -1029,8 +1044,10 @@
     View v = model.view[bank];
     int lane = index % int'(Cfg.acl_lanes);
     int addr;
-    if (action_word) addr = g_corner_ram.action_find(bank, v.acl_action[index]);
-    else addr = g_corner_ram.lane_find(lane, {v.acl_valid[index], v.acl_mask[index], v.acl_value[index]});
+    if (action_word) addr = g_corner_ram.action_find(bank, index, v.acl_action[index]);
+    else
+      addr = g_corner_ram.lane_find(lane, int'(bank) * int'(Cfg.acl_rows) + index / int'(Cfg.acl_lanes),
+                                    {v.acl_valid[index], v.acl_mask[index], v.acl_value[index]});
     if (addr < 0) begin
       fail($sformatf("%s of rule %0d, bank %0d, not found once in its RAM", action_word ? "action" :
                      "row", index, bank));
@@ -1359,6 +1376,308 @@
     check_event_counters();
   endtask
 
+  // VIEW COPIES, SLOTS AND CHECKED TEST LOOKUPS
+
+  // SYNC in the model: the active view copied into the shadow, bad ACL words skipped
+  function automatic void model_sync(bit active);
+    bit shadow = !active;
+    View from = model.view[active];
+    View to = model.view[shadow];
+    for (int i = 0; i < NumRules; i++) begin
+      if (!model.acl_row_ue[active].exists(i)) begin
+        to.acl_value[i] = from.acl_value[i];
+        to.acl_mask[i]  = from.acl_mask[i];
+        to.acl_valid[i] = from.acl_valid[i];
+        model.acl_row_ue[shadow].delete(i);
+      end
+      if (!model.acl_action_ue[active].exists(i)) begin
+        to.acl_action[i] = from.acl_action[i];
+        model.acl_action_ue[shadow].delete(i);
+      end
+    end
+    to.mac_label  = from.mac_label;
+    to.ipv4_label = from.ipv4_label;
+    to.ipv6_label = from.ipv6_label;
+    to.fdb        = from.fdb;
+    to.canrt      = from.canrt;
+    to.prefixes   = from.prefixes;
+    to.root       = from.root;
+    to.globals    = from.globals;
+    to.policer_cfg = from.policer_cfg;
+    model.mac_label_ue[shadow].delete();
+    model.trie_family_ue[shadow] = model.trie_family_ue[active];
+    foreach (model.nodes[i]) model.nodes[i].member[shadow] = model.nodes[i].member[active];
+    foreach (model.entries[i]) model.entries[i].member[shadow] = model.entries[i].member[active];
+    foreach (model.results[i]) model.results[i].member[shadow] = model.results[i].member[active];
+  endfunction
+
+  task automatic corner_sync();
+    bit [2:0] state;
+    bit epoch;
+    bit [31:0] value;
+    longint accept;
+    longint guard = cycle + 400000;
+    bit active = epoch_at(cycle);
+    wr(RegEpochCmd, 32'h3);
+    do begin
+      read_state(state, epoch, accept);
+      if (cycle > guard) begin
+        fail("SYNC never ended");
+        return;
+      end
+    end while (state != EPOCH_IDLE);
+    rd(RegEpochResult, value, accept);
+    if (value[2:0] != 3'd4 || epoch != active) fail($sformatf("EPOCH_RESULT %h epoch %0d after SYNC", value, epoch));
+    model_sync(active);
+    $display("SYNC of view %0d into view %0d done in cycle %0d", active, !active, accept);
+  endtask
+
+  // Slot of a MAC+VLAN label key in its home buckets or the stash, or -1
+  task automatic label_slot(bit [59:0] key, output int slot);
+    bit [1:0] resp;
+    tbl_status_e status;
+    bit [319:0] rsp;
+    int buckets = int'(Cfg.label_buckets);
+    slot = -1;
+    for (int n = 0; n < 12 && slot < 0; n++) begin
+      int index = (n < 8) ? 4 * buckets * (n / 4) + 4 * bucket_of(128'(key), n / 4) + n % 4 :
+          8 * buckets + n - 8;
+      table_cmd(1, TBL_READ, 0, index, 0, 0, '0, 0, resp, status, rsp);
+      if (resp == RespOkay && status == ST_OK && rsp[59:0] == key && rsp[193:192] != 0) slot = index;
+    end
+  endtask
+
+  // Test lookup against the model; the rule fields are left out when a label word was bad
+  task automatic corner_test_lookup(lookup_req_t req, bit view, bit skip_rule, string what);
+    bit [639:0] image = 640'(req);
+    bit [95:0] result;
+    bit [31:0] value;
+    longint accept;
+    longint guard;
+    desc_t want;
+    desc_t got;
+    for (int k = 0; k < 20; k++) wr_cached(RegTestReq + 16'(4 * k), image[32*k+:32]);
+    wr(RegTestView, 32'(view));
+    wr(RegTestGo, 32'h1);
+    guard = cycle + 4000;
+    do begin
+      rd(RegTestStatus, value, accept);
+      if (cycle > guard) begin
+        fail("test lookup never done");
+        return;
+      end
+    end while (value[0] || !value[1]);
+    for (int k = 0; k < 3; k++) begin
+      rd(RegTestResult + 16'(4 * k), value, accept);
+      result[32*k+:32] = value;
+    end
+    got  = desc_t'(result[71:0]);
+    want = model.decide(req, view);
+    if (skip_rule) begin
+      got.rule_hit = want.rule_hit;
+      got.rule = want.rule;
+    end
+    if (got !== want) begin
+      fail($sformatf("%s, view %0d: got %s, expected %s", what, view, desc_text(got),
+                     desc_text(want)));
+    end
+  endtask
+
+  // A fresh MAC+VLAN key whose buckets no frame key and no other label reads
+  function automatic bit [59:0] lonely_key(lookup_req_t req);
+    bit [59:0] key;
+    bit clash;
+    do begin
+      int home[2];
+      key = {12'($urandom_range(4095)), 48'h02EE_0000_0000 | 48'($urandom())};
+      for (int w = 0; w < 2; w++) home[w] = bucket_of(128'(key), w);
+      clash = bucket_of(128'({key[59:48], req.eth.dst_mac}), 0) == home[0] ||
+          bucket_of(128'({key[59:48], req.eth.dst_mac}), 1) == home[1];
+      foreach (pool_mac[i]) begin
+        if (bucket_of(128'(pool_mac[i]), 0) == home[0] || bucket_of(128'(pool_mac[i]), 1) == home[1])
+          clash = 1;
+      end
+    end while (clash);
+    return key;
+  endfunction
+
+  // Routed IPv4 request of the frame set under the router MAC of a view
+  function automatic lookup_req_t routed_request(bit view);
+    foreach (frames[i]) begin
+      if (frames[i].req.kind == KIND_IPV4 && frames[i].req.eth.dst_mac == model.view[view].globals.router_mac) begin
+        lookup_req_t req = frames[i].req;
+        req.port = PortW'($urandom_range(NumEth - 1));
+        return req;
+      end
+    end
+    return '0;
+  endfunction
+
+  // REPAIR UNDER TRAFFIC
+
+  task automatic expect_status(int table_id, tbl_op_e op, int target, int index, bit view,
+                               bit [319:0] data, int words, bit [1:0] want_resp,
+                               tbl_status_e want, string what, output bit [319:0] rsp);
+    bit [1:0] resp;
+    tbl_status_e status;
+    table_cmd(table_id, op, target, index, 0, view, data, words, resp, status, rsp);
+    if (resp != want_resp || status != want) begin
+      fail($sformatf("%s: response %0d status %0d, expected %0d and %0d", what, resp, status,
+                     want_resp, want));
+    end
+  endtask
+
+  task automatic scenario_repair();
+    Policy p;
+    lookup_req_t label_req;
+    lookup_req_t routed;
+    bit [59:0] key;
+    bit [7:0] label = 8'($urandom_range(1, 255));
+    bit [7:0] new_label;
+    int slot;
+    int other_slot;
+    int node;
+    int entry;
+    int rule;
+    int wins[int];
+    bit [319:0] rsp;
+    bit [319:0] image;
+    trie_node_t n_item;
+    trie_entry_t e_item;
+
+    bring_up();
+    traffic_on = 1;
+    p = make_tables();
+    program_policy(p, 1);
+
+    // A label of its own for the hashed repair, read by test lookups only
+    label_req = frames[$urandom_range(frames.size()-1)].req;
+    label_req.kind = KIND_L2;
+    label_req.port = PortW'($urandom_range(NumEth - 1));
+    key = lonely_key(label_req);
+    label_req.eth.vid = key[59:48];
+    label_req.eth.src_mac = key[47:0];
+    hash_insert(1, 128'(key), 64'(label));
+    model.view[1].mac_label[key] = label;
+    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    corner_sync();
+    routed = routed_request(1);
+    if (routed.kind != KIND_IPV4) fail("no routed IPv4 frame under the router MAC");
+
+    // Words of the active view made uncorrectable: the IPv4 root node, the label and a busy ACL row
+    node = int'(model.view[1].root[0][15:0]);
+    n_item = model.nodes[node];
+    foreach (frames[i]) begin
+      for (int port = 0; port < NumEth; port++) begin
+        lookup_req_t req = frames[i].req;
+        int w;
+        req.port = PortW'(port);
+        w = model.acl_scan(model.acl_key(req, 1), 1);
+        if (w >= 0) wins[w] = wins.exists(w) ? wins[w] + 1 : 1;
+      end
+    end
+    rule = -1;
+    foreach (wins[w]) if (rule < 0 || wins[w] > wins[rule]) rule = w;
+    if (rule < 0) rule = 0;
+    label_slot(key, slot);
+    if (slot < 0) begin
+      fail("label of the repair not found in its buckets");
+      drain_traffic();
+      return;
+    end
+    corner_quiesce();
+    corner_inject(2, 0, node);
+    model.trie_family_ue[0][0] = 1;
+    model.trie_family_ue[1][0] = 1;
+    corner_inject(5, 4 * (slot / (4 * int'(Cfg.label_buckets))) + slot % 4,
+                  (slot % (4 * int'(Cfg.label_buckets))) / 4);
+    model.mac_label_ue[0][key] = 1;
+    model.mac_label_ue[1][key] = 1;
+    acl_poison(1, rule, 0);
+    expect_status(6, TBL_READ, 0, node, 0, '0, 0, RespOkay, ST_UE, "read of the bad root node", rsp);
+    expect_status(1, TBL_READ, 0, slot, 0, '0, 0, RespOkay, ST_UE, "read of the bad label slot", rsp);
+    traffic_on = 1;
+    corner_test_lookup(routed, 1, 0, "routed lookup over a bad root node");
+    corner_test_lookup(routed, 0, 0, "shadow routed lookup over a bad root node");
+    corner_test_lookup(label_req, 1, 1, "lookup of a bad label");
+    corner_test_lookup(label_req, 0, 1, "shadow lookup of a bad label");
+    run_until(cycle + 3000);
+    $display("%0d safe decisions of traffic over the bad words", corner_safe_seen);
+    if (corner_safe_seen == 0) fail("no traffic decision met the bad root node or ACL row");
+
+    // Direct repairs of active content are refused and change nothing
+    expect_status(0, TBL_REPAIR, 0, rule, 1, {63'h0, 1'b1, 256'h0}, 9, RespSlverr, ST_PROTECT,
+                  "ACL repair of the active bank", rsp);
+    expect_status(0, TBL_READ, 0, rule, 1, '0, 0, RespOkay, ST_UE,
+                  "active ACL row after a refused repair", rsp);
+    entry = int'(n_item.base);
+    e_item = model.entries[entry];
+    image = {284'h0, 2'b01, e_item.result, e_item.result_valid, e_item.child + 16'h1, e_item.child_valid};
+    expect_status(6, TBL_REPAIR, 1, entry, 0, image, 2, RespSlverr, ST_PROTECT,
+                  "trie repair of a good active entry with new content", rsp);
+    check_trie_item(1, entry, {284'h0, e_item.member, e_item.result, e_item.result_valid,
+                               e_item.child, e_item.child_valid}, "active entry after a refused repair");
+    other_slot = -1;
+    foreach (model.view[1].mac_label[k]) begin
+      if (other_slot < 0 && k != key) begin
+        label_slot(k, other_slot);
+        if (other_slot >= 0) begin
+          expect_status(1, TBL_REPAIR, 0, other_slot, 0,
+                        {126'h0, 2'b01, 56'h0, 8'(~model.view[1].mac_label[k]), 68'h0, k}, 7,
+                        RespSlverr, ST_PROTECT, "label repair of a good active word", rsp);
+        end
+      end
+    end
+
+    // Repairs into the shadow view
+    expect_status(0, TBL_REPAIR, 0, rule, 0, {63'h0, model.view[0].acl_valid[rule],
+                  model.view[0].acl_mask[rule], model.view[0].acl_value[rule]}, 9, RespOkay, ST_OK,
+                  "ACL repair of the shadow bank", rsp);
+    expect_status(6, TBL_REPAIR, 0, node, 0, {46'h0, 2'b01, n_item.base, n_item.bitmap}, 9,
+                  RespOkay, ST_OK, "repair of the bad root node", rsp);
+    model.nodes[node].member = 2'b01;
+    model.trie_family_ue[0][0] = 0;
+    check_trie_item(0, node, {46'h0, 2'b01, n_item.base, n_item.bitmap}, "repaired root node");
+    new_label = label ^ 8'($urandom_range(1, 254));
+    if (new_label == 0) new_label = 8'h5A;
+    expect_status(1, TBL_REPAIR, 0, slot, 0, {126'h0, 2'b01, 56'h0, new_label, 68'h0, key}, 7,
+                  RespOkay, ST_OK, "repair of the bad label", rsp);
+    model.view[0].mac_label[key] = new_label;
+    model.mac_label_ue[0].delete(key);
+    expect_status(1, TBL_READ, 0, slot, 0, '0, 0, RespOkay, ST_OK, "read of the repaired label", rsp);
+    if (rsp[59:0] != key || rsp[135:128] != new_label || rsp[195:192] != 4'b1001) begin
+      fail($sformatf("repaired label slot reads key %h label %h bits %b, expected %h %h 1001",
+                     rsp[59:0], rsp[135:128], rsp[195:192], key, new_label));
+    end
+    corner_test_lookup(routed, 0, 0, "shadow routed lookup after the repair");
+    corner_test_lookup(routed, 1, 0, "active routed lookup after the repair");
+    corner_test_lookup(label_req, 0, 0, "shadow lookup of the repaired label");
+    corner_test_lookup(label_req, 1, 1, "active lookup of the repaired label");
+    run_until(cycle + 3000);
+
+    // The arm walk covers the repaired words, and the flip hands them to traffic
+    activate(act_time_at($urandom_range(15), ArmLead), 0);
+    // Decisions of lookups dispatched before the flip leave up to a CAN delay later
+    run_until(cycle + longint'(Cfg.delay_can) + 100);
+    corner_safe_seen = 0;
+    corner_test_lookup(routed, 0, 0, "routed lookup after the flip");
+    corner_test_lookup(label_req, 0, 0, "lookup of the repaired label after the flip");
+    corner_test_lookup(routed, 1, 0, "old view's routed lookup after the flip");
+    corner_test_lookup(label_req, 1, 1, "old view's label lookup after the flip");
+    run_until(cycle + 4000);
+
+    // SYNC rewrites the old view's marked and bad words
+    $display("%0d safe decisions of traffic after the flip", corner_safe_seen);
+    if (corner_safe_seen != 0) fail("safe decisions after the flip to the repaired view");
+    corner_sync();
+    corner_test_lookup(routed, 1, 0, "routed lookup of the synced view");
+    corner_test_lookup(label_req, 1, 0, "label lookup of the synced view");
+    expect_status(0, TBL_READ, 0, rule, 1, '0, 0, RespOkay, ST_OK, "synced ACL row", rsp);
+    run_until(cycle + longint'(TrafficCycles));
+    drain_traffic();
+    check_event_counters();
+  endtask
+
   // DISPATCH
 
   task automatic scenario_corner();
@@ -1368,6 +1687,7 @@
       ScenEccWinner: scenario_ecc_winner();
       ScenActCorner: scenario_act_corner();
       ScenResetCorner: scenario_reset_corner();
+      ScenRepair: scenario_repair();
       default: fail($sformatf("scenario %0d is not written yet", Scenario));
     endcase
   endtask
