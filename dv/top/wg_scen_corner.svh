@@ -1678,6 +1678,268 @@
     check_event_counters();
   endtask
 
+  // KICK CHAINS ACROSS THE FLIP
+
+  function automatic bit [13:0] pair_of(bit [59:0] key);
+    return {7'(bucket_of(128'(key), 0)), 7'(bucket_of(128'(key), 1))};
+  endfunction
+
+  function automatic bit [59:0] random_mac_key();
+    return {12'h0, 48'h0200_0000_0000 | {16'($urandom()), $urandom()}};
+  endfunction
+
+  // Keys of one bucket pair: the base key XOR each subset of vectors that hash to zero
+  function automatic void same_pair_keys(bit [59:0] base, bit [59:0] zero[$], int count,
+                                         ref bit [59:0] keys[$]);
+    bit seen[bit [59:0]];
+    for (int subset = 0; subset < (1 << zero.size()) && keys.size() < count; subset++) begin
+      bit [59:0] key = base;
+      foreach (zero[i]) if (subset[i]) key ^= zero[i];
+      if (!seen.exists(key)) begin
+        seen[key] = 1;
+        keys.push_back(key);
+      end
+    end
+  endfunction
+
+  // Random key whose way-w bucket is the given one and whose other bucket is unused
+  function automatic bit [59:0] key_with_bucket(int way, int bucket, bit used[2][int]);
+    bit [59:0] key;
+    do key = random_mac_key();
+    while (bucket_of(128'(key), way) != bucket || used[1-way].exists(bucket_of(128'(key), 1 - way)));
+    return key;
+  endfunction
+
+  task automatic bucket_keys(int way, int bucket, output bit [59:0] keys[$]);
+    bit [1:0] resp;
+    tbl_status_e status;
+    bit [319:0] rsp;
+    keys.delete();
+    for (int c = 0; c < 4; c++) begin
+      table_cmd(1, TBL_READ, 0, 4 * int'(Cfg.label_buckets) * way + 4 * bucket + c, 0, 0, '0, 0,
+                resp, status, rsp);
+      if (resp != RespOkay || status != ST_OK) fail($sformatf("slot read of way %0d bucket %0d", way, bucket));
+      if (rsp[193:192] != 0) keys.push_back(rsp[59:0]);
+    end
+  endtask
+
+  function automatic bit holds(bit [59:0] keys[$], bit [59:0] key);
+    foreach (keys[i]) if (keys[i] == key) return 1;
+    return 0;
+  endfunction
+
+  // A minimum untagged frame that carries the key as its source address
+  function automatic void key_frame(bit [59:0] key, int weight);
+    Frame f = new();
+    Frame t;
+    do t = frames[minimum_list[$urandom_range(minimum_list.size()-1)]];
+    while (t.req.eth.vlan_count != 0);
+    f.name = $sformatf("kick_%h", key[47:0]);
+    f.minimum = 1;
+    f.frame_bytes = t.frame_bytes;
+    f.snoop = t.snoop;
+    for (int b = 0; b < 6; b++) f.snoop[6+b] = key[47-8*b-:8];
+    f.req = t.req;
+    f.req.eth.src_mac = key[47:0];
+    frames.push_back(f);
+    repeat (weight) minimum_list.push_back(frames.size() - 1);
+  endfunction
+
+  task automatic label_insert(bit shadow, bit [59:0] key, bit [7:0] label);
+    hash_insert(1, 128'(key), 64'(label));
+    model.view[shadow].mac_label[key] = label;
+  endtask
+
+  task automatic label_delete(bit shadow, bit [59:0] key);
+    hash_delete(1, 128'(key));
+    model.view[shadow].mac_label.delete(key);
+  endtask
+
+  task automatic scenario_cuckoo_flip();
+    Policy p;
+    bit used[2][int];
+    bit [59:0] zero[$];
+    bit [59:0] first_key[bit [13:0]];
+    bit [59:0] k_keys[$];
+    bit [59:0] n_keys[$];
+    bit [59:0] l_keys[$];
+    bit [59:0] m_key;
+    bit [59:0] x_key;
+    bit [59:0] base_p;
+    bit [59:0] base_b;
+    bit [59:0] base_v;
+    bit [59:0] base_u;
+    bit [59:0] keys[$];
+    bit [7:0] labels[bit [59:0]];
+    int bp;
+    int bq;
+    int bv;
+    int bw;
+    int bu;
+    int bt;
+    bit [1:0] resp;
+    tbl_status_e status;
+    bit [319:0] rsp;
+    bit [31:0] value;
+    longint accept;
+    longint arm_accept;
+    longint armed_accept;
+    longint boundary;
+    longint reach;
+    longint go_accept;
+    longint answered;
+    longint unsigned act;
+    bit armed;
+
+    bring_up();
+    traffic_on = 1;
+    p = make_tables();
+    program_policy(p, 1);
+    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    p = make_tables();
+    program_policy(p, 0);
+
+    // Vectors that hash to zero in both ways, from colliding random keys
+    for (int n = 0; n < 4000 && zero.size() < 6; n++) begin
+      bit [59:0] key = random_mac_key();
+      bit [13:0] pair = pair_of(key);
+      if (first_key.exists(pair) && first_key[pair] != key) zero.push_back(first_key[pair] ^ key);
+      else first_key[pair] = key;
+    end
+
+    // Six empty buckets: p and v, u in way 0; q, w and t in way 1
+    for (int e = 0; e < 2; e++) begin
+      foreach (model.view[e].mac_label[k]) begin
+        used[0][bucket_of(128'(k), 0)] = 1;
+        used[1][bucket_of(128'(k), 1)] = 1;
+      end
+    end
+    do base_p = random_mac_key();
+    while (used[0].exists(bucket_of(128'(base_p), 0)) || used[1].exists(bucket_of(128'(base_p), 1)));
+    bp = bucket_of(128'(base_p), 0);
+    bq = bucket_of(128'(base_p), 1);
+    used[0][bp] = 1;
+    used[1][bq] = 1;
+    do m_key = random_mac_key();
+    while (bucket_of(128'(m_key), 1) != bq || used[0].exists(bucket_of(128'(m_key), 0)));
+    bv = bucket_of(128'(m_key), 0);
+    used[0][bv] = 1;
+    do base_b = random_mac_key();
+    while (bucket_of(128'(base_b), 1) != bq || used[0].exists(bucket_of(128'(base_b), 0)));
+    bu = bucket_of(128'(base_b), 0);
+    used[0][bu] = 1;
+    base_v = key_with_bucket(0, bv, used);
+    bw = bucket_of(128'(base_v), 1);
+    used[1][bw] = 1;
+    base_u = key_with_bucket(0, bu, used);
+    bt = bucket_of(128'(base_u), 1);
+    x_key = base_p ^ base_u ^ base_b;
+    same_pair_keys(base_p, zero, 12, k_keys);
+    same_pair_keys(base_v, zero, 8, n_keys);
+    same_pair_keys(base_u, zero, 8, l_keys);
+    if (k_keys.size() < 12 || n_keys.size() < 8 || l_keys.size() < 8 || pair_of(x_key) != {7'(bp), 7'(bt)}) begin
+      fail("no key set for a kick chain");
+      drain_traffic();
+      return;
+    end
+    $display("buckets p %0d q %0d v %0d w %0d u %0d t %0d, new key %h", bp, bq, bv, bw, bu, bt, x_key);
+    foreach (k_keys[i]) labels[k_keys[i]] = 8'($urandom_range(1, 255));
+    foreach (n_keys[i]) labels[n_keys[i]] = 8'($urandom_range(1, 255));
+    foreach (l_keys[i]) labels[l_keys[i]] = 8'($urandom_range(1, 255));
+    labels[m_key] = 8'($urandom_range(1, 255));
+    labels[x_key] = 8'($urandom_range(1, 255));
+    foreach (k_keys[i]) key_frame(k_keys[i], 2);
+    key_frame(m_key, 4);
+    key_frame(x_key, 4);
+
+    // The stash starts empty
+    for (int n = 0; n < 4; n++) begin
+      table_cmd(1, TBL_READ, 0, 8 * int'(Cfg.label_buckets) + n, 0, 0, '0, 0, resp, status, rsp);
+      if (rsp[193:192] != 0) fail($sformatf("stash slot %0d holds %h before the test", n, rsp[59:0]));
+    end
+
+    // Shadow view 0: p and q full of K keys, the stash full, M in q with v full, then one free slot in v
+    foreach (k_keys[i]) label_insert(0, k_keys[i], labels[k_keys[i]]);
+    foreach (n_keys[i]) label_insert(0, n_keys[i], labels[n_keys[i]]);
+    label_delete(0, k_keys[1]);
+    label_insert(0, m_key, labels[m_key]);
+    label_delete(0, n_keys[0]);
+    foreach (l_keys[i]) label_insert(0, l_keys[i], labels[l_keys[i]]);
+    bucket_keys(1, bq, keys);
+    if (!holds(keys, m_key) || keys.size() != 4) fail($sformatf("bucket q holds %p, M %h expected among four", keys, m_key));
+    bucket_keys(0, bv, keys);
+    if (keys.size() != 3) fail($sformatf("bucket v holds %0d entries, 3 expected", keys.size()));
+    activate(act_time_at($urandom_range(15), ArmLead), 0);
+
+    // The same entries join view 1 in place
+    foreach (k_keys[i]) if (i != 1) label_insert(1, k_keys[i], labels[k_keys[i]]);
+    foreach (n_keys[i]) if (i != 0) label_insert(1, n_keys[i], labels[n_keys[i]]);
+    label_insert(1, m_key, labels[m_key]);
+    foreach (l_keys[i]) label_insert(1, l_keys[i], labels[l_keys[i]]);
+
+    // Flip to view 1, and the insert of X written in DRAIN kicks K and M right after it
+    reg_cache.delete();
+    wr(RegCmdTable, 32'd1);
+    wr(RegCmdTable + 4, 32'(TBL_INSERT));
+    for (int w = 0; w < 7; w++) wr(RegCmdData + 16'(4 * w), ({128'h0, 64'(labels[x_key]), 128'(x_key)} >> (32 * w)) & 32'hFFFF_FFFF);
+    act = act_time_at($urandom_range(15), ArmLead);
+    corner_arm(act, 1, arm_accept);
+    corner_wait_armed(arm_accept, 1, armed, armed_accept);
+    if (armed) begin
+      corner_plan_flip(act, 1, arm_accept, boundary, reach);
+      while (cycle < boundary + 2) @(negedge clk);
+      fork
+        begin
+          axil_write(RegCmdGo, 32'h1, resp, go_accept);
+          answered = cycle;
+        end
+        corner_watch_flip(act, 1, boundary, reach);
+      join
+      if (resp != RespOkay) fail($sformatf("insert written in DRAIN: response %0d", resp));
+      if (answered < boundary + DrainCycles) begin
+        fail($sformatf("insert written in DRAIN at %0d answered at %0d, before DRAIN ends at %0d",
+                       go_accept, answered, boundary + DrainCycles));
+      end
+      rd(RegCmdStatus, value, accept);
+      if (value[6:4] != ST_OK) fail($sformatf("insert of X: CMD_STATUS %h", value));
+      model.view[0].mac_label[x_key] = labels[x_key];
+      $display("insert written in cycle %0d of DRAIN answered %0d cycles after the flip", go_accept,
+               answered - boundary);
+    end
+    reg_cache.delete();
+
+    // The chain: X in p, a K moved into q, M moved into v
+    bucket_keys(0, bp, keys);
+    if (!holds(keys, x_key)) fail($sformatf("bucket p holds %p without X %h", keys, x_key));
+    bucket_keys(1, bq, keys);
+    if (holds(keys, m_key)) fail("M still in bucket q after the insert of X");
+    bucket_keys(0, bv, keys);
+    if (!holds(keys, m_key)) fail($sformatf("bucket v holds %p without M %h", keys, m_key));
+
+    // Both views of every key
+    for (int e = 0; e < 2; e++) begin
+      foreach (k_keys[i]) begin
+        lookup_req_t req = frames[frames.size() - 3].req;
+        req.eth.src_mac = k_keys[i][47:0];
+        req.port = PortW'($urandom_range(NumEth - 1));
+        corner_test_lookup(req, e, 0, $sformatf("K key %0d", i));
+      end
+      begin
+        lookup_req_t req = frames[frames.size() - 1].req;
+        req.port = PortW'($urandom_range(NumEth - 1));
+        corner_test_lookup(req, e, 0, "X");
+        req = frames[frames.size() - 2].req;
+        corner_test_lookup(req, e, 0, "M");
+      end
+    end
+
+    // X reaches traffic with the next flip
+    activate(act_time_at($urandom_range(15), ArmLead), 0);
+    run_until(cycle + longint'(TrafficCycles));
+    drain_traffic();
+    check_event_counters();
+  endtask
+
   // DISPATCH
 
   task automatic scenario_corner();
@@ -1688,6 +1950,7 @@
       ScenActCorner: scenario_act_corner();
       ScenResetCorner: scenario_reset_corner();
       ScenRepair: scenario_repair();
+      ScenCuckooFlip: scenario_cuckoo_flip();
       default: fail($sformatf("scenario %0d is not written yet", Scenario));
     endcase
   endtask

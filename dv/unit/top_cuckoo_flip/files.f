@@ -1,0 +1,5 @@
+-f rtl/wg_rtl.f
+dv/model/wg_ref_pkg.sv
+dv/top/wg_tb_pkg.sv
+dv/top/wg_top_harness.sv
+dv/unit/top_cuckoo_flip/tb_top_cuckoo_flip.sv
