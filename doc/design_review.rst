@@ -35,7 +35,11 @@ planned name is the one used in ``verification.rst``.
        first boundary ``b`` with ``time(b) >= T``.
      - ``top_flip_sweep`` (one activation at each cycle position of a
        slot, on the boundary included, with the never-early and
-       16-cycle checks), unit test ``epoch_ctrl`` (this case at 40,000 and
+       16-cycle checks), ``top_all_ports_act`` and
+       ``top_all_ports_act_small`` (on a boundary, mid-slot and at phase
+       15 under minimum-size frames on every port), ``top_step`` (steps
+       backward, forward and to one nanosecond short of the time while
+       armed), unit test ``epoch_ctrl`` (this case at 40,000 and
        39,998) and the proof ``epoch_flip``
    * - R2
      - A late arm was checked only at boundaries. With the time reached at
@@ -46,7 +50,8 @@ planned name is the one used in ``verification.rst``.
        the time is reached while the arm is held or walking.
      - unit test ``epoch_ctrl`` (time reached while held and while
        walking), ``walk_top`` (activation time reached during the walk is
-       rejected as late) and ``cex_rearm``
+       rejected as late), ``top_step`` (a timebase step past the time
+       during the walk is rejected as late) and ``cex_rearm``
    * - R3
      - Banked RAMs were not initialized after reset. After power-up, ACL
        rows, actions and policer configuration held random words, the first
@@ -57,8 +62,9 @@ planned name is the one used in ``verification.rst``.
        RAM, roots and globals are reset to drop, and the ports open only
        afterwards.
      - ``top_random_init`` (random initial state, every decision before the
-       first activation checked); the netlist reset check from X is not
-       run yet
+       first activation checked), ``top_reset`` (trie and ACL words read
+       the boot image after resets in a walk and in a trie fill); the
+       netlist reset check from X is not run yet
    * - R4
      - An orphan frame end shifted every later charge. The header of a
        1,518-byte frame arrived during initialization (ready low), and its
@@ -175,7 +181,9 @@ planned name is the one used in ``verification.rst``.
        stays uncorrectable for active lookups and finds through scrub and
        SYNC, is seen by shadow lookups, becomes active at the flip and loses
        its mark at the next SYNC; a good word, a misplaced key and a key
-       stored elsewhere are refused). No top-level test sends a repair yet
+       stored elsewhere are refused), and ``top_repair`` (trie, label and
+       ACL words repaired under traffic, active repairs refused, active
+       lookups safe until the checked flip, no safe decision after it)
    * - L4
      - The checksums left out the trie's packed entries. A wrong child
        pointer or result index in the shadow passed the walk and
@@ -234,7 +242,9 @@ planned name is the one used in ``verification.rst``.
      - Writes to shadow state wait until DRAIN ends and take their shadow
        view when they are performed.
      - ``cex_drain_hold`` (default action written two cycles after the
-       flip, against a test lookup dispatched at ``b - 16``)
+       flip, against a test lookup dispatched at ``b - 16``) and
+       ``top_cuckoo_flip`` (an insert written two cycles after the flip is
+       answered after DRAIN and lands in the new shadow view)
    * - E4
      - DRAIN one cycle shorter than the last old-epoch read. A held write
        landed in the cycle of that read.
@@ -250,8 +260,10 @@ planned name is the one used in ``verification.rst``.
      - The path is executed from its free end backward, and each move
        writes the new place before it frees the old one.
      - unit test ``hash_cuckoo`` (lookups of the moved key in every state
-       of a move, two copies seen between its two writes); ``make model``
-       with ``ExecuteForward`` or ``ClearBeforeWrite``
+       of a move, two copies seen between its two writes), ``top_cuckoo_flip``
+       (a two-kick chain through entries of both views while traffic looks
+       them up); ``make model`` with ``ExecuteForward`` or
+       ``ClearBeforeWrite``
    * - H3
      - A scrub read a bucket, an insert wrote it, and the scrub's write-back
        restored the old word, so the inserted entry was lost.

@@ -25,12 +25,6 @@ Features not built yet
        every response. The ``LOG`` registers are storage with their SLVERR
        rules, ``LOG_HEAD``, ``LOG_STATUS`` and ``LOG_OVF`` read 0, and the
        three log interrupts are never raised
-   * - repair through the host port
-     - the per-view repair mark is built in the trie and in the hashed
-       tables, and the ACL needs none. The host port passes repair commands
-       to the ACL and the trie only, so a hashed table's uncorrectable words
-       stay until the next reset, and an insert whose buckets hold one
-       answers ``ST_UE``
 
 Departures from the specification or the requirements
 -----------------------------------------------------

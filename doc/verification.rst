@@ -186,8 +186,14 @@ their own.
        first activation is the boot drop
    * - ``top_reset``
      - small
-     - reset in mid-traffic with a CAN record and a snoop beat held through
-       it, accesses taken in the open cycle, a new policy after reset
+     - reset in mid-traffic, then in WALK with a snoop half taken and CAN
+       headers in flight, then with a trie fill running (``BUSY`` read
+       first, no write response after the reset); after each reset a snoop
+       beat on every Ethernet port, a record on every CAN port and an
+       AXI4-Lite read and write held through initialization are all taken
+       in the open cycle, the epoch, command and walk registers read their
+       reset values, trie and ACL words read the boot image, and a test
+       lookup sees the default action written in the open cycle
    * - ``top_overrun``
      - small
      - bursts on one port that overflow its key queue and release queue;
@@ -203,6 +209,60 @@ their own.
      - a single-bit error in a label word with scrub off, read by one test
        lookup: the decision keeps the stored label, ``ECC_CORR`` counts
        once and ``ECC_UNCORR`` stays 0
+   * - ``top_all_ports_act``, ``top_all_ports_act_small``
+     - large, small
+     - minimum-size frames on every port, scrub on, shadow writes between
+       arms and non-shadow host writes through every arm and flip; three
+       activations with the time on a boundary, mid-slot and at phase 15,
+       each followed through ``EPOCH_STATE`` and ``FLIP_TIME``; the arm
+       walk's length from the accept of ARM to the first read of ARMED is
+       printed
+   * - ``top_step``
+     - small
+     - while armed, a step backward (the flip waits for the time to come
+       again), a step forward to the activation time or past it (the flip
+       at the next boundary) and a step to one nanosecond short of it, each
+       at the first boundary with ``time(b) >= ACT_TIME`` by the stepped
+       timebase and at most 16 cycles after the time is reached; a step
+       past the time in WALK rejects the arm as late with
+       ``IRQ_ARM_REJECT``, and the next arm flips
+   * - ``top_regs``
+     - small
+     - every row of the register tables: reset value, RO writes refused,
+       RW read back, WO reads 0, WC cleared, W1C and ``IRQ_PENDING`` with
+       ``irq_o``; unmapped rows, per-port rows past the last port and
+       unaligned addresses refused with SLVERR and read data 0; the
+       ``LOG_SIZE`` and ``LOG_TAIL`` SLVERR rules; low words held and high
+       words committing for ``ACT_TIME``, ``ROUTER_MAC``, ``LOG_BASE``,
+       ``INCR``, ``STEP`` and ``TIMER_CMP``; ``TIME`` read across a carry
+       with the high word read late; a read and a write of ``MAX_FRAME``,
+       ``EXP_CRC[3]`` and ``KEYQ_OVF[0]`` accepted in one cycle; counters
+       cleared after bursts; refused commands without ``IRQ_CMD_DONE``
+   * - ``top_ecc_winner``
+     - small
+     - under traffic, ACL words of the active bank made uncorrectable one at
+       a time: a row after every winner (ignored), the winner's action word
+       and another winner's row (safe action with the winner's index), a
+       row before the winner (safe hit at that row); every descriptor and
+       directed test lookups against the model, ``TBL_READ`` of each bad
+       word answers ``ST_UE``, scrub counts ``ECC_UNCORR[0]``
+   * - ``top_repair``
+     - small
+     - after a SYNC, the active view's IPv4 trie root node, a label word and
+       a busy ACL row made uncorrectable under traffic; repairs of active
+       content refused (ACL bank of the active view, a good trie entry with
+       new content, a good label word); repairs into the shadow answered
+       ``ST_OK`` with the repaired label's poison bits read back; shadow
+       lookups see the repair and active ones stay safe; the arm walk
+       covers the repaired words, no safe decision after the flip, and a
+       second SYNC clears the old view's marks
+   * - ``top_cuckoo_flip``
+     - small
+     - label keys built so that one insert needs a two-kick chain through
+       entries of both views; the insert is written two cycles after a flip,
+       held in DRAIN and performed after it while frames that carry the
+       moved keys are looked up in the active view; the chain is read back
+       from the buckets and every key is looked up in both views
    * - ``walk_top``
      - small
      - arms through the host port with two label results swapped, one ACL
@@ -221,15 +281,11 @@ Other cases are checked as follows, or are planned:
 * Host test lookups are checked in ``top_host``, ``top_smoke`` and
   ``cex_drain_hold``. SLVERR is checked in ``top_protect`` and
   ``top_smoke``.
-* ``top_regs`` is planned for reset values, access types and tear-free
-  access of every register.
-* ``top_step`` is planned for timebase steps across a pending activation.
-  ``epoch_ctrl`` checks steps and adjusts while armed at unit level.
-* ``top_cuckoo_flip`` and ``top_ecc_winner`` are planned. At unit level,
-  ``hash_cuckoo`` checks lookups during every move and ``acl_scan``
-  uncorrectable rows before, at and after the winner.
-* ``top_frame_end``, ``top_ecc_rmw`` and ``top_repair`` are planned for the
-  design-review findings listed in ``design_review.rst``.
+* Steps and adjusts while armed are also checked at unit level in
+  ``epoch_ctrl``, lookups during every move in ``hash_cuckoo``, and
+  uncorrectable rows around the winner in ``acl_scan``.
+* ``top_frame_end`` and ``top_ecc_rmw`` are planned for the design-review
+  findings listed in ``design_review.rst``.
 * ``top_log``, ``top_policer_accuracy``, ``top_policer_shared`` and
   ``top_policer_rmw`` wait for the log and policer units, which are not
   built.
