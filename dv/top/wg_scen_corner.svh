@@ -285,6 +285,10 @@
 
   // ACTIVATION ON A BOUNDARY AND MID-SLOT
 
+  // Minimum ACT_TIME lead of the epoch sequence (60 us small, 250 us large) and the writes
+  // before the arm
+  localparam longint MinimumLead = (Build == BUILD_LARGE) ? 100000 + 400 : 24000 + 400;
+
   task automatic scenario_act_corner();
     Policy p;
     int phases[3];
@@ -305,7 +309,8 @@
         tweak_policy(s);
         background_writes(cycle + 3000);
       end
-      act = act_time_at(phases[n], ArmLead);
+      // The middle arm uses the specification's minimum lead
+      act = act_time_at(phases[n], (n == 1) ? MinimumLead : ArmLead);
       corner_arm(act, s, arm_accept);
       corner_writer_on = 1;
       fork
@@ -328,6 +333,46 @@
   endtask
 
   // TIMEBASE STEPS ACROSS A PENDING ACTIVATION
+
+  // DISARM accepted the given number of cycles before the boundary of a pending flip.
+  // One cycle before is the flip decision, and the flip goes on; earlier, it is disarmed.
+  task automatic corner_disarm_at(longint unsigned act, bit shadow, int ahead);
+    longint boundary;
+    longint reach;
+    longint accept;
+    bit [1:0] resp;
+    bit [2:0] state;
+    bit epoch;
+    bit [31:0] value;
+    longint read_accept;
+    boundary = next_boundary(cycle);
+    while (time_at(boundary) < act) boundary += SlotCycles;
+    reach = cycle;
+    while (time_at(reach) < act) reach++;
+    if (ahead == 1) begin
+      flip_at.push_back(boundary);
+      flip_epoch.push_back(shadow);
+    end
+    while (cycle < boundary - ahead - 1) @(posedge clk);
+    axil_write(RegEpochCmd, 32'h2, resp, accept);
+    if (resp != RespOkay) fail($sformatf("DISARM got response %0d", resp));
+    if (accept != boundary - ahead) begin
+      fail($sformatf("DISARM accepted in %0d, aimed at %0d before the boundary %0d", accept,
+                     boundary - ahead, boundary));
+    end
+    if (ahead == 1) begin
+      corner_watch_flip(act, shadow, boundary, reach);
+    end else begin
+      repeat (2 * DrainCycles) @(posedge clk);
+      read_state(state, epoch, read_accept);
+      rd(RegEpochResult, value, read_accept);
+      if (state != EPOCH_IDLE || epoch == shadow || value[2:0] != 3'd3) begin
+        fail($sformatf("DISARM accepted %0d cycles before the boundary: state %0d epoch %0d EPOCH_RESULT %h, disarmed without a flip expected",
+                       ahead, state, epoch, value));
+      end
+    end
+    $display("DISARM accepted in cycle %0d, %0d before the boundary %0d", accept, ahead, boundary);
+  endtask
 
   task automatic scenario_step();
     Policy p;
@@ -429,6 +474,20 @@
       if (value[IrqArmReject]) fail($sformatf("IRQ_STATUS %h after its W1C", value));
       $display("step past the activation time in WALK, cycle %0d: rejected as late", write_cycle);
     end
+
+    // DISARM accepted one cycle before the flip decision: no flip
+    act = act_time_at($urandom_range(15), ArmLead);
+    corner_arm(act, s, arm_accept);
+    corner_wait_armed(arm_accept, s, armed, armed_accept);
+    if (armed) corner_disarm_at(act, s, 2);
+
+    // DISARM accepted in the cycle of the flip decision: the flip and DRAIN go on
+    act = act_time_at($urandom_range(15), ArmLead);
+    corner_arm(act, s, arm_accept);
+    corner_wait_armed(arm_accept, s, armed, armed_accept);
+    if (armed) corner_disarm_at(act, s, 1);
+    s = !epoch_at(cycle);
+    tweak_policy(s);
 
     // The rejected shadow arms again at the stepped time
     act = act_time_at($urandom_range(15), ArmLead);
@@ -1365,6 +1424,37 @@
     bready = 1'b0;
     reset_state_check("reset with a command in flight");
     test_lookup(random_request(), 1);
+
+    // Reset in DRAIN with a global write held behind the flip
+    traffic_on = 1;
+    begin
+      longint arm_accept;
+      longint armed_accept;
+      longint boundary;
+      longint reach;
+      bit armed;
+      p = make_tables();
+      program_policy(p, 1);
+      act = act_time_at($urandom_range(15), ArmLead);
+      corner_arm(act, 1, arm_accept);
+      corner_wait_armed(arm_accept, 1, armed, armed_accept);
+      if (armed) begin
+        corner_plan_flip(act, 1, arm_accept, boundary, reach);
+        while (cycle < boundary + 2) @(negedge clk);
+        write_unanswered(RegDefaultAction + 12, 32'hFFFF_FFFC, accept);
+        run_until(boundary + 20);
+        read_state(state, epoch, accept);
+        if (state != EPOCH_DRAIN || epoch != 1) fail($sformatf("state %0d epoch %0d in DRAIN", state, epoch));
+        corner_no_bresp = 1;
+        $display("reset in DRAIN with a held write, cycle %0d", cycle);
+        action = random_action();
+        reset_release_held(3 + $urandom_range(6), action);
+        bready = 1'b0;
+        reset_state_check("reset in DRAIN");
+        expect_read(RegDefaultAction + 12, 32'h0, RespOkay, "SAFE_ACTION after a reset cut its held write");
+        test_lookup(random_request(), 1);
+      end
+    end
 
     // A new policy after the resets
     traffic_on = 1;
