@@ -188,7 +188,8 @@ their own.
      - small
      - reset in mid-traffic, then in WALK with a snoop half taken and CAN
        headers in flight, then with a trie fill running (``BUSY`` read
-       first, no write response after the reset); after each reset a snoop
+       first, no write response after the reset), then in DRAIN with a
+       global write held (never performed); after each reset a snoop
        beat on every Ethernet port, a record on every CAN port and an
        AXI4-Lite read and write held through initialization are all taken
        in the open cycle, the epoch, command and walk registers read their
@@ -213,10 +214,10 @@ their own.
      - large, small
      - minimum-size frames on every port, scrub on, shadow writes between
        arms and non-shadow host writes through every arm and flip; three
-       activations with the time on a boundary, mid-slot and at phase 15,
-       each followed through ``EPOCH_STATE`` and ``FLIP_TIME``; the arm
-       walk's length from the accept of ARM to the first read of ARMED is
-       printed
+       activations with the time on a boundary, mid-slot (armed with the
+       minimum lead of the epoch sequence) and at phase 15, each followed
+       through ``EPOCH_STATE`` and ``FLIP_TIME``; the arm walk's length from
+       the accept of ARM to the first read of ARMED is printed
    * - ``top_step``
      - small
      - while armed, a step backward (the flip waits for the time to come
@@ -225,7 +226,9 @@ their own.
        at the first boundary with ``time(b) >= ACT_TIME`` by the stepped
        timebase and at most 16 cycles after the time is reached; a step
        past the time in WALK rejects the arm as late with
-       ``IRQ_ARM_REJECT``, and the next arm flips
+       ``IRQ_ARM_REJECT``; a DISARM accepted two cycles before the boundary
+       disarms, and one accepted in the cycle of the flip decision lets the
+       flip and DRAIN go on; the next arm flips
    * - ``top_regs``
      - small
      - every row of the register tables: reset value, RO writes refused,
