@@ -222,7 +222,8 @@ their own.
      - small
      - while armed, a step backward (the flip waits for the time to come
        again), a step forward to the activation time or past it (the flip
-       at the next boundary) and a step to one nanosecond short of it, each
+       at the next boundary), a step to one nanosecond short of it and an
+       ``ADJUST`` backward then forward past it, each
        at the first boundary with ``time(b) >= ACT_TIME`` by the stepped
        timebase and at most 16 cycles after the time is reached; a step
        past the time in WALK rejects the arm as late with

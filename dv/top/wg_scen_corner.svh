@@ -46,7 +46,8 @@
 
   // A write cut by a reset must never be answered
   always @(posedge clk) begin
-    if (corner_no_bresp && bvalid === 1'b1 && eth_tready[0] !== 1'b1) fail("write response for a write cut by the reset");
+    if (corner_no_bresp && bvalid === 1'b1 && eth_tready[0] !== 1'b1)
+      fail("write response for a write cut by the reset");
   end
 
   // ARM, FLIP AND TIME
@@ -59,7 +60,8 @@
     rd(RegTimeLo, low, accept);
     rd(RegTimeHi, high, high_accept);
     if ({high, low} != time_at(accept)) begin
-      fail($sformatf("%s: TIME %h in cycle %0d, model %h", what, {high, low}, accept, time_at(accept)));
+      fail($sformatf(
+           "%s: TIME %h in cycle %0d, model %h", what, {high, low}, accept, time_at(accept)));
     end
   endtask
 
@@ -71,6 +73,15 @@
     if (resp != RespOkay) fail("STEP_HI write refused");
     time_ref_cycle = write_cycle + 5;
     time_ref = {value, 32'h0};
+  endtask
+
+  // Adjust rule: time(w + 5) gets the value added once
+  task automatic corner_adjust(int adjust, output longint write_cycle);
+    bit [1:0] resp;
+    axil_write(RegAdjust, 32'(adjust), resp, write_cycle);
+    if (resp != RespOkay) fail("ADJUST write refused");
+    time_ref = time_fixed(write_cycle + 5) + {{32{adjust[31]}}, adjust, 32'h0};
+    time_ref_cycle = write_cycle + 5;
   endtask
 
   task automatic corner_arm(longint unsigned act, bit shadow, output longint arm_accept);
@@ -113,8 +124,8 @@
     if (corner_walks == 0 || armed_accept - arm_accept < corner_walk_min)
       corner_walk_min = armed_accept - arm_accept;
     corner_walks++;
-    $display("arm walk: ARM accepted in cycle %0d, ARMED read in cycle %0d, %0d cycles", arm_accept,
-             armed_accept, armed_accept - arm_accept);
+    $display("arm walk: ARM accepted in cycle %0d, ARMED read in cycle %0d, %0d cycles",
+             arm_accept, armed_accept, armed_accept - arm_accept);
     compare_walk(shadow, 1);
   endtask
 
@@ -126,8 +137,8 @@
     reach = from;
     while (time_at(reach) < act) reach++;
     if (boundary + 30 <= cycle) begin
-      fail($sformatf("activation time %0d due at %0d, before the test could follow it", act,
-                     boundary));
+      fail($sformatf(
+           "activation time %0d due at %0d, before the test could follow it", act, boundary));
     end
     flip_at.push_back(boundary);
     flip_epoch.push_back(shadow);
@@ -243,7 +254,9 @@
     while (corner_writer_on) begin
       bit [15:0] addr;
       bit [31:0] data;
-      case ($urandom_range(5))
+      case ($urandom_range(
+          5
+      ))
         0: begin
           addr = AddrMaxFrame;
           data = 32'($urandom_range(64, 9000));
@@ -270,7 +283,8 @@
         end
       endcase
       axil_write(addr, data, resp, accept);
-      if (resp != RespOkay) fail($sformatf("write %h = %h during an activation got %0d", addr, data, resp));
+      if (resp != RespOkay)
+        fail($sformatf("write %h = %h during an activation got %0d", addr, data, resp));
       corner_writes++;
       repeat ($urandom_range(0, 12)) @(posedge clk);
     end
@@ -326,9 +340,10 @@
     background_writes(cycle + longint'(TrafficCycles));
     drain_traffic();
     check_event_counters();
-    $display("arm walk over %0d arms: %0d to %0d cycles (%0d to %0d ns), %0d host writes during the activations",
-             corner_walks, corner_walk_min, corner_walk_max, corner_walk_min * 5 / 2,
-             corner_walk_max * 5 / 2, corner_writes);
+    $display(
+        "arm walk over %0d arms: %0d to %0d cycles (%0d to %0d ns), %0d host writes during the activations",
+        corner_walks, corner_walk_min, corner_walk_max, corner_walk_min * 5 / 2,
+        corner_walk_max * 5 / 2, corner_writes);
     if (corner_walks != 3) fail("an arm did not reach ARMED");
   endtask
 
@@ -357,8 +372,12 @@
     axil_write(RegEpochCmd, 32'h2, resp, accept);
     if (resp != RespOkay) fail($sformatf("DISARM got response %0d", resp));
     if (accept != boundary - ahead) begin
-      fail($sformatf("DISARM accepted in %0d, aimed at %0d before the boundary %0d", accept,
-                     boundary - ahead, boundary));
+      fail($sformatf(
+           "DISARM accepted in %0d, aimed at %0d before the boundary %0d",
+           accept,
+           boundary - ahead,
+           boundary
+           ));
     end
     if (ahead == 1) begin
       corner_watch_flip(act, shadow, boundary, reach);
@@ -367,8 +386,13 @@
       read_state(state, epoch, read_accept);
       rd(RegEpochResult, value, read_accept);
       if (state != EPOCH_IDLE || epoch == shadow || value[2:0] != 3'd3) begin
-        fail($sformatf("DISARM accepted %0d cycles before the boundary: state %0d epoch %0d EPOCH_RESULT %h, disarmed without a flip expected",
-                       ahead, state, epoch, value));
+        fail($sformatf(
+             "DISARM accepted %0d cycles before the boundary: state %0d epoch %0d EPOCH_RESULT %h, disarmed without a flip expected",
+             ahead,
+             state,
+             epoch,
+             value
+             ));
       end
     end
     $display("DISARM accepted in cycle %0d, %0d before the boundary %0d", accept, ahead, boundary);
@@ -459,13 +483,17 @@
       corner_time_check("after a step past the time");
       read_state(state, epoch, accept);
       if (state != EPOCH_IDLE || epoch == s) begin
-        fail($sformatf("state %0d epoch %0d in cycle %0d after a step past the time in WALK", state,
-                       epoch, accept));
+        fail($sformatf(
+             "state %0d epoch %0d in cycle %0d after a step past the time in WALK",
+             state,
+             epoch,
+             accept
+             ));
       end
       rd(RegEpochResult, value, accept);
       if (value[2:0] != 3'd2 || value[6:4] != 3'd1 || value[24:16] != 0) begin
-        fail($sformatf("EPOCH_RESULT %h after a step past the time in WALK, late reject expected",
-                       value));
+        fail($sformatf(
+             "EPOCH_RESULT %h after a step past the time in WALK, late reject expected", value));
       end
       rd(AddrIrqStatus, value, accept);
       if (!value[IrqArmReject]) fail($sformatf("IRQ_STATUS %h after a late reject", value));
@@ -475,7 +503,31 @@
       $display("step past the activation time in WALK, cycle %0d: rejected as late", write_cycle);
     end
 
+    // ADJUST backward and then forward past the time while armed
+    s = !epoch_at(cycle);
+    tweak_policy(s);
+    act = act_time_at($urandom_range(15), ArmLead);
+    corner_arm(act, s, arm_accept);
+    corner_wait_armed(arm_accept, s, armed, armed_accept);
+    if (armed) begin
+      longint boundary;
+      longint reach;
+      int adjust = -int'($urandom_range(1000, 9000));
+      corner_adjust(adjust, write_cycle);
+      while (cycle < write_cycle + 6) @(posedge clk);
+      corner_time_check("after an ADJUST backward");
+      adjust = int'(act - time_at(cycle + 20)) + int'($urandom_range(0, 300));
+      corner_adjust(adjust, write_cycle);
+      corner_plan_flip(act, s, write_cycle + 5, boundary, reach);
+      while (cycle < write_cycle + 6) @(posedge clk);
+      corner_time_check("after an ADJUST forward");
+      $display("ADJUST of %0d ns in cycle %0d, activation time %0d", adjust, write_cycle, act);
+      corner_watch_flip(act, s, boundary, reach);
+    end
+
     // DISARM accepted one cycle before the flip decision: no flip
+    s = !epoch_at(cycle);
+    tweak_policy(s);
     act = act_time_at($urandom_range(15), ArmLead);
     corner_arm(act, s, arm_accept);
     corner_wait_armed(arm_accept, s, armed, armed_accept);
@@ -489,7 +541,7 @@
     s = !epoch_at(cycle);
     tweak_policy(s);
 
-    // The rejected shadow arms again at the stepped time
+    // A last arm at the stepped and adjusted time
     act = act_time_at($urandom_range(15), ArmLead);
     corner_arm(act, s, arm_accept);
     corner_wait_armed(arm_accept, s, armed, armed_accept);
@@ -524,11 +576,11 @@
   function automatic void reg_row(bit [15:0] addr, access_e access, bit [31:0] reset,
                                   bit [31:0] mask, string name);
     reg_row_t row;
-    row.addr = addr;
+    row.addr   = addr;
     row.access = access;
-    row.reset = reset;
-    row.mask = mask;
-    row.name = name;
+    row.reset  = reset;
+    row.mask   = mask;
+    row.name   = name;
     reg_rows.push_back(row);
   endfunction
 
@@ -588,13 +640,14 @@
       reg_row(16'h0480 + 16'(4 * k), AccRo, 0, 0, $sformatf("CMD_RSP[%0d]", k));
     end
     for (int k = 0; k < 20; k++) begin
-      reg_row(16'h0500 + 16'(4 * k), AccRw, 0, (k == 19) ? 32'h000F_FFFF : 32'hFFFF_FFFF,
-              $sformatf("TEST_REQ[%0d]", k));
+      reg_row(16'h0500 + 16'(4 * k), AccRw, 0, (k == 19) ? 32'h000F_FFFF : 32'hFFFF_FFFF, $sformatf(
+              "TEST_REQ[%0d]", k));
     end
     reg_row(16'h0580, AccRw, 0, 32'h1, "TEST_VIEW");
     reg_row(16'h0584, AccWo, 0, 0, "TEST_GO");
     reg_row(16'h0588, AccRo, 0, 0, "TEST_STATUS");
-    for (int k = 0; k < 3; k++) reg_row(16'h0590 + 16'(4 * k), AccRo, 0, 0, $sformatf("TEST_RESULT[%0d]", k));
+    for (int k = 0; k < 3; k++)
+    reg_row(16'h0590 + 16'(4 * k), AccRo, 0, 0, $sformatf("TEST_RESULT[%0d]", k));
     reg_row(16'h0600, AccW1c, 0, 0, "IRQ_STATUS");
     reg_row(16'h0604, AccRw, 0, 32'h3FF, "IRQ_ENABLE");
     reg_row(16'h0608, AccRo, 0, 0, "IRQ_PENDING");
@@ -627,8 +680,15 @@
     longint accept;
     axil_read(addr, value, resp, accept);
     if (value != want || resp != want_resp) begin
-      fail($sformatf("%s: read %h gave %h response %0d, expected %h response %0d", what, addr,
-                     value, resp, want, want_resp));
+      fail($sformatf(
+           "%s: read %h gave %h response %0d, expected %h response %0d",
+           what,
+           addr,
+           value,
+           resp,
+           want,
+           want_resp
+           ));
     end
   endtask
 
@@ -802,8 +862,17 @@
       repeat ($urandom_range(0, 60)) @(posedge clk);
       rd(RegTimeHi, high, high_accept);
       if ({high, low} != time_at(accept)) begin
-        fail($sformatf("TIME pair %h read at %0d and %0d, the low word's cycle holds %h", {high, low},
-                       accept, high_accept, time_at(accept)));
+        fail($sformatf(
+             "TIME pair %h read at %0d and %0d, the low word's cycle holds %h",
+             {
+               high, low
+             },
+             accept,
+             high_accept,
+             time_at(
+                 accept
+             )
+             ));
       end
     end
     if (time_at(cycle) < 64'h2_0000_0000) fail("TIME reads did not cross the carry");
@@ -847,13 +916,15 @@
     longint accept;
     wr(AddrIrqStatus, 32'h3FF);
     table_cmd(0, TBL_NOP, 0, 0, 0, 0, '0, 0, resp, status, rsp);
-    if (resp != RespOkay || status != ST_OK) fail($sformatf("NOP: response %0d status %0d", resp, status));
+    if (resp != RespOkay || status != ST_OK)
+      fail($sformatf("NOP: response %0d status %0d", resp, status));
     rd(AddrIrqStatus, value, accept);
     if (value != 32'(1 << IrqCmdDone)) fail($sformatf("IRQ_STATUS %h after a NOP command", value));
     expect_read(AddrIrqPending, 32'h0, RespOkay, "IRQ_PENDING with every cause disabled");
     wr(AddrIrqStatus, 32'h0);
     wr(AddrIrqStatus, ~32'(1 << IrqCmdDone));
-    expect_read(AddrIrqStatus, 32'(1 << IrqCmdDone), RespOkay, "IRQ_STATUS after W1C of other bits");
+    expect_read(AddrIrqStatus, 32'(1 << IrqCmdDone), RespOkay,
+                "IRQ_STATUS after W1C of other bits");
     irq_free = 1;
     wr(AddrIrqEnable, 32'(1 << IrqCmdDone));
     repeat (3) @(negedge clk);
@@ -924,18 +995,37 @@
         axil_read(addr, got, read_resp, read_accept);
       join
       new_value = counter ? 32'h0 : data;
-      if (write_resp != RespOkay || read_resp != RespOkay) fail($sformatf("%s: responses %0d and %0d", name, write_resp, read_resp));
+      if (write_resp != RespOkay || read_resp != RespOkay)
+        fail($sformatf("%s: responses %0d and %0d", name, write_resp, read_resp));
       if (read_accept <= write_accept && got != old_value) begin
-        fail($sformatf("%s: read accepted in %0d, write in %0d: read %h, value before the write %h",
-                       name, read_accept, write_accept, got, old_value));
+        fail($sformatf(
+             "%s: read accepted in %0d, write in %0d: read %h, value before the write %h",
+             name,
+             read_accept,
+             write_accept,
+             got,
+             old_value
+             ));
       end
       if (read_accept > write_accept && got != new_value) begin
-        fail($sformatf("%s: read accepted in %0d after the write in %0d: read %h, expected %h", name,
-                       read_accept, write_accept, got, new_value));
+        fail($sformatf(
+             "%s: read accepted in %0d after the write in %0d: read %h, expected %h",
+             name,
+             read_accept,
+             write_accept,
+             got,
+             new_value
+             ));
       end
       same = read_accept == write_accept;
-      if (same) $display("%s: read and write accepted in cycle %0d, read %h, written %h", name,
-                         read_accept, got, data);
+      if (same)
+        $display(
+            "%s: read and write accepted in cycle %0d, read %h, written %h",
+            name,
+            read_accept,
+            got,
+            data
+        );
     end
     if (!same) fail($sformatf("%s: no read and write accepted in one cycle in 8 attempts", name));
   endtask
@@ -953,17 +1043,20 @@
       return;
     end
     rd(RegKeyqOvf, value, accept);
-    if (value != keyq_expected[0]) fail($sformatf("KEYQ_OVF[0] %0d, expected %0d", value, keyq_expected[0]));
+    if (value != keyq_expected[0])
+      fail($sformatf("KEYQ_OVF[0] %0d, expected %0d", value, keyq_expected[0]));
     regs_same_cycle(RegKeyqOvf, 32'hFFFF_FFFF, 1, "KEYQ_OVF[0]");
     keyq_expected[0] = 0;
     expect_read(RegKeyqOvf, 32'h0, RespOkay, "KEYQ_OVF[0] after the clear");
     rd(RegOverrun, value, accept);
-    if (value != overrun_expected[0]) fail($sformatf("OVERRUN[0] %0d, expected %0d", value, overrun_expected[0]));
+    if (value != overrun_expected[0])
+      fail($sformatf("OVERRUN[0] %0d, expected %0d", value, overrun_expected[0]));
     wr(RegOverrun, 32'h0);
     overrun_expected[0] = 0;
     expect_read(RegOverrun, 32'h0, RespOkay, "OVERRUN[0] after the clear");
     rd(RegLost, value, accept);
-    if (value != lost_expected[0]) fail($sformatf("LOST[0] %0d, expected %0d", value, lost_expected[0]));
+    if (value != lost_expected[0])
+      fail($sformatf("LOST[0] %0d, expected %0d", value, lost_expected[0]));
     wr(RegLost, 32'hFFFF_FFFF);
     lost_expected[0] = 0;
     expect_read(RegLost, 32'h0, RespOkay, "LOST[0] after the clear");
@@ -1026,14 +1119,22 @@
           2: u_dut.u_trie.u_node_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
           5: begin
             case (corner_inject_unit)
-              0: u_dut.u_mac_label.gen_way[0].gen_col[0].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
-              1: u_dut.u_mac_label.gen_way[0].gen_col[1].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
-              2: u_dut.u_mac_label.gen_way[0].gen_col[2].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
-              3: u_dut.u_mac_label.gen_way[0].gen_col[3].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
-              4: u_dut.u_mac_label.gen_way[1].gen_col[0].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
-              5: u_dut.u_mac_label.gen_way[1].gen_col[1].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
-              6: u_dut.u_mac_label.gen_way[1].gen_col[2].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
-              default: u_dut.u_mac_label.gen_way[1].gen_col[3].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+              0:
+              u_dut.u_mac_label.gen_way[0].gen_col[0].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+              1:
+              u_dut.u_mac_label.gen_way[0].gen_col[1].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+              2:
+              u_dut.u_mac_label.gen_way[0].gen_col[2].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+              3:
+              u_dut.u_mac_label.gen_way[0].gen_col[3].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+              4:
+              u_dut.u_mac_label.gen_way[1].gen_col[0].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+              5:
+              u_dut.u_mac_label.gen_way[1].gen_col[1].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+              6:
+              u_dut.u_mac_label.gen_way[1].gen_col[2].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
+              default:
+              u_dut.u_mac_label.gen_way[1].gen_col[3].u_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
             endcase
           end
           3: u_dut.u_trie.u_entry_ram.u_ram.mem[corner_inject_addr][1:0] ^= 2'b11;
@@ -1105,11 +1206,20 @@
     int addr;
     if (action_word) addr = g_corner_ram.action_find(bank, index, v.acl_action[index]);
     else
-      addr = g_corner_ram.lane_find(lane, int'(bank) * int'(Cfg.acl_rows) + index / int'(Cfg.acl_lanes),
-                                    {v.acl_valid[index], v.acl_mask[index], v.acl_value[index]});
+      addr = g_corner_ram.lane_find(
+          lane,
+          int'(bank) * int'(Cfg.acl_rows) + index / int'(Cfg.acl_lanes),
+          {
+            v.acl_valid[index], v.acl_mask[index], v.acl_value[index]
+          }
+      );
     if (addr < 0) begin
-      fail($sformatf("%s of rule %0d, bank %0d, not found once in its RAM", action_word ? "action" :
-                     "row", index, bank));
+      fail($sformatf(
+           "%s of rule %0d, bank %0d, not found once in its RAM",
+           action_word ? "action" : "row",
+           index,
+           bank
+           ));
       return;
     end
     corner_inject(action_word ? 1 : 0, action_word ? int'(bank) : lane, addr);
@@ -1117,11 +1227,17 @@
     else model.acl_row_ue[bank][index] = 1;
     table_cmd(0, TBL_READ, action_word ? 1 : 0, index, 0, bank, '0, 0, resp, status, rsp);
     if (resp != RespOkay || status != ST_UE) begin
-      fail($sformatf("TBL_READ of the poisoned %s of rule %0d bank %0d: response %0d status %0d",
-                     action_word ? "action" : "row", index, bank, resp, status));
+      fail($sformatf(
+           "TBL_READ of the poisoned %s of rule %0d bank %0d: response %0d status %0d",
+           action_word ? "action" : "row",
+           index,
+           bank,
+           resp,
+           status
+           ));
     end
-    $display("%s of rule %0d, bank %0d, made uncorrectable (RAM word %0d)", action_word ? "action" :
-             "row", index, bank, addr);
+    $display("%s of rule %0d, bank %0d, made uncorrectable (RAM word %0d)",
+             action_word ? "action" : "row", index, bank, addr);
   endtask
 
   // UNCORRECTABLE WORDS AROUND THE ACL WINNER
@@ -1148,8 +1264,8 @@
       acl_key_t mask;
       acl_key_t key;
       for (int i = 0; i < 20; i++) begin
-        write_rule(i, {$urandom(), $urandom(), $urandom(), $urandom()},
-                   {$urandom(), $urandom(), $urandom(), $urandom()}, 0, random_action(), 1);
+        write_rule(i, {$urandom(), $urandom(), $urandom(), $urandom()}, {
+                   $urandom(), $urandom(), $urandom(), $urandom()}, 0, random_action(), 1);
       end
       mask.bits = '0;
       mask.bits[90:88] = '1;
@@ -1162,8 +1278,8 @@
     // Distinct content in every row, so each word is found once in its lane
     for (int i = 0; i < NumRules; i++) begin
       if (!model.view[1].acl_valid[i]) begin
-        write_rule(i, {$urandom(), $urandom(), $urandom(), $urandom()},
-                   {$urandom(), $urandom(), $urandom(), $urandom()}, 0, random_action(), 1);
+        write_rule(i, {$urandom(), $urandom(), $urandom(), $urandom()}, {
+                   $urandom(), $urandom(), $urandom(), $urandom()}, 0, random_action(), 1);
       end
     end
     activate(act_time_at($urandom_range(15), ArmLead), 1);
@@ -1176,7 +1292,7 @@
         req.port = PortW'(port);
         w = model.acl_scan(model.acl_key(req, 1), 1);
         if (w >= 0) begin
-          wins[w] = wins.exists(w) ? wins[w] + 1 : 1;
+          wins[w]   = wins.exists(w) ? wins[w] + 1 : 1;
           sample[w] = req;
         end
       end
@@ -1185,14 +1301,16 @@
       lookup_req_t req = can_request(random_can(), NumEth + $urandom_range(NumCan - 1));
       int w = model.acl_scan(model.acl_key(req, 1), 1);
       if (w >= 0) begin
-        wins[w] = wins.exists(w) ? wins[w] + 1 : 1;
+        wins[w]   = wins.exists(w) ? wins[w] + 1 : 1;
         sample[w] = req;
       end
     end
     // The two most frequent winners, in index order
-    foreach (wins[w]) if (w >= 1 && w <= NumRules - 2 && (first < 0 || wins[w] > wins[first])) first = w;
     foreach (wins[w])
-    if (w >= 1 && w <= NumRules - 2 && w != first && (second < 0 || wins[w] > wins[second])) second = w;
+      if (w >= 1 && w <= NumRules - 2 && (first < 0 || wins[w] > wins[first])) first = w;
+    foreach (wins[w])
+      if (w >= 1 && w <= NumRules - 2 && w != first && (second < 0 || wins[w] > wins[second]))
+        second = w;
     if (second >= 0 && second < first) begin
       int swap = first;
       first  = second;
@@ -1204,16 +1322,17 @@
       drain_traffic();
       return;
     end
-    row_after = $urandom_range(second + 1, NumRules - 1);
+    row_after  = $urandom_range(second + 1, NumRules - 1);
     row_before = $urandom_range(0, first - 1);
-    $display("winners %0d (%0d keys) and %0d (%0d keys), rows %0d before and %0d after",
-             first, wins[first], second, wins[second], row_before, row_after);
+    $display("winners %0d (%0d keys) and %0d (%0d keys), rows %0d before and %0d after", first,
+             wins[first], second, wins[second], row_before, row_after);
 
     // A bad row after every winner is ignored
     corner_quiesce();
     acl_poison(1, row_after, 0);
     want = model.decide(sample[first], 1);
-    if (want.reason.safe || want.rule != RuleW'(first)) fail("model: a row after the winner changed it");
+    if (want.reason.safe || want.rule != RuleW'(first))
+      fail("model: a row after the winner changed it");
     test_lookup(sample[first], 1);
     test_lookup(sample[second], 1);
     traffic_on = 1;
@@ -1223,7 +1342,8 @@
     corner_quiesce();
     acl_poison(1, first, 1);
     want = model.decide(sample[first], 1);
-    if (!want.reason.safe || want.rule != RuleW'(first)) fail("model: the winner's action is not safe");
+    if (!want.reason.safe || want.rule != RuleW'(first))
+      fail("model: the winner's action is not safe");
     test_lookup(sample[first], 1);
     test_lookup(sample[second], 1);
     traffic_on = 1;
@@ -1233,7 +1353,8 @@
     corner_quiesce();
     acl_poison(1, second, 0);
     want = model.decide(sample[second], 1);
-    if (!want.reason.safe || want.rule != RuleW'(second)) fail("model: the winner's row is not safe");
+    if (!want.reason.safe || want.rule != RuleW'(second))
+      fail("model: the winner's row is not safe");
     test_lookup(sample[second], 1);
     test_lookup(sample[first], 1);
     traffic_on = 1;
@@ -1243,7 +1364,8 @@
     corner_quiesce();
     acl_poison(1, row_before, 0);
     want = model.decide(sample[first], 1);
-    if (!want.reason.safe || want.rule != RuleW'(row_before)) fail("model: a row before the winner is not the hit");
+    if (!want.reason.safe || want.rule != RuleW'(row_before))
+      fail("model: a row before the winner is not the hit");
     test_lookup(sample[first], 1);
     test_lookup(sample[second], 1);
     traffic_on = 1;
@@ -1312,8 +1434,12 @@
       axil_write(RegDefaultAction, default_action, write_resp, write_accept);
     join
     if (read_accept != open_reset_cycle || write_accept != open_reset_cycle) begin
-      fail($sformatf("read and write held through initialization accepted in %0d and %0d, open cycle %0d",
-                     read_accept, write_accept, open_reset_cycle));
+      fail($sformatf(
+           "read and write held through initialization accepted in %0d and %0d, open cycle %0d",
+           read_accept,
+           write_accept,
+           open_reset_cycle
+           ));
     end
     corner_no_bresp = 0;
     if (read_resp != RespOkay || write_resp != RespOkay) fail("access in the open cycle refused");
@@ -1324,8 +1450,12 @@
     align_time();
     for (int port = 0; port < NumPorts; port++) begin
       if (held_accept[port] != open_reset_cycle) begin
-        fail($sformatf("port %0d: transfer held through initialization accepted in %0d, open cycle %0d",
-                       port, held_accept[port], open_reset_cycle));
+        fail($sformatf(
+             "port %0d: transfer held through initialization accepted in %0d, open cycle %0d",
+             port,
+             held_accept[port],
+             open_reset_cycle
+             ));
       end
     end
   endtask
@@ -1346,16 +1476,22 @@
     rd(AddrIrqStatus, value, accept);
     if (value[IrqCmdDone] || value[IrqArmReject] || value[0])
       fail($sformatf("%s: IRQ_STATUS %h", what, value));
-    for (int k = 0; k < 9; k++) expect_read(RegWalkCrc + 16'(4 * k), 32'h0, RespOkay, {what, ": WALK_CRC"});
+    for (int k = 0; k < 9; k++)
+      expect_read(RegWalkCrc + 16'(4 * k), 32'h0, RespOkay, {what, ": WALK_CRC"});
     table_cmd(6, TBL_READ, 0, int'(Cfg.trie_nodes) / 2 + 7, 0, 0, '0, 0, resp, status, rsp);
     if (resp != RespOkay || status != ST_OK || rsp != '0) begin
-      fail($sformatf("%s: trie node %0d reads %h status %0d, boot image expected", what,
-                     int'(Cfg.trie_nodes) / 2 + 7, rsp, status));
+      fail($sformatf(
+           "%s: trie node %0d reads %h status %0d, boot image expected",
+           what,
+           int'(Cfg.trie_nodes) / 2 + 7,
+           rsp,
+           status
+           ));
     end
     table_cmd(0, TBL_READ, 0, 3, 0, 1, '0, 0, resp, status, rsp);
     if (resp != RespOkay || status != ST_OK || rsp != '0) begin
-      fail($sformatf("%s: ACL rule 3 of bank 1 reads %h status %0d, boot image expected", what, rsp,
-                     status));
+      fail($sformatf(
+           "%s: ACL rule 3 of bank 1 reads %h status %0d, boot image expected", what, rsp, status));
     end
   endtask
 
@@ -1444,14 +1580,16 @@
         write_unanswered(RegDefaultAction + 12, 32'hFFFF_FFFC, accept);
         run_until(boundary + 20);
         read_state(state, epoch, accept);
-        if (state != EPOCH_DRAIN || epoch != 1) fail($sformatf("state %0d epoch %0d in DRAIN", state, epoch));
+        if (state != EPOCH_DRAIN || epoch != 1)
+          fail($sformatf("state %0d epoch %0d in DRAIN", state, epoch));
         corner_no_bresp = 1;
         $display("reset in DRAIN with a held write, cycle %0d", cycle);
         action = random_action();
         reset_release_held(3 + $urandom_range(6), action);
         bready = 1'b0;
         reset_state_check("reset in DRAIN");
-        expect_read(RegDefaultAction + 12, 32'h0, RespOkay, "SAFE_ACTION after a reset cut its held write");
+        expect_read(RegDefaultAction + 12, 32'h0, RespOkay,
+                    "SAFE_ACTION after a reset cut its held write");
         test_lookup(random_request(), 1);
       end
     end
@@ -1470,7 +1608,7 @@
 
   // SYNC in the model: the active view copied into the shadow, bad ACL words skipped
   function automatic void model_sync(bit active);
-    bit shadow = !active;
+    bit  shadow = !active;
     View from = model.view[active];
     View to = model.view[shadow];
     for (int i = 0; i < NumRules; i++) begin
@@ -1485,14 +1623,14 @@
         model.acl_action_ue[shadow].delete(i);
       end
     end
-    to.mac_label  = from.mac_label;
-    to.ipv4_label = from.ipv4_label;
-    to.ipv6_label = from.ipv6_label;
-    to.fdb        = from.fdb;
-    to.canrt      = from.canrt;
-    to.prefixes   = from.prefixes;
-    to.root       = from.root;
-    to.globals    = from.globals;
+    to.mac_label   = from.mac_label;
+    to.ipv4_label  = from.ipv4_label;
+    to.ipv6_label  = from.ipv6_label;
+    to.fdb         = from.fdb;
+    to.canrt       = from.canrt;
+    to.prefixes    = from.prefixes;
+    to.root        = from.root;
+    to.globals     = from.globals;
     to.policer_cfg = from.policer_cfg;
     model.mac_label_ue[shadow].delete();
     model.trie_family_ue[shadow] = model.trie_family_ue[active];
@@ -1517,7 +1655,8 @@
       end
     end while (state != EPOCH_IDLE);
     rd(RegEpochResult, value, accept);
-    if (value[2:0] != 3'd4 || epoch != active) fail($sformatf("EPOCH_RESULT %h epoch %0d after SYNC", value, epoch));
+    if (value[2:0] != 3'd4 || epoch != active)
+      fail($sformatf("EPOCH_RESULT %h epoch %0d after SYNC", value, epoch));
     model_sync(active);
     $display("SYNC of view %0d into view %0d done in cycle %0d", active, !active, accept);
   endtask
@@ -1530,10 +1669,12 @@
     int buckets = int'(Cfg.label_buckets);
     slot = -1;
     for (int n = 0; n < 12 && slot < 0; n++) begin
-      int index = (n < 8) ? 4 * buckets * (n / 4) + 4 * bucket_of(128'(key), n / 4) + n % 4 :
-          8 * buckets + n - 8;
+      int index = (n < 8) ? 4 * buckets * (n / 4) + 4 * bucket_of(
+          128'(key), n / 4
+      ) + n % 4 : 8 * buckets + n - 8;
       table_cmd(1, TBL_READ, 0, index, 0, 0, '0, 0, resp, status, rsp);
-      if (resp == RespOkay && status == ST_OK && rsp[59:0] == key && rsp[193:192] != 0) slot = index;
+      if (resp == RespOkay && status == ST_OK && rsp[59:0] == key && rsp[193:192] != 0)
+        slot = index;
     end
   endtask
 
@@ -1568,8 +1709,8 @@
       got.rule = want.rule;
     end
     if (got !== want) begin
-      fail($sformatf("%s, view %0d: got %s, expected %s", what, view, desc_text(got),
-                     desc_text(want)));
+      fail($sformatf(
+           "%s, view %0d: got %s, expected %s", what, view, desc_text(got), desc_text(want)));
     end
   endtask
 
@@ -1584,7 +1725,11 @@
       clash = bucket_of(128'({key[59:48], req.eth.dst_mac}), 0) == home[0] ||
           bucket_of(128'({key[59:48], req.eth.dst_mac}), 1) == home[1];
       foreach (pool_mac[i]) begin
-        if (bucket_of(128'(pool_mac[i]), 0) == home[0] || bucket_of(128'(pool_mac[i]), 1) == home[1])
+        if (bucket_of(
+                128'(pool_mac[i]), 0
+            ) == home[0] || bucket_of(
+                128'(pool_mac[i]), 1
+            ) == home[1])
           clash = 1;
       end
     end while (clash);
@@ -1606,14 +1751,15 @@
   // REPAIR UNDER TRAFFIC
 
   task automatic expect_status(int table_id, tbl_op_e op, int target, int index, bit view,
-                               bit [319:0] data, int words, bit [1:0] want_resp,
-                               tbl_status_e want, string what, output bit [319:0] rsp);
+                               bit [319:0] data, int words, bit [1:0] want_resp, tbl_status_e want,
+                               string what, output bit [319:0] rsp);
     bit [1:0] resp;
     tbl_status_e status;
     table_cmd(table_id, op, target, index, 0, view, data, words, resp, status, rsp);
     if (resp != want_resp || status != want) begin
-      fail($sformatf("%s: response %0d status %0d, expected %0d and %0d", what, resp, status,
-                     want_resp, want));
+      fail($sformatf(
+           "%s: response %0d status %0d, expected %0d and %0d", what, resp, status, want_resp, want
+           ));
     end
   endtask
 
@@ -1655,7 +1801,7 @@
     if (routed.kind != KIND_IPV4) fail("no routed IPv4 frame under the router MAC");
 
     // Words of the active view made uncorrectable: the IPv4 root node, the label and a busy ACL row
-    node = int'(model.view[1].root[0][15:0]);
+    node   = int'(model.view[1].root[0][15:0]);
     n_item = model.nodes[node];
     foreach (frames[i]) begin
       for (int port = 0; port < NumEth; port++) begin
@@ -1684,8 +1830,10 @@
     model.mac_label_ue[0][key] = 1;
     model.mac_label_ue[1][key] = 1;
     acl_poison(1, rule, 0);
-    expect_status(6, TBL_READ, 0, node, 0, '0, 0, RespOkay, ST_UE, "read of the bad root node", rsp);
-    expect_status(1, TBL_READ, 0, slot, 0, '0, 0, RespOkay, ST_UE, "read of the bad label slot", rsp);
+    expect_status(6, TBL_READ, 0, node, 0, '0, 0, RespOkay, ST_UE, "read of the bad root node",
+                  rsp);
+    expect_status(1, TBL_READ, 0, slot, 0, '0, 0, RespOkay, ST_UE, "read of the bad label slot",
+                  rsp);
     traffic_on = 1;
     corner_test_lookup(routed, 1, 0, "routed lookup over a bad root node");
     corner_test_lookup(routed, 0, 0, "shadow routed lookup over a bad root node");
@@ -1702,30 +1850,37 @@
                   "active ACL row after a refused repair", rsp);
     entry = int'(n_item.base);
     e_item = model.entries[entry];
-    image = {284'h0, 2'b01, e_item.result, e_item.result_valid, e_item.child + 16'h1, e_item.child_valid};
+    image = {
+      284'h0, 2'b01, e_item.result, e_item.result_valid, e_item.child + 16'h1, e_item.child_valid
+    };
     expect_status(6, TBL_REPAIR, 1, entry, 0, image, 2, RespSlverr, ST_PROTECT,
                   "trie repair of a good active entry with new content", rsp);
-    check_trie_item(1, entry, {284'h0, e_item.member, e_item.result, e_item.result_valid,
-                               e_item.child, e_item.child_valid}, "active entry after a refused repair");
+    check_trie_item(
+        1, entry, {
+        284'h0, e_item.member, e_item.result, e_item.result_valid, e_item.child, e_item.child_valid
+        }, "active entry after a refused repair");
     other_slot = -1;
     foreach (model.view[1].mac_label[k]) begin
       if (other_slot < 0 && k != key) begin
         label_slot(k, other_slot);
         if (other_slot >= 0) begin
-          expect_status(1, TBL_REPAIR, 0, other_slot, 0,
-                        {126'h0, 2'b01, 56'h0, 8'(~model.view[1].mac_label[k]), 68'h0, k}, 7,
+          expect_status(1, TBL_REPAIR, 0, other_slot, 0, {
+                        126'h0, 2'b01, 56'h0, 8'(~model.view[1].mac_label[k]), 68'h0, k}, 7,
                         RespSlverr, ST_PROTECT, "label repair of a good active word", rsp);
         end
       end
     end
 
     // Repairs into the shadow view
-    expect_status(0, TBL_REPAIR, 0, rule, 0, {63'h0, model.view[0].acl_valid[rule],
-                  model.view[0].acl_mask[rule], model.view[0].acl_value[rule]}, 9, RespOkay, ST_OK,
-                  "ACL repair of the shadow bank", rsp);
+    expect_status(0, TBL_REPAIR, 0, rule, 0, {
+                  63'h0,
+                  model.view[0].acl_valid[rule],
+                  model.view[0].acl_mask[rule],
+                  model.view[0].acl_value[rule]
+                  }, 9, RespOkay, ST_OK, "ACL repair of the shadow bank", rsp);
     expect_status(6, TBL_REPAIR, 0, node, 0, {46'h0, 2'b01, n_item.base, n_item.bitmap}, 9,
                   RespOkay, ST_OK, "repair of the bad root node", rsp);
-    model.nodes[node].member = 2'b01;
+    model.nodes[node].member   = 2'b01;
     model.trie_family_ue[0][0] = 0;
     check_trie_item(0, node, {46'h0, 2'b01, n_item.base, n_item.bitmap}, "repaired root node");
     new_label = label ^ 8'($urandom_range(1, 254));
@@ -1734,10 +1889,17 @@
                   RespOkay, ST_OK, "repair of the bad label", rsp);
     model.view[0].mac_label[key] = new_label;
     model.mac_label_ue[0].delete(key);
-    expect_status(1, TBL_READ, 0, slot, 0, '0, 0, RespOkay, ST_OK, "read of the repaired label", rsp);
+    expect_status(1, TBL_READ, 0, slot, 0, '0, 0, RespOkay, ST_OK, "read of the repaired label",
+                  rsp);
     if (rsp[59:0] != key || rsp[135:128] != new_label || rsp[195:192] != 4'b1001) begin
-      fail($sformatf("repaired label slot reads key %h label %h bits %b, expected %h %h 1001",
-                     rsp[59:0], rsp[135:128], rsp[195:192], key, new_label));
+      fail($sformatf(
+           "repaired label slot reads key %h label %h bits %b, expected %h %h 1001",
+           rsp[59:0],
+           rsp[135:128],
+           rsp[195:192],
+           key,
+           new_label
+           ));
     end
     corner_test_lookup(routed, 0, 0, "shadow routed lookup after the repair");
     corner_test_lookup(routed, 1, 0, "active routed lookup after the repair");
@@ -1795,8 +1957,13 @@
   // Random key whose way-w bucket is the given one and whose other bucket is unused
   function automatic bit [59:0] key_with_bucket(int way, int bucket, bit used[2][int]);
     bit [59:0] key;
-    do key = random_mac_key();
-    while (bucket_of(128'(key), way) != bucket || used[1-way].exists(bucket_of(128'(key), 1 - way)));
+    do
+    key = random_mac_key();
+    while (bucket_of(
+        128'(key), way
+    ) != bucket || used[1-way].exists(
+        bucket_of(128'(key), 1 - way)
+    ));
     return key;
   endfunction
 
@@ -1808,7 +1975,8 @@
     for (int c = 0; c < 4; c++) begin
       table_cmd(1, TBL_READ, 0, 4 * int'(Cfg.label_buckets) * way + 4 * bucket + c, 0, 0, '0, 0,
                 resp, status, rsp);
-      if (resp != RespOkay || status != ST_OK) fail($sformatf("slot read of way %0d bucket %0d", way, bucket));
+      if (resp != RespOkay || status != ST_OK)
+        fail($sformatf("slot read of way %0d bucket %0d", way, bucket));
       if (rsp[193:192] != 0) keys.push_back(rsp[59:0]);
     end
   endtask
@@ -1822,7 +1990,8 @@
   function automatic void key_frame(bit [59:0] key, int weight);
     Frame f = new();
     Frame t;
-    do t = frames[minimum_list[$urandom_range(minimum_list.size()-1)]];
+    do
+    t = frames[minimum_list[$urandom_range(minimum_list.size()-1)]];
     while (t.req.eth.vlan_count != 0);
     f.name = $sformatf("kick_%h", key[47:0]);
     f.minimum = 1;
@@ -1904,18 +2073,33 @@
         used[1][bucket_of(128'(k), 1)] = 1;
       end
     end
-    do base_p = random_mac_key();
-    while (used[0].exists(bucket_of(128'(base_p), 0)) || used[1].exists(bucket_of(128'(base_p), 1)));
+    do
+      base_p = random_mac_key();
+    while (used[0].exists(
+        bucket_of(128'(base_p), 0)
+    ) || used[1].exists(
+        bucket_of(128'(base_p), 1)
+    ));
     bp = bucket_of(128'(base_p), 0);
     bq = bucket_of(128'(base_p), 1);
     used[0][bp] = 1;
     used[1][bq] = 1;
-    do m_key = random_mac_key();
-    while (bucket_of(128'(m_key), 1) != bq || used[0].exists(bucket_of(128'(m_key), 0)));
+    do
+      m_key = random_mac_key();
+    while (bucket_of(
+        128'(m_key), 1
+    ) != bq || used[0].exists(
+        bucket_of(128'(m_key), 0)
+    ));
     bv = bucket_of(128'(m_key), 0);
     used[0][bv] = 1;
-    do base_b = random_mac_key();
-    while (bucket_of(128'(base_b), 1) != bq || used[0].exists(bucket_of(128'(base_b), 0)));
+    do
+      base_b = random_mac_key();
+    while (bucket_of(
+        128'(base_b), 1
+    ) != bq || used[0].exists(
+        bucket_of(128'(base_b), 0)
+    ));
     bu = bucket_of(128'(base_b), 0);
     used[0][bu] = 1;
     base_v = key_with_bucket(0, bv, used);
@@ -1927,12 +2111,15 @@
     same_pair_keys(base_p, zero, 12, k_keys);
     same_pair_keys(base_v, zero, 8, n_keys);
     same_pair_keys(base_u, zero, 8, l_keys);
-    if (k_keys.size() < 12 || n_keys.size() < 8 || l_keys.size() < 8 || pair_of(x_key) != {7'(bp), 7'(bt)}) begin
+    if (k_keys.size() < 12 || n_keys.size() < 8 || l_keys.size() < 8 || pair_of(
+            x_key
+        ) != {7'(bp), 7'(bt)}) begin
       fail("no key set for a kick chain");
       drain_traffic();
       return;
     end
-    $display("buckets p %0d q %0d v %0d w %0d u %0d t %0d, new key %h", bp, bq, bv, bw, bu, bt, x_key);
+    $display("buckets p %0d q %0d v %0d w %0d u %0d t %0d, new key %h", bp, bq, bv, bw, bu, bt,
+             x_key);
     foreach (k_keys[i]) labels[k_keys[i]] = 8'($urandom_range(1, 255));
     foreach (n_keys[i]) labels[n_keys[i]] = 8'($urandom_range(1, 255));
     foreach (l_keys[i]) labels[l_keys[i]] = 8'($urandom_range(1, 255));
@@ -1945,7 +2132,8 @@
     // The stash starts empty
     for (int n = 0; n < 4; n++) begin
       table_cmd(1, TBL_READ, 0, 8 * int'(Cfg.label_buckets) + n, 0, 0, '0, 0, resp, status, rsp);
-      if (rsp[193:192] != 0) fail($sformatf("stash slot %0d holds %h before the test", n, rsp[59:0]));
+      if (rsp[193:192] != 0)
+        fail($sformatf("stash slot %0d holds %h before the test", n, rsp[59:0]));
     end
 
     // Shadow view 0: p and q full of K keys, the stash full, M in q with v full, then one free slot in v
@@ -1956,7 +2144,8 @@
     label_delete(0, n_keys[0]);
     foreach (l_keys[i]) label_insert(0, l_keys[i], labels[l_keys[i]]);
     bucket_keys(1, bq, keys);
-    if (!holds(keys, m_key) || keys.size() != 4) fail($sformatf("bucket q holds %p, M %h expected among four", keys, m_key));
+    if (!holds(keys, m_key) || keys.size() != 4)
+      fail($sformatf("bucket q holds %p, M %h expected among four", keys, m_key));
     bucket_keys(0, bv, keys);
     if (keys.size() != 3) fail($sformatf("bucket v holds %0d entries, 3 expected", keys.size()));
     activate(act_time_at($urandom_range(15), ArmLead), 0);
@@ -1971,7 +2160,9 @@
     reg_cache.delete();
     wr(RegCmdTable, 32'd1);
     wr(RegCmdTable + 4, 32'(TBL_INSERT));
-    for (int w = 0; w < 7; w++) wr(RegCmdData + 16'(4 * w), ({128'h0, 64'(labels[x_key]), 128'(x_key)} >> (32 * w)) & 32'hFFFF_FFFF);
+    for (int w = 0; w < 7; w++)
+      wr(RegCmdData + 16'(4 * w),
+         ({128'h0, 64'(labels[x_key]), 128'(x_key)} >> (32 * w)) & 32'hFFFF_FFFF);
     act = act_time_at($urandom_range(15), ArmLead);
     corner_arm(act, 1, arm_accept);
     corner_wait_armed(arm_accept, 1, armed, armed_accept);
@@ -1987,14 +2178,18 @@
       join
       if (resp != RespOkay) fail($sformatf("insert written in DRAIN: response %0d", resp));
       if (answered < boundary + DrainCycles) begin
-        fail($sformatf("insert written in DRAIN at %0d answered at %0d, before DRAIN ends at %0d",
-                       go_accept, answered, boundary + DrainCycles));
+        fail($sformatf(
+             "insert written in DRAIN at %0d answered at %0d, before DRAIN ends at %0d",
+             go_accept,
+             answered,
+             boundary + DrainCycles
+             ));
       end
       rd(RegCmdStatus, value, accept);
       if (value[6:4] != ST_OK) fail($sformatf("insert of X: CMD_STATUS %h", value));
       model.view[0].mac_label[x_key] = labels[x_key];
-      $display("insert written in cycle %0d of DRAIN answered %0d cycles after the flip", go_accept,
-               answered - boundary);
+      $display("insert written in cycle %0d of DRAIN answered %0d cycles after the flip",
+               go_accept, answered - boundary);
     end
     reg_cache.delete();
 
@@ -2009,16 +2204,16 @@
     // Both views of every key
     for (int e = 0; e < 2; e++) begin
       foreach (k_keys[i]) begin
-        lookup_req_t req = frames[frames.size() - 3].req;
+        lookup_req_t req = frames[frames.size()-3].req;
         req.eth.src_mac = k_keys[i][47:0];
         req.port = PortW'($urandom_range(NumEth - 1));
         corner_test_lookup(req, e, 0, $sformatf("K key %0d", i));
       end
       begin
-        lookup_req_t req = frames[frames.size() - 1].req;
+        lookup_req_t req = frames[frames.size()-1].req;
         req.port = PortW'($urandom_range(NumEth - 1));
         corner_test_lookup(req, e, 0, "X");
-        req = frames[frames.size() - 2].req;
+        req = frames[frames.size()-2].req;
         corner_test_lookup(req, e, 0, "M");
       end
     end
