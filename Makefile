@@ -27,8 +27,12 @@ LINT_TOPS := \
   wg_hash_table \
   wg_acl_scan \
   wg_trie \
+  wg_policer \
   wg_resolve \
   wg_release \
+  wg_log_rec \
+  wg_log_master \
+  wg_host_log \
   wg_host_regs \
   wg_top
 

@@ -10,9 +10,10 @@ Features not built yet
    * - feature
      - reason
    * - policers
-     - later in the build order. The ``police`` bit has no effect,
-       ``policer_exceed`` is never set, and a command to table 7 answers
-       SLVERR with ``ST_BAD_INDEX``
+     - the unit (``wg_policer``) is built and passes its unit tests, but
+       it is not connected in ``wg_top`` yet. The ``police`` bit has no
+       effect, ``policer_exceed`` is never set, and a command to table 7
+       answers SLVERR with ``ST_BAD_INDEX``
    * - rule counters
      - later in the build order. A command to table 8 answers SLVERR with
        ``ST_BAD_INDEX``
@@ -20,11 +21,11 @@ Features not built yet
      - they serve only policers and counters, which come first. Frame-end
        pulses are ignored, ``FE_ORPHAN`` and ``FE_MISSING`` read 0, and
        ``MAX_FRAME`` and ``HDR_TIMEOUT`` are stored only
-   * - log engine
-     - later in the build order. The AXI4 master stays idle and accepts
-       every response. The ``LOG`` registers are storage with their SLVERR
-       rules, ``LOG_HEAD``, ``LOG_STATUS`` and ``LOG_OVF`` read 0, and the
-       three log interrupts are never raised
+   * - uncorrectable-word log records
+     - the log takes ``ue_evt_valid`` and ``ue_evt`` of every table, but no
+       table drives them yet and the top level ties them to 0, so no
+       record of cause 6 is made. The ECC counters and interrupts are not
+       affected
 
 Departures from the specification or the requirements
 -----------------------------------------------------
@@ -41,7 +42,11 @@ Verification not run yet
      - reason
    * - line and branch coverage
      - it is measured once every unit runs at the top level, and the
-       policers, counters and log are not built yet
+       policers and counters are not built yet
+   * - the log through ``wg_top``
+     - ``log_rec`` and ``log_master`` check the units against the log
+       rules, and the existing top-level tests keep ``ENABLE`` at 0. No
+       top-level test writes the ring yet
    * - formal proofs at the top level
      - the proofs cover the calendar, the release line, the epoch
        controller and the ACL scan as units. That every decision belongs
@@ -69,6 +74,11 @@ Design notes
      - the checksum walk and the kick engine's hook were added to them
        last. A split like that of the ACL and trie sequencers, whose
        checksum walks now stand in their own modules, is planned
+   * - the log builder holds a 64-bit time for each of its 61 sources in
+       the large build, about 3,900 flops
+     - the time of the event cycle is exact for every cause this way. A
+       shared time table indexed by event cycle would be smaller and is
+       the fallback if area is short
    * - three paths had little slack in synthesis: the safe descriptor from
        the epoch register through the release line to ``desc_o`` (about
        1,600 loads), the host write decode from the AXI4-Lite inputs, and

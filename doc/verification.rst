@@ -88,8 +88,8 @@ Unit tests
    * - ``release``
      - ``wg_release``
      - exact due cycle, results before and at due, overrun descriptor of
-       the due cycle's epoch, stale handles discarded, lost headers at a
-       full queue
+       the due cycle's epoch, stale handles discarded and flagged as not
+       stored, lost headers at a full queue
    * - ``hash_table``
      - ``wg_hash_table``
      - lookups in both views against a view model, the insert cases,
@@ -132,6 +132,43 @@ Unit tests
        wrong result index in a shadow trie entry giving zlib's checksum of
        the wrong image, a double error in a shadow trie node reported by
        the walk and its event
+   * - ``log_rec``
+     - ``wg_log_rec``
+     - large, small and formal builds side by side against a cycle model of
+       the log rules: record fields of every cause, event-cycle times,
+       decisions first and the round-robin order of the other sources,
+       events of many ports in one cycle, an event meeting a pending one,
+       a full FIFO, ``ENABLE`` toggling
+   * - ``log_master``
+     - ``wg_log_master``, ``wg_host_log``
+     - against a memory model with random backpressure on AW and W and
+       random response delay: burst form, address and content of every
+       record, the head and tail handshake of software, ring full at
+       ``LOG_SIZE - 1`` records, 16 records kept at a full FIFO, a beat in
+       every cycle of a ready slave, an error response with four writes
+       outstanding (head kept, 4 drops, ``BUSERR``, resume at the head),
+       reset with bursts outstanding, ``LOG_STATUS`` and ``LOG_OVF``
+   * - ``policer``, ``policer_large``
+     - ``wg_policer``
+     - every outcome and host state read against a token-bucket model
+       applied in the policer's issue order, with each operation's time
+       checked (the check's of t0 + 36, a charge's within 64 cycles);
+       boot image, commands and their status, walk checksum against a
+       bitwise CRC-32, SYNC over an uncorrectable word, checks and frame
+       ends of one policer a cycle apart and within 64 cycles, sweeps
+       meeting them, a 26-charge burst, tokens within a byte of the burst,
+       timebase steps over the elapsed-time cap, across 2^32 ns and
+       backward, state words flipped while idle and with a check and a
+       charge in flight, single-bit flips, uncorrectable configuration
+       words in checks, charges, host reads and scrub, reservations back
+       to 0 once every frame has ended (small build, four seeds; the large
+       build on one seed)
+   * - ``policer_accuracy_plus``, ``policer_accuracy_minus``
+     - ``wg_policer``
+     - eight policers (1, 10, 100 and 1,000 Mb/s, each with 64-byte and
+       1,518-byte frames offered above the rate) over a full 1 ms window of
+       400,000 cycles, with the timebase increment trimmed by +100 and
+       -100 ppm; every outcome also checked against the model
    * - ``fv_calendar``, ``fv_release``, ``fv_epoch_ctrl``, ``fv_acl_scan``
      - proof harnesses in ``formal/``
      - random stimulus within each harness's environment, with the
@@ -290,9 +327,12 @@ Other cases are checked as follows, or are planned:
   uncorrectable rows around the winner in ``acl_scan``.
 * ``top_frame_end`` and ``top_ecc_rmw`` are planned for the design-review
   findings listed in ``design_review.rst``.
-* ``top_log``, ``top_policer_accuracy``, ``top_policer_shared`` and
-  ``top_policer_rmw`` wait for the log and policer units, which are not
-  built.
+* ``top_log`` is planned for records of every cause through ``wg_top``
+  with the memory model backpressuring the ring, and ``top_irq`` for every
+  interrupt cause on its own line.
+* ``top_policer_accuracy``, ``top_policer_shared`` and ``top_policer_rmw``
+  wait for the policers to be connected in ``wg_top``. The policer unit
+  itself is checked by ``policer`` and the two accuracy tests.
 
 Protocol model counterexamples
 ------------------------------
@@ -375,8 +415,13 @@ Targets
    * - each policer admits within 0.1% of rate times time plus burst, or
        within one maximum frame, whichever is larger
      - admitted bytes summed over 1 ms windows for rates of 1, 10, 100 and
-       1,000 Mb/s, with the increment trimmed by +100 and -100 ppm; not
-       measured, because the policers are not built
+       1,000 Mb/s, with the increment trimmed by +100 and -100 ppm, in
+       ``policer_accuracy_plus`` and ``policer_accuracy_minus`` (``make
+       test``). The largest error is 1,393 bytes, at 1 Mb/s with 1,518-byte
+       frames, which is 92% of the one-frame allowance. It comes from the
+       admission rule, which lets a whole frame through on any positive
+       balance. At 1,000 Mb/s the error is -36 bytes (-0.03%) with
+       64-byte frames. Not yet measured through ``wg_top``
 
 Cover points
 ------------
@@ -395,7 +440,12 @@ yet, so the list below is the plan.
   route table and in the trie; trie fault and invalid root;
 * full key queue, overrun, lost header;
 * orphan frame end, missing frame end, open-header timeout;
-* full log FIFO, full ring, error response;
+* full log FIFO, full ring, an error response with several writes
+  outstanding, four writes outstanding, AW and W each stalled (the
+  ``WG_COVER`` points of ``wg_log_master``);
+* an event meeting a pending event of its source, events of several ports
+  in one cycle (``wg_log_rec``);
+* every interrupt cause raised on its own line;
 * W1C against a set, counter clear against an event, read and write of one
   register in one cycle, access in the open cycle, reset in mid-frame;
 * every parse flag, zero, one and two tags, zero to three IPv6 extension
