@@ -21,11 +21,11 @@ Features not built yet
      - they serve only policers and counters, which come first. Frame-end
        pulses are ignored, ``FE_ORPHAN`` and ``FE_MISSING`` read 0, and
        ``MAX_FRAME`` and ``HDR_TIMEOUT`` are stored only
-   * - uncorrectable-word log records
-     - the log takes ``ue_evt_valid`` and ``ue_evt`` of every table, but no
-       table drives them yet and the top level ties them to 0, so no
-       record of cause 6 is made. The ECC counters and interrupts are not
-       affected
+   * - uncorrectable-word log records of the hashed tables
+     - the log takes ``ue_evt_valid`` and ``ue_evt`` of every table. The ACL
+       and the trie drive them, and the top level ties those of the hashed
+       tables to 0, so their uncorrectable words make no record of cause 6.
+       The ECC counters and interrupts are not affected
 
 Departures from the specification or the requirements
 -----------------------------------------------------

@@ -289,11 +289,9 @@ module wg_top
   logic [NumTables-1:0][CrcW-1:0] walk_crc;
   logic [NumTables-1:0] walk_ue;
 
-  // Uncorrectable words found outside lookups, read only by the log engine, not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Uncorrectable words found by scrub, walks and commands, for the log
   logic [NumTableIds-1:0] ue_evt_valid;
   ue_loc_t [NumTableIds-1:0] ue_evt;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar table_id = 0; table_id < NumTableIds; table_id++) begin : g_ue_evt
     if (table_id != TableAcl && table_id != TableTrie) begin : g_silent
@@ -777,13 +775,6 @@ module wg_top
   );
 
   // LOG
-
-  // Tables report uncorrectable words found by scrub, walks and commands once they drive them
-  logic [NumTableIds-1:0] ue_evt_valid;
-  ue_loc_t [NumTableIds-1:0] ue_evt;
-
-  assign ue_evt_valid = '0;
-  assign ue_evt = '0;
 
   logic log_rec_valid;
   logic log_rec_ready;

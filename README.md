@@ -70,7 +70,8 @@ hand-written SystemVerilog, targeting ASAP7.
   as 32-byte records to a host ring by a 128-bit AXI4 master with up to four
   writes outstanding, with overflow counting.
 
-Policers, rule counters, frame-end charges and repair are not built yet. These and other open points are listed in
+Policers, rule counters, frame-end charges and the repair of hashed tables
+are not built yet. These and other open points are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
