@@ -265,7 +265,9 @@ their own.
        at the first boundary with ``time(b) >= ACT_TIME`` by the stepped
        timebase and at most 16 cycles after the time is reached; a step
        past the time in WALK rejects the arm as late with
-       ``IRQ_ARM_REJECT``; a DISARM accepted two cycles before the boundary
+       ``IRQ_ARM_REJECT``; an arm for a time already passed is rejected as
+       late at once, and SYNC in WALK and ARMED gets SLVERR; a DISARM
+       accepted two cycles before the boundary
        disarms, and one accepted in the cycle of the flip decision lets the
        flip and DRAIN go on; the next arm flips
    * - ``top_regs``

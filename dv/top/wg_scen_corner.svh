@@ -525,6 +525,24 @@
       corner_watch_flip(act, s, boundary, reach);
     end
 
+    // An arm whose time has passed is rejected as late at once, and SYNC while armed is refused
+    s   = !epoch_at(cycle);
+    act = time_at(cycle) - 1000;
+    corner_arm(act, s, arm_accept);
+    repeat (4) @(posedge clk);
+    read_state(state, epoch, accept);
+    rd(RegEpochResult, value, accept);
+    if (state != EPOCH_IDLE || value[2:0] != 3'd2 || value[6:4] != 3'd1) begin
+      fail($sformatf(
+           "arm for a past time: state %0d EPOCH_RESULT %h, late reject expected", state, value));
+    end
+    act = act_time_at($urandom_range(15), ArmLead);
+    corner_arm(act, s, arm_accept);
+    wr_expect(RegEpochCmd, 32'h3, RespSlverr, "SYNC while arming");
+    corner_wait_armed(arm_accept, s, armed, armed_accept);
+    wr_expect(RegEpochCmd, 32'h3, RespSlverr, "SYNC while armed");
+    if (armed) corner_follow_flip(act, s, arm_accept);
+
     // DISARM accepted one cycle before the flip decision: no flip
     s = !epoch_at(cycle);
     tweak_policy(s);
