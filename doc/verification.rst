@@ -269,7 +269,8 @@ their own.
        late at once, and SYNC in WALK and ARMED gets SLVERR; a DISARM
        accepted two cycles before the boundary
        disarms, and one accepted in the cycle of the flip decision lets the
-       flip and DRAIN go on; the next arm flips
+       flip and DRAIN go on; a test lookup of the old view started three
+       cycles before the last flip decides in that view
    * - ``top_regs``
      - small
      - every row of the register tables: reset value, RO writes refused,

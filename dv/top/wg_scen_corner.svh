@@ -559,11 +559,48 @@
     s = !epoch_at(cycle);
     tweak_policy(s);
 
-    // A last arm at the stepped and adjusted time
+    // A last arm at the stepped and adjusted time, with a test lookup of the old view started
+    // three cycles before the flip
     act = act_time_at($urandom_range(15), ArmLead);
     corner_arm(act, s, arm_accept);
     corner_wait_armed(arm_accept, s, armed, armed_accept);
-    if (armed) corner_follow_flip(act, s, arm_accept);
+    if (armed) begin
+      longint boundary;
+      longint reach;
+      lookup_req_t req = random_request();
+      bit [639:0] image = 640'(req);
+      bit [95:0] result;
+      bit [1:0] resp;
+      longint go_accept;
+      desc_t want;
+      for (int k = 0; k < 20; k++) wr(RegTestReq + 16'(4 * k), image[32*k+:32]);
+      wr(RegTestView, 32'(!s));
+      corner_plan_flip(act, s, arm_accept, boundary, reach);
+      while (cycle < boundary - 4) @(posedge clk);
+      axil_write(RegTestGo, 32'h1, resp, go_accept);
+      do rd(RegTestStatus, value, accept); while (value[0] || !value[1]);
+      for (int k = 0; k < 3; k++) begin
+        rd(RegTestResult + 16'(4 * k), value, accept);
+        result[32*k+:32] = value;
+      end
+      want = model.decide(req, !s);
+      if (desc_t'(result[71:0]) !== want) begin
+        fail($sformatf(
+             "test lookup of view %0d started at %0d across the flip at %0d: got %s, expected %s",
+             !s,
+             go_accept,
+             boundary,
+             desc_text(
+                 desc_t'(result[71:0])
+             ),
+             desc_text(
+                 want
+             )
+             ));
+      end
+      corner_watch_flip(act, s, boundary, reach);
+    end
+    reg_cache.delete();
 
     run_until(cycle + longint'(TrafficCycles));
     drain_traffic();
