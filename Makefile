@@ -30,6 +30,8 @@ LINT_TOPS := \
   wg_policer \
   wg_resolve \
   wg_release \
+  wg_frame_end \
+  wg_rule_counters \
   wg_log_rec \
   wg_log_master \
   wg_host_log \

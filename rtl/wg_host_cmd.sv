@@ -2,7 +2,7 @@
 module wg_host_cmd
   import wg_pkg::*;
 #(
-    parameter int unsigned NumTables = 7  // tables with a command port, ids 0 up
+    parameter int unsigned NumTables = NumTableIds  // tables with a command port, ids 0 up
 ) (
     input logic clk_i,
     // Assertions sample the reset as their disable condition
@@ -103,16 +103,17 @@ module wg_host_cmd
   assign shadow = op_q inside {TBL_WRITE, TBL_FILL, TBL_INSERT, TBL_DELETE, TBL_REPAIR} &&
       32'(table_q) <= LastShadowTable;
 
-  // Policers and rule counters have no unit yet, so their ids are refused like unlisted ones.
   always_comb begin
     listed = 1'b0;
     if (table_built) begin
       unique case (op_q)
         TBL_NOP, TBL_READ: listed = 1'b1;
-        TBL_WRITE, TBL_FILL: listed = 32'(table_q) == TableAcl || 32'(table_q) == TableTrie;
+        TBL_WRITE, TBL_FILL:
+        listed = 32'(table_q) inside {TableAcl, TableTrie, TablePolicer, TableCounter};
+        TBL_REPAIR:
+        listed = 32'(table_q) <= TableTrie || 32'(table_q) inside {TablePolicer, TableCounter};
         TBL_INSERT, TBL_DELETE, TBL_FIND:
         listed = 32'(table_q) >= TableFirstHash && 32'(table_q) <= TableLastHash;
-        TBL_REPAIR: listed = 32'(table_q) <= TableTrie;
         default: listed = 1'b0;
       endcase
     end
