@@ -1800,7 +1800,7 @@ The epoch register names the active view. The other view is the shadow.
    10,800 words in the small build and 43,000 in the large one, and lookups
    take some of its cycles. With minimum-size frames on every port, scrub on
    and host writes running, the longest walk we measured from the accept of
-   ARM to the first read of ARMED was 10,902 cycles (27.3 us) in the small
+   ARM to the first read of ARMED was 10,938 cycles (27.3 us) in the small
    build and 45,018 cycles (112.5 us) in the large one (``make test``, tests
    ``top_all_ports_act_small`` and ``top_all_ports_act``, three seeds and
    three arms each). The host must place ``ACT_TIME`` at least 60 us (small)
