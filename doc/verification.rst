@@ -634,3 +634,10 @@ counterexample; the epoch model was last run before the two-step moves). ``make 
 once, and every unit and the whole large build met 2.5 ns by the estimate
 before placement. Not run: ``vtest`` over every test, coverage, the netlist
 checks and layout.
+
+The corner tests ``top_step``, ``top_regs``, ``top_ecc_winner``,
+``top_reset``, ``top_repair``, ``top_cuckoo_flip``, ``top_all_ports_act``
+and ``top_all_ports_act_small`` were run one at a time through the test
+runner on their three seeds after the policer and trie work was merged, and
+all passed. The small-build ones also passed seeds 4 to 7 in the simulator
+on the tree before that merge. They were not part of the ``ci`` run above.
