@@ -267,7 +267,8 @@ compared with the model.
      - reset in mid-traffic, then in WALK with a snoop half taken and CAN
        headers in flight, then with a trie fill running (``BUSY`` read
        first, no write response after the reset), then in DRAIN with a
-       global write held (never performed); after each reset a snoop
+       global write held (never performed), then with SYNC running; after
+       each reset a snoop
        beat on every Ethernet port, a record on every CAN port and an
        AXI4-Lite read and write held through initialization are all taken
        in the open cycle, the epoch, command and walk registers read their

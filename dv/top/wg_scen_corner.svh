@@ -1649,6 +1649,22 @@
       end
     end
 
+    // Reset with SYNC running
+    traffic_on = 1;
+    p = make_tables();
+    program_policy(p, 1);
+    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    wr(RegEpochCmd, 32'h3);
+    run_until(cycle + 300 + $urandom_range(2000));
+    read_state(state, epoch, accept);
+    if (state != EPOCH_SYNC) fail($sformatf("state %0d after SYNC, SYNC expected", state));
+    $display("reset in SYNC, cycle %0d", cycle);
+    action = random_action();
+    reset_release_held(3 + $urandom_range(6), action);
+    reset_state_check("reset in SYNC");
+    test_lookup(random_request(), 1);
+    test_lookup(random_request(), 0);
+
     // A new policy after the resets
     traffic_on = 1;
     p = make_tables();
