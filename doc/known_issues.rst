@@ -16,33 +16,11 @@ Features not built yet
        tables to 0, and the policers and rule counters drive reports that
        are not connected yet, so their uncorrectable words make no record
        of cause 6. The ECC counters and interrupts are not affected
-   * - repair of the hashed tables
-     - the repair mark is built in the trie only, and the ACL needs none.
-       A hashed table answers a repair with ``ST_BAD_INDEX``, its
-       uncorrectable words stay until the next reset, and an insert whose
-       buckets hold one answers ``ST_UE``
 
 Departures from the specification or the requirements
 -----------------------------------------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - issue
-     - reason
-   * - the stash of each hashed table is four entries of flops without
-       SECDED, although the requirements ask for SECDED on all table
-       memories
-     - four entries are far below the size of a RAM, so the stash is kept
-       in flops, which the SECDED wrappers do not cover. A stash upset is
-       neither corrected nor reported
-   * - a cuckoo move writes the entry's new place and frees its old place
-       in one cycle, where the requirements describe the new place being
-       written before the old one is cleared
-     - the two places are in different ways, which a lookup reads in one
-       cycle, so a lookup still finds the entry exactly once. This
-       departs from the wording only, and the requirement that no lookup
-       misses a present entry is kept
+None are known.
 
 Verification not run yet
 ------------------------

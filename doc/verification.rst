@@ -115,13 +115,20 @@ Unit tests
      - ``wg_hash_table``
      - lookups in both views against a view model, the insert cases,
        delete, find, SYNC, slot reads, ``ST_FULL``, ECC events of lookups
-       and scrub, uncorrectable words kept through scrub and SYNC, small
-       and large builds
+       and scrub, uncorrectable words kept through scrub and SYNC, stash
+       bits flipped through a force on its flops (a single-bit error
+       corrected, counted and written back by scrub, a double-bit error
+       seen by lookups, reads, inserts and finds and kept through scrub and
+       SYNC), ``TBL_REPAIR`` with its poison mark through scrub, SYNC and
+       a flip, small and large builds
    * - ``hash_cuckoo``
      - ``wg_hash_table`` kick paths
      - inserts that need kicks, a path that revisits a slot, an
        uncorrectable word on a path, reset during moves, a full table;
-       lookups checked during every move
+       lookups checked during every move, with lookups of the moved key
+       read in each state of a move (both copies stored between the
+       write of the new place and the clear of the old one) and lookups
+       of stash keys beside moves
    * - ``acl_scan``, ``acl_scan_large``
      - ``wg_acl_scan``
      - lowest-index match, boot image, uncorrectable rows before, at and
@@ -258,8 +265,16 @@ compared with the model.
        first activation is the boot drop
    * - ``top_reset``
      - small
-     - reset in mid-traffic with a CAN record and a snoop beat held through
-       it, accesses taken in the open cycle, a new policy after reset
+     - reset in mid-traffic, then in WALK with a snoop half taken and CAN
+       headers in flight, then with a trie fill running (``BUSY`` read
+       first, no write response after the reset), then in DRAIN with a
+       global write held (never performed), then with SYNC running; after
+       each reset a snoop
+       beat on every Ethernet port, a record on every CAN port and an
+       AXI4-Lite read and write held through initialization are all taken
+       in the open cycle, the epoch, command and walk registers read their
+       reset values, trie and ACL words read the boot image, and a test
+       lookup sees the default action written in the open cycle
    * - ``top_overrun``
      - small
      - bursts on one port that overflow its key queue and release queue;
@@ -275,6 +290,66 @@ compared with the model.
      - a single-bit error in a label word with scrub off, read by one test
        lookup: the decision keeps the stored label, ``ECC_CORR`` counts
        once and ``ECC_UNCORR`` stays 0
+   * - ``top_all_ports_act``, ``top_all_ports_act_small``
+     - large, small
+     - minimum-size frames on every port, scrub on, shadow writes between
+       arms and non-shadow host writes through every arm and flip; three
+       activations with the time on a boundary, mid-slot (armed with the
+       minimum lead of the epoch sequence) and at phase 15, each followed
+       through ``EPOCH_STATE`` and ``FLIP_TIME``; the arm walk's length from
+       the accept of ARM to the first read of ARMED is printed
+   * - ``top_step``
+     - small
+     - while armed, a step backward (the flip waits for the time to come
+       again), a step forward to the activation time or past it (the flip
+       at the next boundary), a step to one nanosecond short of it and an
+       ``ADJUST`` backward then forward past it, each
+       at the first boundary with ``time(b) >= ACT_TIME`` by the stepped
+       timebase and at most 16 cycles after the time is reached; a step
+       past the time in WALK rejects the arm as late with
+       ``IRQ_ARM_REJECT``; an arm for a time already passed is rejected as
+       late at once, and SYNC in WALK and ARMED gets SLVERR; a DISARM
+       accepted two cycles before the boundary
+       disarms, and one accepted in the cycle of the flip decision lets the
+       flip and DRAIN go on; a test lookup of the old view started three
+       cycles before the last flip decides in that view
+   * - ``top_regs``
+     - small
+     - every row of the register tables: reset value, RO writes refused,
+       RW read back, WO reads 0, WC cleared, W1C and ``IRQ_PENDING`` with
+       ``irq_o``; unmapped rows, per-port rows past the last port and
+       unaligned addresses refused with SLVERR and read data 0; the
+       ``LOG_SIZE`` and ``LOG_TAIL`` SLVERR rules; low words held and high
+       words committing for ``ACT_TIME``, ``ROUTER_MAC``, ``LOG_BASE``,
+       ``INCR``, ``STEP`` and ``TIMER_CMP``; ``TIME`` read across a carry
+       with the high word read late; a read and a write of ``MAX_FRAME``,
+       ``EXP_CRC[3]`` and ``KEYQ_OVF[0]`` accepted in one cycle; counters
+       cleared after bursts; refused commands without ``IRQ_CMD_DONE``
+   * - ``top_ecc_winner``
+     - small
+     - under traffic, ACL words of the active bank made uncorrectable one at
+       a time: a row after every winner (ignored), the winner's action word
+       and another winner's row (safe action with the winner's index), a
+       row before the winner (safe hit at that row); every descriptor and
+       directed test lookups against the model, ``TBL_READ`` of each bad
+       word answers ``ST_UE``, scrub counts ``ECC_UNCORR[0]``
+   * - ``top_repair``
+     - small
+     - after a SYNC, the active view's IPv4 trie root node, a label word and
+       a busy ACL row made uncorrectable under traffic; repairs of active
+       content refused (ACL bank of the active view, a good trie entry with
+       new content, a good label word); repairs into the shadow answered
+       ``ST_OK`` with the repaired label's poison bits read back; shadow
+       lookups see the repair and active ones stay safe; the arm walk
+       covers the repaired words, no safe decision after the flip, and a
+       second SYNC clears the old view's marks
+   * - ``top_cuckoo_flip``
+     - small
+     - label keys built so that one insert needs a two-kick chain through
+       entries of both views; the insert is written two cycles after a flip,
+       held in DRAIN and performed after it while frames that carry the
+       moved keys are looked up in the active view; the chain is read back
+       from the buckets and every key is looked up in both views
    * - ``top_policer_accuracy``
      - small
      - 1 ms (400,000 cycles) of traffic with ``INCR`` trimmed by +100 ppm
@@ -324,15 +399,9 @@ Other cases are checked as follows, or are planned:
 * Host test lookups are checked in ``top_host``, ``top_smoke`` and
   ``cex_drain_hold``. SLVERR is checked in ``top_protect`` and
   ``top_smoke``.
-* ``top_regs`` is planned for reset values, access types and tear-free
-  access of every register.
-* ``top_step`` is planned for timebase steps across a pending activation.
-  ``epoch_ctrl`` checks steps and adjusts while armed at unit level.
-* ``top_cuckoo_flip`` and ``top_ecc_winner`` are planned. At unit level,
-  ``hash_cuckoo`` checks lookups during every move and ``acl_scan``
-  uncorrectable rows before, at and after the winner.
-* ``top_repair`` is planned for the design-review findings listed in
-  ``design_review.rst``.
+* Steps and adjusts while armed are also checked at unit level in
+  ``epoch_ctrl``, lookups during every move in ``hash_cuckoo``, and
+  uncorrectable rows around the winner in ``acl_scan``.
 * ``top_log`` is planned for records of every cause through ``wg_top``
   with the memory model backpressuring the ring, and ``top_irq`` for every
   interrupt cause on its own line.
@@ -562,7 +631,15 @@ These runs were made on the current tree with eight cores.
        The whole run took 423 s on 8 cores
 
 ``make model`` passed outside CI (epoch model 147,776 states, hash-move
-model 2,421,432 states). ``make synth-units`` and ``make synth`` were run
+model 2,821,320 states, each switch of the hash-move model with its
+counterexample; the epoch model was last run before the two-step moves). ``make synth-units`` and ``make synth`` were run
 once, and every unit and the whole large build met 2.5 ns by the estimate
 before placement. Not run: ``vtest`` over every test, coverage, the netlist
 checks and layout.
+
+The corner tests ``top_step``, ``top_regs``, ``top_ecc_winner``,
+``top_reset``, ``top_repair``, ``top_cuckoo_flip``, ``top_all_ports_act``
+and ``top_all_ports_act_small`` were run one at a time through the test
+runner on their three seeds after the policer and trie work was merged, and
+all passed. The small-build ones also passed seeds 4 to 7 in the simulator
+on the tree before that merge. They were not part of the ``ci`` run above.

@@ -7,7 +7,7 @@ module wg_hash_cuckoo #(
     parameter  int unsigned BucketEntries = 4,
     parameter  int unsigned MaxKicks      = 8,
     localparam int unsigned IndexW        = $clog2(Buckets),
-    localparam int unsigned EntryW        = KeyW + ResW + 2
+    localparam int unsigned EntryW        = KeyW + ResW + 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,6 +32,7 @@ module wg_hash_cuckoo #(
   `include "wg_assert.svh"
 
   typedef struct packed {
+    logic [1:0] poison;  // a marked word is never moved
     logic [1:0] view;
     logic [ResW-1:0] result;
     logic [KeyW-1:0] key;
@@ -61,7 +62,8 @@ module wg_hash_cuckoo #(
     CKO_MOVE_WAIT  = 4'd5,
     CKO_MOVE_CHECK = 4'd6,
     CKO_MOVE_WRITE = 4'd7,
-    CKO_DONE       = 4'd8
+    CKO_MOVE_CLEAR = 4'd8,
+    CKO_DONE       = 4'd9
   } cko_state_e;
 
   // STATE
@@ -116,9 +118,11 @@ module wg_hash_cuckoo #(
 
   logic capture;
   logic write_grant;
+  logic clear_grant;
 
   assign capture = (wait_q == '0) && ((state_q == CKO_WAIT) || (state_q == CKO_MOVE_WAIT));
   assign write_grant = (state_q == CKO_MOVE_WRITE) && grant_i;
+  assign clear_grant = (state_q == CKO_MOVE_CLEAR) && grant_i;
 
   // VICTIM HASH
 
@@ -155,6 +159,7 @@ module wg_hash_cuckoo #(
   entry_t [BucketEntries-1:0] read_entry;
   entry_t source_entry;
   logic [1:0] target_view;
+  logic [1:0] target_mark;
   logic [BucketEntries-1:0] read_double;
   logic [BucketEntries-1:0] read_free;
   logic [BucketEntries-1:0] read_usable;
@@ -165,7 +170,7 @@ module wg_hash_cuckoo #(
   always_comb begin
     for (int unsigned slot = 0; slot < BucketEntries; slot++) begin
       read_entry[slot]  = entry_t'(ram_rdata_i[cur_way_q][slot]);
-      read_double[slot] = ram_double_i[cur_way_q][slot];
+      read_double[slot] = ram_double_i[cur_way_q][slot] || (read_entry[slot].poison != '0);
       read_free[slot]   = !read_double[slot] && (read_entry[slot].view == '0);
       read_usable[slot] = !read_double[slot] && !on_path_q[slot];
     end
@@ -190,7 +195,8 @@ module wg_hash_cuckoo #(
   end
 
   assign source_entry = entry_t'(ram_rdata_i[source_q.way][source_q.slot]);
-  assign target_view  = ram_rdata_i[target_q.way][target_q.slot][EntryW-1-:2];
+  assign target_view  = ram_rdata_i[target_q.way][target_q.slot][KeyW+ResW+:2];
+  assign target_mark  = ram_rdata_i[target_q.way][target_q.slot][EntryW-1-:2];
 
   // SEQUENCE
 
@@ -286,6 +292,12 @@ module wg_hash_cuckoo #(
 
       CKO_MOVE_WRITE: begin
         if (grant_i) begin
+          state_d = CKO_MOVE_CLEAR;
+        end
+      end
+
+      CKO_MOVE_CLEAR: begin
+        if (grant_i) begin
           if (step_q == '0) begin
             status_d = ST_OK;
             state_d  = CKO_DONE;
@@ -347,9 +359,11 @@ module wg_hash_cuckoo #(
         pick_victim_q <= victim_found;
       end
       if (capture && state_q == CKO_MOVE_WAIT) begin
-        source_ok_q   <= !ram_double_i[source_q.way][source_q.slot] && (source_entry.view != '0);
-        target_ue_q   <= ram_double_i[target_q.way][target_q.slot];
-        target_free_q <= !ram_double_i[target_q.way][target_q.slot] && (target_view == '0);
+        source_ok_q <= !ram_double_i[source_q.way][source_q.slot] && (source_entry.view != '0) &&
+            (source_entry.poison == '0);
+        target_ue_q <= ram_double_i[target_q.way][target_q.slot] || (target_mark != '0);
+        target_free_q <= !ram_double_i[target_q.way][target_q.slot] && (target_view == '0) &&
+            (target_mark == '0);
       end
     end
   end
@@ -369,9 +383,9 @@ module wg_hash_cuckoo #(
   end
 
   // RAM PORT
-  // A move writes the entry into its new place and frees the old one in the
-  // same cycle. The two places are in different ways, and a lookup reads both
-  // ways in one cycle, so it meets the entry exactly once before and after.
+  // A move writes the entry into its new place first and frees the old place
+  // in a later cycle. A lookup in between reads two identical copies, and one
+  // read before or after meets exactly one.
 
   always_comb begin
     ram_req_o = '0;
@@ -390,13 +404,17 @@ module wg_hash_cuckoo #(
         ram_addr_o[target_q.way] = target_q.bucket;
       end
       CKO_MOVE_WRITE: begin
-        ram_req_o = {NumWays{grant_i}};
+        ram_req_o[target_q.way] = grant_i;
         ram_we_o = 1'b1;
-        ram_addr_o[source_q.way] = source_q.bucket;
         ram_addr_o[target_q.way] = target_q.bucket;
-        ram_entry_we_o[source_q.way][source_q.slot] = 1'b1;
         ram_entry_we_o[target_q.way][target_q.slot] = 1'b1;
         ram_wdata_o[target_q.way][target_q.slot] = moved_q;
+      end
+      CKO_MOVE_CLEAR: begin
+        ram_req_o[source_q.way] = grant_i;
+        ram_we_o = 1'b1;
+        ram_addr_o[source_q.way] = source_q.bucket;
+        ram_entry_we_o[source_q.way][source_q.slot] = 1'b1;
       end
       default: begin
       end
@@ -421,6 +439,8 @@ module wg_hash_cuckoo #(
   `WG_ASSERT(move_into_free_slot_a, (state_q == CKO_MOVE_CHECK) |-> target_free_q || target_ue_q)
   `WG_ASSERT(move_to_alternate_a,
              (state_q == CKO_MOVE_WRITE) |-> victim_index[target_q.way] == target_q.bucket)
-  `WG_ASSERT(move_whole_a, write_grant |-> $countones(ram_entry_we_o) == 2)
+  `WG_ASSERT(move_one_place_a, write_grant || clear_grant |-> $countones(ram_entry_we_o) == 1)
+  `WG_ASSERT(clear_after_write_a, clear_grant |-> $past(state_q)
+                                  inside {CKO_MOVE_WRITE, CKO_MOVE_CLEAR})
 
 endmodule
