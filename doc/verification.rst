@@ -208,13 +208,18 @@ which differ only when the bucket fills in between. Charges less than 64
 cycles from a check are tried in every order, and where the orders disagree
 either admission is accepted and the state follows the one seen. A check
 is also left free when a host repair of its policer lies within 64 cycles,
-when its policer index is beyond the build's policers (the specification
-does not say which state such an index reaches), and after a flip between
-views whose configurations differ, until the policer is repaired. Every
-other check must match exactly. At the end of every harness test, every
-rule counter is read with ``TBL_READ`` on table 8, and ``FE_ORPHAN``,
-``FE_MISSING`` and the reserved bytes of every policer that was used are
-compared with the model.
+where the reserved bytes are held as bounds as well, and after a flip
+between views whose configurations differ, until the policer is repaired.
+The check of a late lookup is never seen, so only the high bound holds its
+reservation until the due cycle releases it. Every other check must match
+exactly, and a decision that names a policer beyond the pool must not be
+policed. The model takes operations on one policer to apply with
+non-decreasing times, so a last update never moves backward. At the end of
+every harness test, every rule counter is read with ``TBL_READ`` on table
+8, and ``FE_ORPHAN``, ``FE_MISSING``, the reserved bytes and the tokens of
+every policer that was used are compared with the model. The stored tokens
+belong to the stored last update, to which the model's bounds are refilled
+first.
 
 .. list-table::
    :header-rows: 1
@@ -276,8 +281,9 @@ compared with the model.
        traffic
    * - ``top_policer_shared``
      - small
-     - one 200 Mb/s policer with a 1,500-byte burst for every Ethernet
-       port, 120 rounds of frames started on all ports in one cycle;
+     - one 400 Mb/s policer with a 1,600-byte burst for every Ethernet
+       port, 120 rounds of frames started on all ports in one cycle, every
+       fourth with a full bucket and the largest frame on every port;
        admitted bytes against rate times time plus burst plus one maximum
        frame
    * - ``top_policer_rmw``
@@ -289,8 +295,10 @@ compared with the model.
      - small
      - a dropped frame end, a repeated one, a frame end in the cycle of the
        next header, a port that goes quiet with its reservation open until
-       ``HDR_TIMEOUT`` closes it, the timeout turned off, frame ends during
-       reset and initialization, and orphans after the open cycle
+       ``HDR_TIMEOUT`` closes it, frame ends one cycle before, in and after
+       the timeout's cycle, the timeout turned off, a timeout written below
+       the age of an open header, frame ends during reset and
+       initialization, and orphans after the open cycle
    * - ``top_ecc_rmw``
      - small
      - two flipped bits in a policer state word with frames in flight
@@ -414,10 +422,15 @@ Targets
    * - each policer admits within 0.1% of rate times time plus burst, or
        within one maximum frame, whichever is larger
      - ``top_policer_accuracy``: admitted bytes summed over one 1 ms
-       window for 10, 500 and 1,000 Mb/s with the increment trimmed by
-       +100 ppm. Rates of 1 and 100 Mb/s and a trim of -100 ppm are not
-       run. At 10 Mb/s the limit is below one maximum frame, so only the
-       per-decision check of the model is tight there. At unit level, admitted bytes are summed over 1 ms
+       window through ``wg_top`` for 10, 500 and 1,000 Mb/s with the
+       increment trimmed by +100 ppm. Rates of 1 and 100 Mb/s and a trim of
+       -100 ppm are not run at top level. The allowance is the largest frame
+       of the traffic (462 bytes). On seeds 1 to 3
+       (``python3 tools/run_tests.py top_policer_accuracy``) the errors are
+       -166 to +116 bytes (-0.25% to +0.18%) at 500 Mb/s, -221 to -123
+       bytes (-0.17% to -0.09%) at 1,000 Mb/s and +40 to +312 bytes at
+       10 Mb/s, where the limit of 1,438 bytes is below one frame, so only
+       the per-decision check of the model is tight there. At unit level, admitted bytes are summed over 1 ms
        windows for rates of 1, 10, 100 and 1,000 Mb/s, with the increment
        trimmed by +100 and -100 ppm, in ``policer_accuracy_plus`` and
        ``policer_accuracy_minus`` (``make test``). The largest error is

@@ -41,10 +41,10 @@ package wg_ref_police_pkg;
     token_t top = token_t'(burst[31] ? 32'h7FFF_FFFF : burst) <<< 32;
     if (elapsed > ElapsedCap) elapsed = ElapsedCap;
     b.tokens = b.tokens + token_t'(rate) * token_t'(elapsed);
-    b.full = 0;
+    b.full   = 0;
     if (b.tokens >= top) begin
       b.tokens = top;
-      b.full = 1;
+      b.full   = 1;
     end
     if (t > b.last) b.last = t;
     return b;
@@ -129,7 +129,8 @@ package wg_ref_police_pkg;
 
     // A charge folded after a later refill that filled the bucket may have come first, and
     // then its bytes had that time to refill: the high bound keeps that credit
-    function void fold(ref bound_t l, ref bound_t h, input PolEvent c, input longint unsigned limit);
+    function void fold(ref bound_t l, ref bound_t h, input PolEvent c,
+                       input longint unsigned limit);
       longint unsigned late = (c.t_late < limit) ? c.t_late : limit;
       token_t top = token_t'(c.burst) <<< 32;
       bit early = c.t_early < h.last && h.full;
@@ -138,10 +139,10 @@ package wg_ref_police_pkg;
       h = refill(h, c.rate, c.burst, c.t_early);
       if (c.with_bytes) begin
         l.tokens = l.tokens - (token_t'(c.bytes) <<< 32);
-        l.full = 0;
+        l.full   = 0;
         if (!c.wiped) begin
           h.tokens = h.tokens - (token_t'(c.bytes) <<< 32);
-          h.full = 0;
+          h.full   = 0;
         end
       end
       if (credit > 0) begin
@@ -212,14 +213,26 @@ package wg_ref_police_pkg;
       end
       // A host repair less than 64 cycles from the check may wipe it or come before it
       after_repair = e.key < repair_end[p] + Window;
-      near_repair = after_repair;
+      near_repair  = after_repair;
       foreach (events[i]) begin
         if (events[i].key >= e.key + Window) break;
         if (events[i].kind == EV_REPAIR && events[i].policer == p) near_repair = 1;
       end
       verdict = near_repair ? 2 : judge(e, near);
       checks++;
-      if (verdict == 2 && debug) $display("either: %s policer %0d near %0d unknown %0d repair %0d burst %0d lo %0d hi %0d res %0d", e.what, p, near.size(), unknown[p], near_repair, e.burst, lo[p].tokens >>> 32, hi[p].tokens >>> 32, lo[p].reserved);
+      if (verdict == 2 && debug)
+        $display(
+            "either: %s policer %0d near %0d unknown %0d repair %0d burst %0d lo %0d hi %0d res %0d",
+            e.what,
+            p,
+            near.size(),
+            unknown[p],
+            near_repair,
+            e.burst,
+            lo[p].tokens >>> 32,
+            hi[p].tokens >>> 32,
+            lo[p].reserved
+        );
       if (verdict == 2) either++;
       else exact++;
       if (verdict != 2 && verdict != int'(e.observed)) begin
