@@ -301,7 +301,9 @@ first.
        initialization, and orphans after the open cycle
    * - ``top_ecc_rmw``
      - small
-     - two flipped bits in a policer state word with frames in flight
+     - rule counters preset by ``TBL_FILL`` and ``TBL_WRITE`` with the
+       ``invalid`` bit set in the image (a write clears it), then two
+       flipped bits in a policer state word with frames in flight
        (reservations back to 0 once they end), in a rule counter word
        (zeroed, flagged ``invalid`` and then counted), and in a policer
        configuration word of the active view (safe decisions)

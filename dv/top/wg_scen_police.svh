@@ -951,6 +951,15 @@
     activate(act_time_at($urandom_range(15), ArmLead), 1);
     police_after_flip();
     for (int i = 9; i <= 11; i++) repair_policer(i);
+
+    // Counters preset by a fill and one write; a write clears invalid whatever the image
+    table_ok(TableCounter, TBL_FILL, 0, 0, NumRules, {191'h0, 1'b1, 64'd1000, 64'd7}, 5);
+    table_ok(TableCounter, TBL_WRITE, 0, 1, 0, {191'h0, 1'b1, 64'd12345, 64'd99}, 5);
+    for (int i = 0; i < NumRules; i++) begin
+      rule_cnt.packets[i] = (i == 1) ? 99 : 7;
+      rule_cnt.bytes[i] = (i == 1) ? 12345 : 1000;
+      rule_cnt.invalid[i] = 0;
+    end
     traffic_on = 1;
     run_until(cycle + 6000);
 
