@@ -297,7 +297,8 @@ first.
        next header, a port that goes quiet with its reservation open until
        ``HDR_TIMEOUT`` closes it, frame ends one cycle before, in and after
        the timeout's cycle, the timeout turned off, a timeout written below
-       the age of an open header, frame ends during reset and
+       the age of an open header, the reservation of a frame without a
+       length hint after a ``MAX_FRAME`` write, frame ends during reset and
        initialization, and orphans after the open cycle
    * - ``top_ecc_rmw``
      - small

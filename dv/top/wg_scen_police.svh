@@ -826,6 +826,37 @@
     end
     wr(RegHdrTimeout, 65536);
     hdr_timeout = 65536;
+
+    // A frame without a length hint reserves MAX_FRAME as it stands at the check
+    begin
+      int unknown_length = -1;
+      foreach (frames[i]) begin
+        if (frames[i].req.eth.length_hint == 0 && unknown_length < 0) unknown_length = i;
+      end
+      if (unknown_length < 0) begin
+        fail("no frame without a length hint in the frame list");
+      end else begin
+        wr(RegMaxFrame, 200);
+        max_frame_bytes = 200;
+        fe_mute[0] = 1;
+        start_frame(0, unknown_length, cycle + 10, 0);
+        wait_quiet();
+        run_until(cycle + 600);
+        read_policer_state(7, state, status);
+        $display("frame without a length hint, MAX_FRAME 200: %0d bytes reserved",
+                 state[95:64]);
+        if (open_rec[0] == null || !open_rec[0].outcome_known) begin
+          fail("frame without a length hint: no open header with a decision");
+        end else if (state[95:64] != (open_rec[0].charged ? 200 : 0)) begin
+          fail($sformatf("frame without a length hint, MAX_FRAME 200: %0d bytes reserved",
+                         state[95:64]));
+        end
+        wr(RegMaxFrame, 1522);
+        max_frame_bytes = 1522;
+        start_frame(0, frame, cycle + 10, 0);
+        wait_quiet();
+      end
+    end
     check_frame_end_counters();
 
     // Frame ends during reset and initialization are ignored
