@@ -826,6 +826,37 @@
     end
     wr(RegHdrTimeout, 65536);
     hdr_timeout = 65536;
+
+    // A frame without a length hint reserves MAX_FRAME as it stands at the check
+    begin
+      int unknown_length = -1;
+      foreach (frames[i]) begin
+        if (frames[i].req.eth.length_hint == 0 && unknown_length < 0) unknown_length = i;
+      end
+      if (unknown_length < 0) begin
+        fail("no frame without a length hint in the frame list");
+      end else begin
+        wr(RegMaxFrame, 200);
+        max_frame_bytes = 200;
+        fe_mute[0] = 1;
+        start_frame(0, unknown_length, cycle + 10, 0);
+        wait_quiet();
+        run_until(cycle + 600);
+        read_policer_state(7, state, status);
+        $display("frame without a length hint, MAX_FRAME 200: %0d bytes reserved",
+                 state[95:64]);
+        if (open_rec[0] == null || !open_rec[0].outcome_known) begin
+          fail("frame without a length hint: no open header with a decision");
+        end else if (state[95:64] != (open_rec[0].charged ? 200 : 0)) begin
+          fail($sformatf("frame without a length hint, MAX_FRAME 200: %0d bytes reserved",
+                         state[95:64]));
+        end
+        wr(RegMaxFrame, 1522);
+        max_frame_bytes = 1522;
+        start_frame(0, frame, cycle + 10, 0);
+        wait_quiet();
+      end
+    end
     check_frame_end_counters();
 
     // Frame ends during reset and initialization are ignored
@@ -951,6 +982,15 @@
     activate(act_time_at($urandom_range(15), ArmLead), 1);
     police_after_flip();
     for (int i = 9; i <= 11; i++) repair_policer(i);
+
+    // Counters preset by a fill and one write; a write clears invalid whatever the image
+    table_ok(TableCounter, TBL_FILL, 0, 0, NumRules, {191'h0, 1'b1, 64'd1000, 64'd7}, 5);
+    table_ok(TableCounter, TBL_WRITE, 0, 1, 0, {191'h0, 1'b1, 64'd12345, 64'd99}, 5);
+    for (int i = 0; i < NumRules; i++) begin
+      rule_cnt.packets[i] = (i == 1) ? 99 : 7;
+      rule_cnt.bytes[i] = (i == 1) ? 12345 : 1000;
+      rule_cnt.invalid[i] = 0;
+    end
     traffic_on = 1;
     run_until(cycle + 6000);
 
