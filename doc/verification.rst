@@ -668,8 +668,9 @@ repair with poison marks, uncorrectable-word reports and the split of the
 sequencer). Since then we ran only the lint and elaboration checks of
 ``wg_hash_table`` and ``wg_top`` on both builds (clean), the tests
 ``hash_table``, ``hash_cuckoo``, ``walk_tables``, ``walk_top``,
-``top_ecc``, ``top_ecc_rmw``, ``top_protect`` and ``top_smoke`` (all
-passed, also after merging the main line), the mutant rows M10 to M15
+``top_ecc``, ``top_ecc_rmw``, ``top_protect``, ``top_smoke``,
+``top_repair`` and ``top_cuckoo_flip`` (all passed, also after merging the
+main line), the mutant rows M10 to M15
 (five killed, M14 waived) and the hash-move model. ``ci`` and synthesis
 were not run again, so the timing of the stash decode stage is not
 measured yet.
