@@ -99,8 +99,9 @@ the reset state, and eqy matches registers one to one and proves the logic
 between them, so it cannot show that the reset value is never seen.
 
 * M14: ``find_view_q`` is read only by the match stage and ``view_match``
-  of ``wg_hash_plan``, which matter only for a hashed job. A hashed job starts with an accepted command, and the
-  same accept loads ``find_view_q`` from the command.
+  of ``wg_hash_plan``, which matter only for a hashed job. A hashed job
+  starts with an accepted command, and the same accept loads
+  ``find_view_q`` from the command.
 * M29: ``issued_all_q`` is read only in ``SEQ_CHECK``. After reset the
   sequencer passes through ``SEQ_IDLE``, which clears the flag in every
   cycle, and ``SEQ_CHECK`` is entered only from ``SEQ_IDLE``.
@@ -209,7 +210,7 @@ Table
      - killed
    * - M12
      - ``wg_hash_maint.sv``
-     - 477
+     - 501
      - control
      - ``end else if (job_q == JOB_HASHED || job_q == JOB_REPAIR) begin``
      - ``end else if (job_q != JOB_HASHED || job_q == JOB_REPAIR) begin``
@@ -217,7 +218,7 @@ Table
      - killed
    * - M13
      - ``wg_hash_maint.sv``
-     - 540
+     - 564
      - control
      - ``addr_d   = {NumWays{bucket_q + 1'b1}};``
      - ``addr_d   = {NumWays{bucket_q + 1'b0}};``
@@ -225,7 +226,7 @@ Table
      - killed
    * - M14
      - ``wg_hash_maint.sv``
-     - 572
+     - 596
      - data
      - ``find_view_q <= 1'b0;``
      - ``find_view_q <= 1'b1;``
