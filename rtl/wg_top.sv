@@ -290,17 +290,9 @@ module wg_top
   logic [NumWalks-1:0][CrcW-1:0] walk_crc;
   logic [NumWalks-1:0] walk_ue;
 
-  // Uncorrectable words found by scrub, walks and commands, for the log.
-  // The policers and rule counters do not drive theirs here yet.
+  // Uncorrectable words found by scrub, walks and commands, for the log
   logic [NumTableIds-1:0] ue_evt_valid;
   ue_loc_t [NumTableIds-1:0] ue_evt;
-
-  for (genvar table_id = 0; table_id < NumTableIds; table_id++) begin : g_ue_evt
-    if (table_id > TableTrie) begin : g_silent
-      assign ue_evt_valid[table_id] = 1'b0;
-      assign ue_evt[table_id] = '0;
-    end
-  end
 
   wg_acl_scan #(
       .Build(Build)
@@ -658,10 +650,6 @@ module wg_top
   cnt_update_t cnt;
   logic [NumEth-1:0] fe_orphan;
   logic [NumEth-1:0] fe_missing;
-  logic pol_ue_evt_valid;
-  ue_loc_t pol_ue_evt;
-  logic cnt_ue_evt_valid;
-  ue_loc_t cnt_ue_evt;
 
   wg_policer #(
       .Build(Build)
@@ -691,8 +679,8 @@ module wg_top
       .init_done_o   (init_done[TablePolicer]),
       .ecc_corr_o    (ecc_corr[TablePolicer]),
       .ecc_uncorr_o  (ecc_uncorr[TablePolicer]),
-      .ue_evt_valid_o(pol_ue_evt_valid),
-      .ue_evt_o      (pol_ue_evt)
+      .ue_evt_valid_o(ue_evt_valid[TablePolicer]),
+      .ue_evt_o      (ue_evt[TablePolicer])
   );
 
   wg_frame_end #(
@@ -741,8 +729,8 @@ module wg_top
       .init_done_o   (init_done[TableCounter]),
       .ecc_corr_o    (ecc_corr[TableCounter]),
       .ecc_uncorr_o  (ecc_uncorr[TableCounter]),
-      .ue_evt_valid_o(cnt_ue_evt_valid),
-      .ue_evt_o      (cnt_ue_evt)
+      .ue_evt_valid_o(ue_evt_valid[TableCounter]),
+      .ue_evt_o      (ue_evt[TableCounter])
   );
 
   // HOST REGISTERS AND INTERRUPTS
@@ -942,12 +930,10 @@ module wg_top
       .m_axi_bready_o (m_axi_bready_o)
   );
 
-  // The FCS status changes no charge. The log takes the uncorrectable-word reports of the
-  // policers and rule counters once it wires them.
+  // The FCS status changes no charge
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
-  assign unused_inputs = ^{eth_fe_fcs_ok_i, pol_ue_evt_valid, pol_ue_evt, cnt_ue_evt_valid,
-                           cnt_ue_evt};
+  assign unused_inputs = ^{eth_fe_fcs_ok_i};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
