@@ -360,3 +360,83 @@ Table
      - ``if (op_q != OP_SCRUB) begin``
      - ``trie``
      - killed
+   * - M31
+     - ``wg_frame_end.sv``
+     - 208
+     - data
+     - ``age_d = (age_q != '1) ? age_q + 32'd1 : age_q;``
+     - ``age_d = (age_q == '1) ? age_q + 32'd1 : age_q;``
+     - ``frame_end``
+     - not run
+   * - M32
+     - ``wg_frame_end.sv``
+     - 412
+     - control
+     - ``cnt_valid_q <= cnt_req != '0;``
+     - ``cnt_valid_q <= cnt_req == '0;``
+     - ``frame_end``
+     - not run
+   * - M33
+     - ``wg_log_master.sv``
+     - 160
+     - control
+     - ``alloc_ptr_q <= alloc_ptr_q + 1'b1;``
+     - ``alloc_ptr_q <= alloc_ptr_q + 1'b0;``
+     - ``log_master``
+     - not run
+   * - M34
+     - ``wg_log_rec.sv``
+     - 154
+     - control
+     - ``if (src_load[FirstUe+t]) begin``
+     - ``if (src_load[FirstUe-t]) begin``
+     - ``log_rec``
+     - not run
+   * - M35
+     - ``wg_policer.sv``
+     - 260
+     - data
+     - ``assign st_wdata = init_we ? init_wdata : pipe_wdata;``
+     - ``assign st_wdata = init_we ? pipe_wdata : init_wdata;``
+     - ``policer``
+     - not run
+   * - M36
+     - ``wg_policer.sv``
+     - 375
+     - data
+     - ``ecc_uncorr_o <= pipe_uncorr || maint_uncorr;``
+     - ``ecc_uncorr_o <= pipe_uncorr && maint_uncorr;``
+     - ``policer``
+     - not run
+   * - M37
+     - ``wg_policer_maint.sv``
+     - 250
+     - control
+     - ``end else if (cmd_q.op == TBL_REPAIR) begin``
+     - ``end else if (cmd_q.op != TBL_REPAIR) begin``
+     - ``policer``
+     - not run
+   * - M38
+     - ``wg_policer_maint.sv``
+     - 445
+     - control
+     - ``assign host_valid_o = state_q == SEQ_STATE;``
+     - ``assign host_valid_o = state_q != SEQ_STATE;``
+     - ``policer``
+     - not run
+   * - M39
+     - ``wg_policer_maint.sv``
+     - 458
+     - data
+     - ``walk_drop_q <= 1'b0;``
+     - ``walk_drop_q <= 1'b1;``
+     - ``policer``
+     - not run
+   * - M40
+     - ``wg_policer_pipe.sv``
+     - 279
+     - data
+     - ``assign burst_wide = {{(SumW - BurstW) {1'b0}}, burst_q[Apply]};``
+     - ``assign burst_wide = {{(SumW - BurstW) {1'b1}}, burst_q[Apply]};``
+     - ``policer``
+     - not run

@@ -19,10 +19,12 @@ TEST_OF = [
     (r"wg_crc32", "crc32"), (r"wg_ecc_ram", "ecc_ram"), (r"wg_epoch_ctrl", "epoch_ctrl"),
     (r"wg_eth_parser", "eth_parser"), (r"wg_fakeram_tile|wg_ram_1p", "ram_1p"),
     (r"wg_fifo", "fifo"), (r"wg_hash_", "hash_table"), (r"wg_host_test", "top_test_lookup"),
+    (r"wg_host_log", "log_master"),
     (r"wg_host_", "top_regs"), (r"wg_irq", "irq"), (r"wg_lookup_ctl|wg_resolve", "top_smoke"),
     (r"wg_release", "release"), (r"wg_rst_sync", "rst_sync"), (r"wg_secded", "secded"),
     (r"wg_timebase", "timebase"), (r"wg_trie", "trie"), (r"wg_policer", "policer"),
-    (r"wg_frame_end|wg_rule_counters", "top_frame_end"), (r"wg_log_", "top_log"),
+    (r"wg_frame_end", "frame_end"), (r"wg_rule_counters", "rule_counters"),
+    (r"wg_log_rec", "log_rec"), (r"wg_log_master|wg_host_log", "log_master"),
 ]
 
 # OPERATORS
