@@ -181,31 +181,31 @@ mapping of the large build is:
      - RAMs
      - tiles
    * - MAC+VLAN labels, entry RAM
-     - 70 + 8 x 512
+     - 72 + 8 x 512
      - 256x32
      - 3 x 2
      - 8
      - 48
    * - IPv4 labels, entry RAM
-     - 42 + 7 x 512
+     - 44 + 7 x 512
      - 256x64
      - 1 x 2
      - 8
      - 16
    * - IPv6 labels, entry RAM
-     - 138 + 9 x 512
+     - 140 + 9 x 512
      - 256x32
      - 5 x 2
      - 8
      - 80
    * - L2 FDB, entry RAM
-     - 105 + 8 x 512
+     - 107 + 8 x 512
      - 256x128
      - 1 x 2
      - 8
      - 16
    * - CAN route, entry RAM
-     - 80 + 8 x 1024
+     - 82 + 8 x 1024
      - 256x32
      - 3 x 4
      - 8
@@ -242,7 +242,10 @@ mapping of the large build is:
      - 8
 
 The large build holds 410 macro tiles. The hashed stash, the trie roots and
-the globals are flops.
+the globals are flops. Each stash entry is stored with its SECDED check
+bits. A lookup samples the stash code words in its RAM read cycle, decodes
+them in the next cycle and compares them beside the RAM words, so the stash
+path has the depth of a RAM read and the lookup latency stays the same.
 
 Units and their signals
 -----------------------
@@ -443,12 +446,31 @@ The ACL and the trie raise it in the cycle after the word's read data.
 
 ``wg_hash_table`` (parameters ``KeyW``, ``ResW``, ``Buckets``)
 
+The table holds the lookup pipeline (``wg_hash_lookup``), the RAMs and the
+maintenance sequencer ``wg_hash_maint``. The sequencer runs one job at a
+time and uses ``wg_hash_plan`` (match stage and decision of a step),
+``wg_hash_walk`` (checksum walk), ``wg_hash_stash`` (stash flops with their
+check bits), ``wg_hash_report`` (uncorrectable-word reports) and
+``wg_hash_cuckoo`` (kick search and moves).
+
+
 * Lookup: ``lkp_valid_i``, ``lkp_key_i``, ``lkp_epoch_i`` in cycle t;
   ``res_valid_o`` and ``res_o`` (``hash_res_t``) in t + ``HashLat``.
 * Command data: ``data[127:0]`` key, ``data[191:128]`` result, zero-extended.
   ``TBL_READ`` takes a slot index (way 0 buckets, way 1 buckets, then the
-  stash, four entries a bucket) and returns key, result and
-  ``data[192]``/``data[193]`` as the view 0 and view 1 bits.
+  stash, four entries a bucket) and returns key, result,
+  ``data[192]``/``data[193]`` as the view 0 and view 1 bits and
+  ``data[194]``/``data[195]`` as the view 0 and view 1 poison bits.
+* ``ue_evt_valid_o`` and ``ue_evt_o`` (``ue_loc_t``, target 0, slot index)
+  report the uncorrectable words of a maintenance read one a cycle, after
+  its decision or, for a read of the kick engine, as its data arrives. No
+  RAM cycle is granted to maintenance while reports are out, and the
+  sequencer holds in its next-step state until the last one is out, so a
+  report always names the buckets of its own read.
+* A stored entry is {poison bits, view bits, result, key}, so a bucket
+  word is ``KeyW + ResW + 4`` bits before its check bits. The poison bits
+  are written only by ``TBL_REPAIR``, by SYNC and by command writes of the
+  shadow view, which clear the shadow view's bit.
 
 ``wg_acl_scan``
 
@@ -779,9 +801,6 @@ and ``pol_res_i``. It drives ``pol_commit_o`` and, beside its release write,
 cycles, so the decision is held in one register while a valid bit shifts to
 the write offset. The policer outcome is merged into that register in
 t0 + 50. ``decision_t.policer`` and ``reserve`` are 0 unless ``charged``.
-
-``wg_release`` also drives ``wr_taken_o``, high when a result write finds
-its entry before due.
 
 Log
 ~~~

@@ -35,7 +35,11 @@ planned name is the one used in ``verification.rst``.
        first boundary ``b`` with ``time(b) >= T``.
      - ``top_flip_sweep`` (one activation at each cycle position of a
        slot, on the boundary included, with the never-early and
-       16-cycle checks), unit test ``epoch_ctrl`` (this case at 40,000 and
+       16-cycle checks), ``top_all_ports_act`` and
+       ``top_all_ports_act_small`` (on a boundary, mid-slot and at phase
+       15 under minimum-size frames on every port), ``top_step`` (steps
+       backward, forward and to one nanosecond short of the time while
+       armed), unit test ``epoch_ctrl`` (this case at 40,000 and
        39,998) and the proof ``epoch_flip``
    * - R2
      - A late arm was checked only at boundaries. With the time reached at
@@ -46,7 +50,8 @@ planned name is the one used in ``verification.rst``.
        the time is reached while the arm is held or walking.
      - unit test ``epoch_ctrl`` (time reached while held and while
        walking), ``walk_top`` (activation time reached during the walk is
-       rejected as late) and ``cex_rearm``
+       rejected as late), ``top_step`` (a timebase step past the time
+       during the walk is rejected as late) and ``cex_rearm``
    * - R3
      - Banked RAMs were not initialized after reset. After power-up, ACL
        rows, actions and policer configuration held random words, the first
@@ -57,8 +62,9 @@ planned name is the one used in ``verification.rst``.
        RAM, roots and globals are reset to drop, and the ports open only
        afterwards.
      - ``top_random_init`` (random initial state, every decision before the
-       first activation checked); the netlist reset check from X is not
-       run yet
+       first activation checked), ``top_reset`` (trie and ACL words read
+       the boot image after resets in a walk and in a trie fill); the
+       netlist reset check from X is not run yet
    * - R4
      - An orphan frame end shifted every later charge. The header of a
        1,518-byte frame arrived during initialization (ready low), and its
@@ -83,8 +89,8 @@ planned name is the one used in ``verification.rst``.
        word is repaired to an empty bucket, a counter is zeroed and flagged,
        moves and SYNC skip the word, and table words stay poisoned until a
        host repair.
-     - unit tests ``hash_table`` (uncorrectable words kept through scrub
-       and SYNC), ``hash_cuckoo`` (uncorrectable word on a kick path) and
+     - unit tests ``hash_table`` (uncorrectable bucket words and stash
+       entries kept through scrub and SYNC), ``hash_cuckoo`` (uncorrectable word on a kick path) and
        ``acl_scan`` (scrub leaves a poisoned word poisoned) cover the
        table part, and ``policer`` the policer state words (flipped while
        idle, with a check and a charge in flight, and found by the sweep);
@@ -176,11 +182,18 @@ planned name is the one used in ``verification.rst``.
        the active view, so active lookups keep the safe action until a
        checked activation replaces it.
      - unit tests ``acl_scan`` (a repair of the active bank is refused and
-       writes nothing, a shadow repair lands at the flip) and ``trie`` (a
+       writes nothing, a shadow repair lands at the flip), ``trie`` (a
        repaired word keeps ``ue`` in the active view and reaches lookups at
        the flip, its mark ends with a later shadow write or SYNC, and a
-       repair of a good active word with new content is refused). No
-       top-level test sends a repair yet
+       repair of a good active word with new content is refused) and
+       ``hash_table`` (an uncorrectable word and a stash entry repaired stay
+       uncorrectable for active lookups and finds through scrub and SYNC,
+       are seen by shadow lookups and the shadow walk, become active at the
+       flip and lose their mark at the next SYNC; a good word, a misplaced
+       key and a key stored elsewhere are refused), and ``top_repair``
+       (trie, label and ACL words repaired under traffic, active repairs
+       refused, active lookups safe until the checked flip, no safe
+       decision after it)
    * - L4
      - The checksums left out the trie's packed entries. A wrong child
        pointer or result index in the shadow passed the walk and
@@ -239,7 +252,9 @@ planned name is the one used in ``verification.rst``.
      - Writes to shadow state wait until DRAIN ends and take their shadow
        view when they are performed.
      - ``cex_drain_hold`` (default action written two cycles after the
-       flip, against a test lookup dispatched at ``b - 16``)
+       flip, against a test lookup dispatched at ``b - 16``) and
+       ``top_cuckoo_flip`` (an insert written two cycles after the flip is
+       answered after DRAIN and lands in the new shadow view)
    * - E4
      - DRAIN one cycle shorter than the last old-epoch read. A held write
        landed in the cycle of that read.
@@ -252,8 +267,13 @@ planned name is the one used in ``verification.rst``.
      - A kick path executed from the new key's end overwrote each victim
        before it had moved, so a lookup of that key missed.
      - high
-     - The path is executed from its free end backward.
-     - unit test ``hash_cuckoo`` (lookups checked during every move)
+     - The path is executed from its free end backward, and each move
+       writes the new place before it frees the old one.
+     - unit test ``hash_cuckoo`` (lookups of the moved key in every state
+       of a move, two copies seen between its two writes), ``top_cuckoo_flip``
+       (a two-kick chain through entries of both views while traffic looks
+       them up); ``make model`` with ``ExecuteForward`` or
+       ``ClearBeforeWrite``
    * - H3
      - A scrub read a bucket, an insert wrote it, and the scrub's write-back
        restored the old word, so the inserted entry was lost.

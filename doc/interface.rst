@@ -250,10 +250,12 @@ or by the open-header timeout. The events are:
        0
 
 A frame end that arrives before its header's result exists is held by the
-port and charged once the result is known, from the cycle after the
-decision is written (``t0 + 53``). The timeout closes a header that
+port and charged once the result is known. Its charge and count leave
+the port two cycles after the decision is written (``t0 + 54``) or later,
+within the window given in `Policers`_. The timeout closes a header that
 completed in cycle ``c`` in cycle ``c + HDR_TIMEOUT``, unless a frame end
-arrives in that cycle or earlier. A frame whose decision is not written
+arrives in that cycle or earlier. A new ``HDR_TIMEOUT`` at or below the age
+of an open header closes it in the cycle the new value applies. A frame whose decision is not written
 before its due cycle overruns, and if its check admitted it, its
 reservation is released at once as by a close. Frame ends that arrive
 before the open cycle are ignored and counted nowhere. The FCS status does
@@ -1415,9 +1417,14 @@ Each table counts its ECC events as follows.
 
 * ACL: scrub alone counts, once per word and pass. A corrected word is
   written back. Lookups and commands count nothing.
-* Hashed tables: every read of a bucket pair (lookup, command or scrub)
-  counts one event of each kind that any of its eight words showed. The
-  stash has no code and counts nothing.
+* Hashed tables: every read of a bucket pair (lookup, command, walk or
+  scrub) also reads the four stash entries, and it counts one event of each
+  kind that any of its eight words or four stash entries showed. Every
+  uncorrectable word that scrub, a walk or a command reads is also reported
+  to the log with its slot index (target 0), one a cycle. Scrub, the
+  checksum walk and SYNC report stash entries with the last bucket of their
+  pass only, the kick engine reports the bucket words of its reads, and
+  lookups report nothing. A poison mark is not an ECC event.
 * Trie: ``ECC_CORR`` counts the words that scrub writes back corrected.
   ``ECC_UNCORR`` counts the uncorrectable words read by scrub and by
   lookups. A word marked by a repair has a good code and is not counted.
@@ -1513,7 +1520,8 @@ the shadow view's bit is taken and the active bit is kept by hardware.
      - [31:0] ``action_t``
      - 4
    * - hashed (1-5)
-     - [127:0] key, [191:128] result, [192] ``v0``, [193] ``v1``
+     - [127:0] key, [191:128] result, [192] ``v0``, [193] ``v1``, [194]
+       and [195] poison bits of view 0 and 1 (read only)
      - key, result
    * - trie, 0 node
      - [255:0] bitmap, [271:256] entry base, [272] ``v0``, [273] ``v1``
@@ -1598,16 +1606,19 @@ Status:
   locked.
 * ``ST_FULL``: an insert found no free slot within 8 kicks. Nothing moves.
 * ``ST_NOT_FOUND``: a delete or find without the key in the view.
-* ``ST_UE``: the command read an uncorrectable word it needed. Nothing
-  changes. A ``TBL_READ`` of an uncorrectable word, and a trie
+* ``ST_UE``: the command read an uncorrectable word it needed (on a hashed
+  table also a word poisoned for the view it works on). Nothing changes. A ``TBL_READ`` of an uncorrectable word, and a trie
   ``TBL_WRITE`` or ``TBL_FILL`` whose range holds one, answer ``ST_UE``.
   ``TBL_INSERT``, ``TBL_DELETE`` and ``TBL_FIND`` answer ``ST_UE`` when the
   key is not in a good word of the view and a word they read was
   uncorrectable.
 
 Hashed tables hold two ways of 4-entry buckets and a 4-entry stash. Each
-bucket entry is one SECDED word. The stash is held in flops without a
-code. Slot
+bucket entry and each stash entry is one SECDED word. A single-bit error is
+corrected on every read and written back by scrub, which writes back the
+stash with every bucket pair. A stash entry with a double-bit error is an
+uncorrectable word like a bucket word, and every lookup and every command
+reads the whole stash. Slot
 ``s`` is way 0 for ``s < 4B``, way 1 for ``4B <= s < 8B`` and the stash for
 ``8B <= s < 8B + 4``, with ``B`` buckets per way and four slots a bucket.
 The bucket of a key in way ``w`` is an H3 hash: index bit ``r`` is the
@@ -1646,11 +1657,12 @@ and holds at most 8 kicks. When the walk from one home bucket fails, it is
 tried once from the other. A search that meets an uncorrectable word in a
 bucket without a free slot ends with ``ST_UE``, because that word could
 belong to the path. A found path is executed from its free end backward.
-Each move writes the entry into its new place and frees the old place in
-one cycle. The two places lie in different ways, which a lookup reads in
-the same cycle, so a lookup finds the entry exactly once before and after
-the move. A moved entry keeps both bits, and every entry stays in a slot
-that its own lookups read. Once a home slot is free, the
+Each move writes the entry into its new place and frees the old place in a
+later cycle. A lookup that reads the RAMs between the two writes finds two
+identical copies of the entry and returns it once, as a hit without
+``ue``. A lookup before or after the move finds it once. A moved entry
+keeps both bits, and every entry stays in a slot that its own lookups
+read. Once a home slot is free, the
 insert is decided again as above. A move that finds a word gone
 uncorrectable since the search stops with ``ST_UE``. The moves already
 made stay, each of them whole, and the key is not inserted.
@@ -1738,6 +1750,45 @@ walk reads the repaired content in the shadow view, the flip makes it
 active, and view ``a`` keeps its mark until the word is rewritten or synced.
 Reset clears every mark.
 
+On a hashed table ``INDEX`` is the slot index of ``TBL_READ`` and the image
+is that of an insert, with the shadow view's bit ([192] or [193]) as the new
+shadow bit. Each word holds one poison bit per view, read back by
+``TBL_READ`` in [194] (view 0) and [195] (view 1). A lookup, a find or a
+checksum walk of a view whose poison bit is set reads the word as
+uncorrectable, and a poison bit alone counts no ECC event. The repair reads
+the slot's bucket, the key's bucket in the other way and the stash, and
+answers as follows (``s`` shadow view, ``a`` active view).
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - answer and action
+   * - correctable and neither poison bit set
+     - ``ST_PROTECT``, nothing changes
+   * - shadow bit 1 in the image and the slot in way ``w`` is not the key's
+       bucket in ``w``, or another good word of the read holds the key in
+       ``s``
+     - ``ST_BAD_INDEX``, nothing changes
+   * - shadow bit 1 in the image and another word of the read uncorrectable
+       or poisoned for ``s``
+     - ``ST_UE``, nothing changes
+   * - uncorrectable
+     - ``ST_OK``; key, result and ``s`` bit from the image, ``a`` bit 0,
+       poisoned for ``a`` and not for ``s``
+   * - correctable with a poison bit set
+     - ``ST_OK``; key, result and ``s`` bit from the image, ``a`` bit and
+       the poison bit of ``a`` kept, the poison bit of ``s`` cleared
+
+Every write of a word by a command clears its poison bit of the shadow view.
+SYNC skips a word poisoned for the active view, as it skips an uncorrectable
+word, and gives a word poisoned for the shadow view the active bit and
+clears that mark. Inserts, deletes and SYNC never clear a poison bit of the
+active view, and moves never take a poisoned word, so the active view's
+decisions change only through an activation. A repaired word in the shadow
+view is covered by the checksum walk like any other entry, so the
+activation that hands it to the active view is checked.
+
 Epoch sequence
 --------------
 
@@ -1755,8 +1806,17 @@ The epoch register names the active view. The other view is the shadow.
    read by the walk, rejects the arm. A walk reads one word in each free
    maintenance cycle of its table. The trie is the longest, with about
    10,800 words in the small build and 43,000 in the large one, and lookups
-   take some of its cycles, so the host should place ``ACT_TIME`` at least
-   100 us (small) or 300 us (large) after the arm. Every walk starts from
+   take some of its cycles. With minimum-size frames on every port, scrub on
+   and host writes running, the longest walk we measured from the accept of
+   ARM to the first read of ARMED was 10,938 cycles (27.3 us) in the small
+   build and 45,018 cycles (112.5 us) in the large one (``make test``, tests
+   ``top_all_ports_act_small`` and ``top_all_ports_act``, three seeds and
+   three arms each). The host must place ``ACT_TIME`` at least 60 us (small)
+   or 250 us (large) after the arm, about twice the measured walk, so a
+   heavier lookup load or a slow poll of ``EPOCH_STATE`` still leaves the arm
+   in time. The lead does not cover a long host command that the arm waits
+   for in HELD, so such a command should be finished before the arm. Every
+   walk starts from
    the beginning of each table. A walk abandoned by a disarm or a late
    reject is stopped, and its completion is dropped, even when a new arm
    has already started the next walk. Only a walk that runs whole within

@@ -38,7 +38,9 @@ these replacements:
 * constants: ``1'b0`` and ``1'b1`` swap.
 
 The table was written before any run. A row leaves it only when its mutant
-does not build or its line is gone, and a later draw only adds rows.
+does not build or its line is gone, and a later draw only adds rows. When
+a file is edited or split, a row follows its statement to its new line or
+file with the same fault.
 
 Judging a run
 -------------
@@ -96,9 +98,10 @@ written before it is read, so no test can kill them. The difference is in
 the reset state, and eqy matches registers one to one and proves the logic
 between them, so it cannot show that the reset value is never seen.
 
-* M14: ``find_view_q`` is read only by ``view_match``, which matters only
-  for a hashed job. A hashed job starts with an accepted command, and the
-  same accept loads ``find_view_q`` from the command.
+* M14: ``find_view_q`` is read only by the match stage and ``view_match``
+  of ``wg_hash_plan``, which matter only for a hashed job. A hashed job
+  starts with an accepted command, and the same accept loads
+  ``find_view_q`` from the command.
 * M29: ``issued_all_q`` is read only in ``SEQ_CHECK``. After reset the
   sequencer passes through ``SEQ_IDLE``, which clears the flag in every
   cycle, and ``SEQ_CHECK`` is entered only from ``SEQ_IDLE``.
@@ -191,15 +194,15 @@ Table
      - killed
    * - M10
      - ``wg_hash_lookup.sv``
-     - 145
+     - 170
      - data
-     - ``res_d.result = RouteResW'((|ram_match4) ? ram_result4 : stash_result4_q);``
-     - ``res_d.result = RouteResW'((|ram_match4) ? stash_result4_q : ram_result4);``
+     - ``res_d.result = RouteResW'((|ram_match4) ? ram_result4 : stash_result4);``
+     - ``res_d.result = RouteResW'((|ram_match4) ? stash_result4 : ram_result4);``
      - ``hash_table``
      - killed
    * - M11
      - ``wg_hash_lookup.sv``
-     - 146
+     - 171
      - control
      - ``if (!res_d.hit) begin``
      - ``if (res_d.hit) begin``
@@ -207,15 +210,15 @@ Table
      - killed
    * - M12
      - ``wg_hash_maint.sv``
-     - 595
+     - 501
      - control
-     - ``end else if (job_q == JOB_HASHED) begin``
-     - ``end else if (job_q != JOB_HASHED) begin``
+     - ``end else if (job_q == JOB_HASHED || job_q == JOB_REPAIR) begin``
+     - ``end else if (job_q != JOB_HASHED || job_q == JOB_REPAIR) begin``
      - ``hash_table``
      - killed
    * - M13
      - ``wg_hash_maint.sv``
-     - 657
+     - 564
      - control
      - ``addr_d   = {NumWays{bucket_q + 1'b1}};``
      - ``addr_d   = {NumWays{bucket_q + 1'b0}};``
@@ -223,18 +226,18 @@ Table
      - killed
    * - M14
      - ``wg_hash_maint.sv``
-     - 688
+     - 596
      - data
      - ``find_view_q <= 1'b0;``
      - ``find_view_q <= 1'b1;``
      - ``hash_table``
      - waived
    * - M15
-     - ``wg_hash_maint.sv``
-     - 742
+     - ``wg_hash_plan.sv``
+     - 95
      - control
-     - ``if (state_q == MNT_MATCH) begin``
-     - ``if (state_q != MNT_MATCH) begin``
+     - ``if (match_i) begin``
+     - ``if (!match_i) begin``
      - ``hash_table``
      - killed
    * - M16
@@ -357,3 +360,83 @@ Table
      - ``if (op_q != OP_SCRUB) begin``
      - ``trie``
      - killed
+   * - M31
+     - ``wg_frame_end.sv``
+     - 208
+     - data
+     - ``age_d = (age_q != '1) ? age_q + 32'd1 : age_q;``
+     - ``age_d = (age_q == '1) ? age_q + 32'd1 : age_q;``
+     - ``frame_end``
+     - not run
+   * - M32
+     - ``wg_frame_end.sv``
+     - 412
+     - control
+     - ``cnt_valid_q <= cnt_req != '0;``
+     - ``cnt_valid_q <= cnt_req == '0;``
+     - ``frame_end``
+     - not run
+   * - M33
+     - ``wg_log_master.sv``
+     - 160
+     - control
+     - ``alloc_ptr_q <= alloc_ptr_q + 1'b1;``
+     - ``alloc_ptr_q <= alloc_ptr_q + 1'b0;``
+     - ``log_master``
+     - not run
+   * - M34
+     - ``wg_log_rec.sv``
+     - 154
+     - control
+     - ``if (src_load[FirstUe+t]) begin``
+     - ``if (src_load[FirstUe-t]) begin``
+     - ``log_rec``
+     - not run
+   * - M35
+     - ``wg_policer.sv``
+     - 260
+     - data
+     - ``assign st_wdata = init_we ? init_wdata : pipe_wdata;``
+     - ``assign st_wdata = init_we ? pipe_wdata : init_wdata;``
+     - ``policer``
+     - not run
+   * - M36
+     - ``wg_policer.sv``
+     - 375
+     - data
+     - ``ecc_uncorr_o <= pipe_uncorr || maint_uncorr;``
+     - ``ecc_uncorr_o <= pipe_uncorr && maint_uncorr;``
+     - ``policer``
+     - not run
+   * - M37
+     - ``wg_policer_maint.sv``
+     - 250
+     - control
+     - ``end else if (cmd_q.op == TBL_REPAIR) begin``
+     - ``end else if (cmd_q.op != TBL_REPAIR) begin``
+     - ``policer``
+     - not run
+   * - M38
+     - ``wg_policer_maint.sv``
+     - 445
+     - control
+     - ``assign host_valid_o = state_q == SEQ_STATE;``
+     - ``assign host_valid_o = state_q != SEQ_STATE;``
+     - ``policer``
+     - not run
+   * - M39
+     - ``wg_policer_maint.sv``
+     - 458
+     - data
+     - ``walk_drop_q <= 1'b0;``
+     - ``walk_drop_q <= 1'b1;``
+     - ``policer``
+     - not run
+   * - M40
+     - ``wg_policer_pipe.sv``
+     - 279
+     - data
+     - ``assign burst_wide = {{(SumW - BurstW) {1'b0}}, burst_q[Apply]};``
+     - ``assign burst_wide = {{(SumW - BurstW) {1'b1}}, burst_q[Apply]};``
+     - ``policer``
+     - not run

@@ -7,7 +7,8 @@ module wg_hash_maint #(
     parameter  int unsigned BucketEntries = 4,
     parameter  int unsigned StashEntries  = 4,
     localparam int unsigned IndexW        = $clog2(Buckets),
-    localparam int unsigned EntryW        = KeyW + ResW + 2
+    localparam int unsigned EntryW        = KeyW + ResW + 4,
+    localparam int unsigned StashCodeW    = wg_secded_pkg::secded_code_bits(EntryW)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,19 +33,27 @@ module wg_hash_maint #(
     input  logic [NumWays-1:0][BucketEntries-1:0]             ram_double_i,
     input  logic [NumWays-1:0][BucketEntries-1:0][EntryW-1:0] ram_rdata_i,
 
-    output logic [StashEntries-1:0][EntryW-1:0] stash_o,
+    // Stash code words, and the stash's ECC flags of a maintenance read
+    output logic [StashEntries-1:0][StashCodeW-1:0] stash_o,
+    output logic                                    stash_single_o,
+    output logic                                    stash_double_o,
 
     // Checksum walk of the shadow view
     input  logic                    walk_start_i,
     output logic                    walk_done_o,
     output logic [wg_pkg::CrcW-1:0] walk_crc_o,
-    output logic                    walk_ue_o
+    output logic                    walk_ue_o,
+
+    // Uncorrectable words found by scrub, a walk or a command
+    output logic            ue_evt_valid_o,
+    output wg_pkg::ue_loc_t ue_evt_o
 );
 
   import wg_pkg::*;
   `include "wg_assert.svh"
 
   typedef struct packed {
+    logic [1:0] poison;  // lookups of a view whose bit is set read the word as uncorrectable
     logic [1:0] view;
     logic [ResW-1:0] result;
     logic [KeyW-1:0] key;
@@ -59,7 +68,6 @@ module wg_hash_maint #(
   localparam int unsigned EntrySelW = $clog2(BucketEntries);
   localparam int unsigned StashW = $clog2(StashEntries);
   localparam int unsigned WaitW = $clog2(EccLat + 1);
-  localparam int unsigned CountW = $clog2(BucketEntries + 1);
   localparam int unsigned CmdResultLsb = 128;
   localparam int unsigned CmdView0Bit = 192;
   localparam logic [IndexW-1:0] LastBucket = IndexW'(Buckets - 1);
@@ -88,7 +96,8 @@ module wg_hash_maint #(
     JOB_INDEX  = 3'd1,  // read by slot index
     JOB_SYNC   = 3'd2,
     JOB_SCRUB  = 3'd3,
-    JOB_WALK   = 3'd4
+    JOB_WALK   = 3'd4,
+    JOB_REPAIR = 3'd5
   } job_e;
 
   // STATE
@@ -109,19 +118,16 @@ module wg_hash_maint #(
   logic sync_adding_d;
   logic moved_q;  // insert already made room once
   logic moved_d;
-  logic [StashEntries-1:0][EntryW-1:0] stash_q;
-  logic walk_run_q;  // buckets left
-  logic walk_busy_q;  // started and not done
-  logic walk_stale_q;  // a bucket step of an abandoned walk is still running
-  logic walk_shadow_q;
-  logic walk_ue_q;
-  logic [IndexW-1:0] walk_bucket_q;
 
   // COMMAND
 
   tbl_op_e op_q;
   logic shadow_q;
   logic find_view_q;
+  logic repair_bit_q;  // shadow bit of the repair image
+  logic slot_way_q;  // way of the repaired slot
+  logic slot_stash_q;
+  logic [IndexW-1:0] slot_bucket_q;
   logic [KeyW-1:0] key_q;
   logic [ResW-1:0] result_q;
   logic [CandW-1:0] sel_q;
@@ -133,13 +139,10 @@ module wg_hash_maint #(
 
   entry_t [NumCand-1:0] cand_q;
   logic [NumCand-1:0][1:0] orig_view_q;
-  logic [RamEntries-1:0] single_q;
-  logic [RamEntries-1:0] double_q;
-  logic [NumCand-1:0] key_eq_q;
-  logic [NumCand-1:0] result_eq_q;
-  logic [NumCand-1:0] free_q;
+  logic [NumCand-1:0][1:0] orig_poison_q;
+  logic [NumCand-1:0] single_q;
+  logic [NumCand-1:0] double_q;
   logic [NumCand-1:0] write_q;
-  logic [NumCand-1:0] word_good;  // stash flops carry no code
 
   // PLAN
 
@@ -153,16 +156,47 @@ module wg_hash_maint #(
   // HANDSHAKE
 
   logic accept;
+  logic grant;  // RAM cycles left to maintenance, none while reports are out
+  logic ue_busy;
   logic write_grant;
   logic capture;
   logic last_bucket;
 
   assign accept = cmd_valid_i && cmd_ready_o;
+  assign grant = grant_i && !ue_busy;
   assign cmd_ready_o = (state_q == MNT_IDLE) && init_done_q;
-  assign write_grant = (state_q == MNT_WRITE) && grant_i;
+  assign write_grant = (state_q == MNT_WRITE) && grant;
   assign capture = (state_q == MNT_WAIT) && (wait_q == '0);
   assign last_bucket = bucket_q == LastBucket;
-  assign word_good = {{StashEntries{1'b1}}, ~double_q};
+
+  // STASH
+  // Each stash entry is stored with its SECDED check bits, decoded on every
+  // read and encoded again on every write.
+
+  entry_t [StashEntries-1:0] stash_data;
+  logic   [StashEntries-1:0] stash_single;
+  logic   [StashEntries-1:0] stash_double;
+  logic   [StashEntries-1:0] stash_we;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < StashEntries; slot++) begin
+      stash_we[slot] = write_grant && write_q[RamEntries+slot];
+    end
+  end
+
+  wg_hash_stash #(
+      .EntryW      (EntryW),
+      .StashEntries(StashEntries)
+  ) u_stash (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .we_i    (stash_we),
+      .wdata_i (cand_q[NumCand-1:RamEntries]),
+      .code_o  (stash_o),
+      .data_o  (stash_data),
+      .single_o(stash_single),
+      .double_o(stash_double)
+  );
 
   // KICK PATHS
   // An insert that finds its buckets and the stash full hands over to the
@@ -176,6 +210,8 @@ module wg_hash_maint #(
   logic cuckoo_we;
   logic [NumWays-1:0][BucketEntries-1:0] cuckoo_entry_we;
   logic [NumWays-1:0][IndexW-1:0] cuckoo_addr;
+  logic cuckoo_read_done;
+  logic [NumWays-1:0][IndexW-1:0] cuckoo_read_addr;
   logic [NumWays-1:0][BucketEntries-1:0][EntryW-1:0] cuckoo_wdata;
 
   assign cuckoo_start = (state_q == MNT_DECIDE) && (plan_status == ST_FULL) && !moved_q;
@@ -193,11 +229,13 @@ module wg_hash_maint #(
       .home_i        (addr_q),
       .done_o        (cuckoo_done),
       .status_o      (cuckoo_status),
-      .grant_i       (grant_i),
+      .grant_i       (grant),
       .ram_req_o     (cuckoo_req),
       .ram_we_o      (cuckoo_we),
       .ram_entry_we_o(cuckoo_entry_we),
       .ram_addr_o    (cuckoo_addr),
+      .read_done_o   (cuckoo_read_done),
+      .read_addr_o   (cuckoo_read_addr),
       .ram_wdata_o   (cuckoo_wdata),
       .ram_double_i  (ram_double_i),
       .ram_rdata_i   (ram_rdata_i)
@@ -225,282 +263,139 @@ module wg_hash_maint #(
   logic [IndexW-1:0] index_bucket;
   logic [CandW-1:0] index_cand;
   logic [StashW-1:0] index_stash_slot;
-  entry_t index_stash_entry;
 
   assign cmd_index = cmd_i.index;
   assign index_bad = cmd_index >= CmdIndexW'(TotalSlots);
   assign index_stash = cmd_index >= CmdIndexW'(RamSlots);
   assign index_bucket = cmd_index[EntrySelW+:IndexW];
   assign index_stash_slot = cmd_index[StashW-1:0];
-  assign index_cand = CandW'({cmd_index[EntrySelW+IndexW], cmd_index[EntrySelW-1:0]});
-  assign index_stash_entry = entry_t'(stash_q[index_stash_slot]);
-
-  function automatic logic [CmdDataW-1:0] entry_data(entry_t entry);
-    logic [CmdDataW-1:0] data;
-    data = '0;
-    data[KeyW-1:0] = entry.key;
-    data[CmdResultLsb+:ResW] = entry.result;
-    data[CmdView0Bit+:2] = entry.view;
-    return data;
-  endfunction
+  assign index_cand = index_stash ? CandW'(RamEntries + int'(index_stash_slot)) :
+      CandW'({cmd_index[EntrySelW+IndexW], cmd_index[EntrySelW-1:0]});
 
   // DECISION
-  // Every change of one command lands in a single write cycle on both ways and
-  // the stash, so a lookup never sees a key twice or half moved.
 
-  logic [NumCand-1:0] shadow_match;
-  logic [NumCand-1:0] active_same;
-  logic [NumCand-1:0] view_match;
-  logic [CandW-1:0] shadow_index;
-  logic [CandW-1:0] active_index;
-  logic [CandW-1:0] view_index;
-  logic [CandW-1:0] free_index;
-  logic free_found;
-  logic any_ue;
-  logic [CountW-1:0] free_count0;
-  logic [CountW-1:0] free_count1;
+  wg_hash_plan #(
+      .KeyW         (KeyW),
+      .ResW         (ResW),
+      .Buckets      (Buckets),
+      .NumWays      (NumWays),
+      .BucketEntries(BucketEntries),
+      .StashEntries (StashEntries)
+  ) u_plan (
+      .clk_i        (clk_i),
+      .match_i      (state_q == MNT_MATCH),
+      .hashed_i     (job_q == JOB_HASHED),
+      .index_i      (job_q == JOB_INDEX),
+      .repair_i     (job_q == JOB_REPAIR),
+      .sync_i       (job_q == JOB_SYNC),
+      .walk_i       (job_q == JOB_WALK),
+      .op_i         (op_q),
+      .shadow_i     (shadow_q),
+      .find_view_i  (find_view_q),
+      .key_i        (key_q),
+      .result_i     (result_q),
+      .sel_i        (sel_q),
+      .repair_bit_i (repair_bit_q),
+      .slot_way_i   (slot_way_q),
+      .slot_stash_i (slot_stash_q),
+      .slot_bucket_i(slot_bucket_q),
+      .hash_index_i (hash_index),
+      .last_bucket_i(last_bucket),
+      .sync_adding_i(sync_adding_q),
+      .cand_i       (cand_q),
+      .single_i     (single_q),
+      .double_i     (double_q),
+      .plan_cand_o  (plan_cand),
+      .plan_write_o (plan_write),
+      .plan_status_o(plan_status),
+      .plan_data_o  (plan_data)
+  );
 
-  function automatic logic [CandW-1:0] first_set(logic [NumCand-1:0] vector);
-    logic [CandW-1:0] index;
-    index = '0;
-    for (int unsigned cand = NumCand; cand > 0; cand--) begin
-      if (vector[cand-1]) begin
-        index = CandW'(cand - 1);
+  // CHECKSUM WALK
+
+  logic walk_run;
+  logic [IndexW-1:0] walk_bucket;
+  logic walk_last_bucket;
+  logic walk_feed_done;
+
+  wg_hash_walk #(
+      .KeyW         (KeyW),
+      .ResW         (ResW),
+      .Buckets      (Buckets),
+      .NumWays      (NumWays),
+      .BucketEntries(BucketEntries),
+      .StashEntries (StashEntries)
+  ) u_walk (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .epoch_i      (epoch_i),
+      .walk_start_i (walk_start_i),
+      .walk_done_o  (walk_done_o),
+      .walk_crc_o   (walk_crc_o),
+      .walk_ue_o    (walk_ue_o),
+      .step_busy_i  ((job_q == JOB_WALK) && (state_q != MNT_IDLE)),
+      .step_decide_i((job_q == JOB_WALK) && (state_q == MNT_DECIDE)),
+      .step_feed_i  (state_q == MNT_FEED),
+      .step_next_i  ((job_q == JOB_WALK) && (state_q == MNT_NEXT)),
+      .run_o        (walk_run),
+      .bucket_o     (walk_bucket),
+      .last_bucket_o(walk_last_bucket),
+      .feed_done_o  (walk_feed_done),
+      .cand_i       (cand_q),
+      .double_i     (double_q)
+  );
+
+  // UE REPORT
+  // No RAM cycle is granted while a read's reports are out, and the
+  // sequencer waits in MNT_NEXT until they are, so each report names the
+  // buckets of its own read. Scrub, walks and SYNC report the stash with
+  // their last bucket. An insert that hands over to the kick engine reports
+  // the words of its first read with its second read.
+
+  logic stash_turn;
+  logic report_load;
+  logic [NumCand-1:0] report_double;
+  logic [NumWays-1:0][IndexW-1:0] report_addr;
+
+  // The kick engine's reads report their bucket words, never the stash
+  always_comb begin
+    report_load   = ((state_q == MNT_DECIDE) && !cuckoo_start) || cuckoo_read_done;
+    report_double = double_q;
+    report_addr   = addr_q;
+    if (cuckoo_read_done) begin
+      report_double = '0;
+      report_addr   = cuckoo_read_addr;
+      for (int unsigned way = 0; way < NumWays; way++) begin
+        report_double[way*BucketEntries+:BucketEntries] = ram_double_i[way];
       end
     end
-    return index;
-  endfunction
-
-  always_comb begin
-    for (int unsigned cand = 0; cand < NumCand; cand++) begin
-      shadow_match[cand] = key_eq_q[cand] && cand_q[cand].view[shadow_q];
-      active_same[cand] = key_eq_q[cand] && result_eq_q[cand] && cand_q[cand].view[!shadow_q] &&
-          !cand_q[cand].view[shadow_q];
-      view_match[cand] = key_eq_q[cand] && cand_q[cand].view[find_view_q];
-    end
-    shadow_index = first_set(shadow_match);
-    active_index = first_set(active_same);
-    view_index = first_set(view_match);
-    any_ue = |double_q;
-  end
-
-  // Free slot in the emptier bucket, then in the stash
-  always_comb begin
-    logic [NumCand-1:0] free_pick;
-    free_count0 = '0;
-    free_count1 = '0;
-    for (int unsigned slot = 0; slot < BucketEntries; slot++) begin
-      free_count0 += CountW'(free_q[slot]);
-      free_count1 += CountW'(free_q[BucketEntries+slot]);
-    end
-    free_pick = free_q;
-    if (free_count1 > free_count0) begin
-      free_pick[BucketEntries-1:0] = '0;
-    end else if (free_count0 != '0) begin
-      free_pick[NumCand-1:BucketEntries] = '0;
-    end
-    free_found = |free_q;
-    free_index = first_set(free_pick);
   end
 
   always_comb begin
-    entry_t fresh;
-    plan_cand = cand_q;
-    plan_write = '0;
-    plan_status = ST_OK;
-    plan_data = '0;
-    fresh.key = key_q;
-    fresh.result = result_q;
-    fresh.view = '0;
-    fresh.view[shadow_q] = 1'b1;
-
     case (job_q)
-      JOB_HASHED: begin
-        case (op_q)
-          TBL_INSERT: begin
-            if (|shadow_match) begin
-              if (result_eq_q[shadow_index]) begin
-                plan_status = ST_OK;
-              end else if (cand_q[shadow_index].view[!shadow_q]) begin
-                // Split: the active entry keeps its result, the shadow gets its own
-                if (free_found) begin
-                  plan_cand[shadow_index].view[shadow_q] = 1'b0;
-                  plan_cand[free_index] = fresh;
-                  plan_write[shadow_index] = 1'b1;
-                  plan_write[free_index] = 1'b1;
-                end else begin
-                  plan_status = ST_FULL;
-                end
-              end else if (|active_same) begin
-                // Merge into the active entry that already holds this result
-                plan_cand[shadow_index].view = '0;
-                plan_cand[active_index].view[shadow_q] = 1'b1;
-                plan_write[shadow_index] = 1'b1;
-                plan_write[active_index] = 1'b1;
-              end else begin
-                plan_cand[shadow_index].result = result_q;
-                plan_write[shadow_index] = 1'b1;
-              end
-            end else if (any_ue) begin
-              plan_status = ST_UE;
-            end else if (|active_same) begin
-              plan_cand[active_index].view[shadow_q] = 1'b1;
-              plan_write[active_index] = 1'b1;
-            end else if (free_found) begin
-              plan_cand[free_index]  = fresh;
-              plan_write[free_index] = 1'b1;
-            end else begin
-              plan_status = ST_FULL;
-            end
-          end
-
-          TBL_DELETE: begin
-            if (|shadow_match) begin
-              plan_cand[shadow_index].view[shadow_q] = 1'b0;
-              plan_write[shadow_index] = 1'b1;
-            end else if (any_ue) begin
-              plan_status = ST_UE;
-            end else begin
-              plan_status = ST_NOT_FOUND;
-            end
-          end
-
-          default: begin
-            if (|view_match) begin
-              plan_data = entry_data(cand_q[view_index]);
-              plan_data[CmdView0Bit+:2] = '0;
-            end else if (any_ue) begin
-              plan_status = ST_UE;
-            end else begin
-              plan_status = ST_NOT_FOUND;
-            end
-          end
-        endcase
-      end
-
-      JOB_INDEX: begin
-        if (double_q[sel_q[$clog2(RamEntries)-1:0]]) begin
-          plan_status = ST_UE;
-        end else begin
-          plan_data = entry_data(cand_q[sel_q]);
-        end
-      end
-
-      // Sync takes two walks, first freeing shadow-only entries and then
-      // adding active ones, so a shadow lookup never meets one key twice.
-      // Uncorrectable words are skipped, so they are never encoded afresh.
-      JOB_SYNC: begin
-        for (int unsigned cand = 0; cand < NumCand; cand++) begin
-          logic in_walk;
-          logic active;
-          logic shadow;
-          in_walk = word_good[cand] && ((cand < RamEntries) || last_bucket);
-          active  = cand_q[cand].view[!shadow_q];
-          shadow  = cand_q[cand].view[shadow_q];
-          if (in_walk && (sync_adding_q ? (active && !shadow) : (shadow && !active))) begin
-            plan_cand[cand].view[shadow_q] = sync_adding_q;
-            plan_write[cand] = 1'b1;
-          end
-        end
-      end
-
-      JOB_WALK: ;
-
-      default: begin
-        plan_write[RamEntries-1:0] = single_q & ~double_q;
-      end
+      JOB_SCRUB: stash_turn = scrub_q == LastBucket;
+      JOB_WALK:  stash_turn = walk_last_bucket;
+      JOB_SYNC:  stash_turn = last_bucket;
+      default:   stash_turn = 1'b1;
     endcase
   end
 
-  // CHECKSUM WALK
-  // One bucket pair per step, the stash with the last one. Every good word in the shadow view
-  // is fed as its key bytes and then its result bytes, one entry a cycle.
-
-  localparam int unsigned KeyBytes = (KeyW + 7) / 8;
-  localparam int unsigned ResBytes = (ResW + 7) / 8;
-  localparam int unsigned ItemBytes = KeyBytes + ResBytes;
-
-  logic [NumCand-1:0] walk_members;
-  logic [NumCand-1:0] walk_mask_q;
-  logic [CandW-1:0] walk_pick;
-  logic walk_feed;
-  logic walk_last_bucket;
-  logic walk_crc_busy;
-  logic [8*ItemBytes-1:0] walk_item;
-
-  assign walk_last_bucket = walk_bucket_q == LastBucket;
-  assign walk_pick = first_set(walk_mask_q);
-  assign walk_feed = (state_q == MNT_FEED) && (|walk_mask_q) && !walk_stale_q && !walk_start_i;
-
-  always_comb begin
-    for (int unsigned cand = 0; cand < NumCand; cand++) begin
-      walk_members[cand] = word_good[cand] && ((cand < RamEntries) || walk_last_bucket) &&
-          cand_q[cand].view[walk_shadow_q];
-    end
-    walk_item = '0;
-    walk_item[8*KeyBytes-1:0] = (8 * KeyBytes)'(cand_q[walk_pick].key);
-    walk_item[8*KeyBytes+:8*ResBytes] = (8 * ResBytes)'(cand_q[walk_pick].result);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_run_q <= 1'b0;
-      walk_busy_q <= 1'b0;
-      walk_stale_q <= 1'b0;
-      walk_shadow_q <= 1'b0;
-      walk_ue_q <= 1'b0;
-      walk_bucket_q <= '0;
-      walk_mask_q <= '0;
-    end else if (walk_start_i) begin
-      walk_run_q <= 1'b1;
-      walk_busy_q <= 1'b1;
-      walk_stale_q <= (job_q == JOB_WALK) && (state_q != MNT_IDLE);
-      walk_shadow_q <= !epoch_i;
-      walk_ue_q <= 1'b0;
-      walk_bucket_q <= '0;
-      walk_mask_q <= '0;
-    end else begin
-      if (state_q == MNT_DECIDE && job_q == JOB_WALK) begin
-        walk_mask_q <= walk_members;
-        if (any_ue && !walk_stale_q) begin
-          walk_ue_q <= 1'b1;
-        end
-      end else if (walk_feed) begin
-        walk_mask_q[walk_pick] <= 1'b0;
-      end
-      if (state_q == MNT_NEXT && job_q == JOB_WALK) begin
-        walk_stale_q <= 1'b0;
-        if (!walk_stale_q) begin
-          walk_bucket_q <= walk_bucket_q + 1'b1;
-          if (walk_last_bucket) begin
-            walk_run_q <= 1'b0;
-          end
-        end
-      end
-      if (walk_busy_q && !walk_run_q && !walk_crc_busy) begin
-        walk_busy_q <= 1'b0;
-      end
-    end
-  end
-
-  wg_crc_walk #(
-      .MaxBytes  (ItemBytes),
-      .NumLengths(1),
-      .Lengths   (8'(ItemBytes)),
-      .Sum       (1'b1)
-  ) u_walk_crc (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .clear_i (walk_start_i),
-      .valid_i (walk_feed),
-      .length_i(1'b0),
-      .data_i  (walk_item),
-      .busy_o  (walk_crc_busy),
-      .crc_o   (walk_crc_o)
+  wg_hash_report #(
+      .Buckets      (Buckets),
+      .NumWays      (NumWays),
+      .BucketEntries(BucketEntries),
+      .StashEntries (StashEntries)
+  ) u_report (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .load_i        (report_load),
+      .stash_turn_i  (stash_turn && !cuckoo_read_done),
+      .double_i      (report_double),
+      .addr_i        (report_addr),
+      .busy_o        (ue_busy),
+      .ue_evt_valid_o(ue_evt_valid_o),
+      .ue_evt_o      (ue_evt_o)
   );
-
-  assign walk_done_o = !walk_busy_q;
-  assign walk_ue_o   = walk_ue_q;
 
   // SEQUENCE
 
@@ -518,7 +413,7 @@ module wg_hash_maint #(
 
     case (state_q)
       MNT_INIT: begin
-        if (grant_i) begin
+        if (grant) begin
           bucket_d = bucket_q + 1'b1;
           if (last_bucket) begin
             init_done_d = 1'b1;
@@ -543,11 +438,17 @@ module wg_hash_maint #(
               if (index_bad) begin
                 rsp_d.status = ST_BAD_INDEX;
                 state_d = MNT_RESPOND;
-              end else if (index_stash) begin
-                rsp_d.data = entry_data(index_stash_entry);
-                state_d = MNT_RESPOND;
               end else begin
                 state_d = MNT_READ;
+              end
+            end
+            TBL_REPAIR: begin
+              job_d = JOB_REPAIR;
+              if (index_bad) begin
+                rsp_d.status = ST_BAD_INDEX;
+                state_d = MNT_RESPOND;
+              end else begin
+                state_d = MNT_HASH;
               end
             end
             TBL_SYNC: begin
@@ -560,15 +461,15 @@ module wg_hash_maint #(
             TBL_NOP: begin
               state_d = MNT_RESPOND;
             end
-            // Index writes and repair do not exist in a hashed table
+            // Index writes do not exist in a hashed table
             default: begin
               rsp_d.status = ST_BAD_INDEX;
               state_d = MNT_RESPOND;
             end
           endcase
-        end else if (walk_run_q && !walk_start_i) begin
+        end else if (walk_run && !walk_start_i) begin
           job_d   = JOB_WALK;
-          addr_d  = {NumWays{walk_bucket_q}};
+          addr_d  = {NumWays{walk_bucket}};
           state_d = MNT_READ;
         end else if (scrub_en_i) begin
           job_d   = JOB_SCRUB;
@@ -577,13 +478,18 @@ module wg_hash_maint #(
         end
       end
 
+      // A repair reads the repaired slot's bucket and the key's bucket in the
+      // other way, both of the key's buckets for a stash slot
       MNT_HASH: begin
-        addr_d  = hash_index;
+        addr_d = hash_index;
+        if (job_q == JOB_REPAIR && !slot_stash_q) begin
+          addr_d[slot_way_q] = slot_bucket_q;
+        end
         state_d = MNT_READ;
       end
 
       MNT_READ: begin
-        if (grant_i) begin
+        if (grant) begin
           wait_d  = WaitW'(EccLat - 1);
           state_d = MNT_WAIT;
         end
@@ -592,7 +498,7 @@ module wg_hash_maint #(
       MNT_WAIT: begin
         if (wait_q != '0) begin
           wait_d = wait_q - 1'b1;
-        end else if (job_q == JOB_HASHED) begin
+        end else if (job_q == JOB_HASHED || job_q == JOB_REPAIR) begin
           state_d = MNT_MATCH;
         end else begin
           state_d = MNT_DECIDE;
@@ -624,44 +530,46 @@ module wg_hash_maint #(
       end
 
       MNT_WRITE: begin
-        if (grant_i) begin
+        if (grant) begin
           state_d = MNT_NEXT;
         end
       end
 
       MNT_FEED: begin
-        if (walk_mask_q == '0 || walk_stale_q ||
-            (walk_feed && walk_mask_q == (NumCand'(1) << walk_pick))) begin
+        if (walk_feed_done) begin
           state_d = MNT_NEXT;
         end
       end
 
+      // Waits while uncorrectable words are reported
       MNT_NEXT: begin
-        case (job_q)
-          JOB_SCRUB, JOB_WALK: begin
-            if (job_q == JOB_SCRUB) begin
-              scrub_d = scrub_q + 1'b1;
+        if (!ue_busy) begin
+          case (job_q)
+            JOB_SCRUB, JOB_WALK: begin
+              if (job_q == JOB_SCRUB) begin
+                scrub_d = scrub_q + 1'b1;
+              end
+              state_d = MNT_IDLE;
             end
-            state_d = MNT_IDLE;
-          end
-          JOB_SYNC: begin
-            if (last_bucket && sync_adding_q) begin
+            JOB_SYNC: begin
+              if (last_bucket && sync_adding_q) begin
+                state_d = MNT_RESPOND;
+              end else if (last_bucket) begin
+                sync_adding_d = 1'b1;
+                bucket_d = '0;
+                addr_d = '0;
+                state_d = MNT_READ;
+              end else begin
+                bucket_d = bucket_q + 1'b1;
+                addr_d   = {NumWays{bucket_q + 1'b1}};
+                state_d  = MNT_READ;
+              end
+            end
+            default: begin
               state_d = MNT_RESPOND;
-            end else if (last_bucket) begin
-              sync_adding_d = 1'b1;
-              bucket_d = '0;
-              addr_d = '0;
-              state_d = MNT_READ;
-            end else begin
-              bucket_d = bucket_q + 1'b1;
-              addr_d   = {NumWays{bucket_q + 1'b1}};
-              state_d  = MNT_READ;
             end
-          end
-          default: begin
-            state_d = MNT_RESPOND;
-          end
-        endcase
+          endcase
+        end
       end
 
       default: begin
@@ -686,8 +594,11 @@ module wg_hash_maint #(
       op_q <= TBL_NOP;
       shadow_q <= 1'b0;
       find_view_q <= 1'b0;
+      repair_bit_q <= 1'b0;
+      slot_way_q <= 1'b0;
+      slot_stash_q <= 1'b0;
+      slot_bucket_q <= '0;
       sel_q <= '0;
-      stash_q <= '0;
     end else begin
       state_q <= state_d;
       job_q <= job_d;
@@ -704,16 +615,13 @@ module wg_hash_maint #(
         shadow_q <= !epoch_i;
         find_view_q <= cmd_i.view;
         sel_q <= index_cand;
+        repair_bit_q <= cmd_i.data[CmdView0Bit+32'(!epoch_i)];
+        slot_way_q <= cmd_index[EntrySelW+IndexW];
+        slot_stash_q <= index_stash;
+        slot_bucket_q <= index_bucket;
       end
       if (state_q == MNT_DECIDE) begin
         write_q <= plan_write;
-      end
-      if (write_grant) begin
-        for (int unsigned slot = 0; slot < StashEntries; slot++) begin
-          if (write_q[RamEntries+slot]) begin
-            stash_q[slot] <= cand_q[RamEntries+slot];
-          end
-        end
       end
     end
   end
@@ -729,21 +637,18 @@ module wg_hash_maint #(
       for (int unsigned way = 0; way < NumWays; way++) begin
         for (int unsigned slot = 0; slot < BucketEntries; slot++) begin
           cand_q[way*BucketEntries+slot] <= entry_t'(ram_rdata_i[way][slot]);
-          orig_view_q[way*BucketEntries+slot] <= ram_rdata_i[way][slot][EntryW-1-:2];
+          orig_view_q[way*BucketEntries+slot] <= ram_rdata_i[way][slot][KeyW+ResW+:2];
+          orig_poison_q[way*BucketEntries+slot] <= ram_rdata_i[way][slot][EntryW-1-:2];
           single_q[way*BucketEntries+slot] <= ram_single_i[way][slot];
           double_q[way*BucketEntries+slot] <= ram_double_i[way][slot];
         end
       end
       for (int unsigned slot = 0; slot < StashEntries; slot++) begin
-        cand_q[RamEntries+slot] <= entry_t'(stash_q[slot]);
-        orig_view_q[RamEntries+slot] <= stash_q[slot][EntryW-1-:2];
-      end
-    end
-    if (state_q == MNT_MATCH) begin
-      for (int unsigned cand = 0; cand < NumCand; cand++) begin
-        key_eq_q[cand] <= word_good[cand] && (cand_q[cand].key == key_q);
-        result_eq_q[cand] <= cand_q[cand].result == result_q;
-        free_q[cand] <= word_good[cand] && (cand_q[cand].view == '0);
+        cand_q[RamEntries+slot] <= stash_data[slot];
+        orig_view_q[RamEntries+slot] <= stash_data[slot].view;
+        orig_poison_q[RamEntries+slot] <= stash_data[slot].poison;
+        single_q[RamEntries+slot] <= stash_single[slot];
+        double_q[RamEntries+slot] <= stash_double[slot];
       end
     end
     if (state_q == MNT_DECIDE) begin
@@ -761,18 +666,18 @@ module wg_hash_maint #(
     ram_wdata_o = '0;
     case (state_q)
       MNT_INIT: begin
-        ram_req_o = {NumWays{grant_i}};
+        ram_req_o = {NumWays{grant}};
         ram_we_o = 1'b1;
         ram_entry_we_o = '1;
         ram_addr_o = {NumWays{bucket_q}};
       end
       MNT_READ: begin
-        ram_req_o = {NumWays{grant_i}};
+        ram_req_o = {NumWays{grant}};
       end
       MNT_WRITE: begin
         ram_we_o = 1'b1;
         for (int unsigned way = 0; way < NumWays; way++) begin
-          ram_req_o[way] = grant_i && (|write_q[way*BucketEntries+:BucketEntries]);
+          ram_req_o[way] = grant && (|write_q[way*BucketEntries+:BucketEntries]);
           for (int unsigned slot = 0; slot < BucketEntries; slot++) begin
             ram_entry_we_o[way][slot] = write_q[way*BucketEntries+slot];
             ram_wdata_o[way][slot] = cand_q[way*BucketEntries+slot];
@@ -796,7 +701,8 @@ module wg_hash_maint #(
   assign rsp_valid_o = state_q == MNT_RESPOND;
   assign rsp_o = rsp_q;
   assign init_done_o = init_done_q;
-  assign stash_o = stash_q;
+  assign stash_single_o = capture && (|stash_single);
+  assign stash_double_o = capture && (|stash_double);
 
   // UNUSED COMMAND FIELDS
 
@@ -824,15 +730,22 @@ module wg_hash_maint #(
   `WG_ASSERT(response_has_command_a, rsp_valid_o |-> cmd_open_q)
   `WG_ASSERT(response_pulse_a, rsp_valid_o |=> !rsp_valid_o)
   `WG_ASSERT(ram_only_on_grant_a, |ram_req_o |-> grant_i)
-  // Host writes and sync leave the active bit of every entry as it was
+  `WG_ASSERT(ue_report_drained_a, state_q inside {MNT_IDLE, MNT_DECIDE} |-> !ue_busy)
+  // Host writes and sync leave the active bit of every entry as it was, or
+  // leave the entry poisoned for the active view
   logic [NumCand-1:0] active_kept;
+  logic [NumCand-1:0] active_mark_kept;
 
   always_comb begin
     for (int unsigned cand = 0; cand < NumCand; cand++) begin
-      active_kept[cand] = !write_q[cand] ||
+      active_kept[cand] = !write_q[cand] || cand_q[cand].poison[!shadow_q] ||
           (cand_q[cand].view[!shadow_q] == orig_view_q[cand][!shadow_q]);
+      active_mark_kept[cand] = !write_q[cand] || !orig_poison_q[cand][!shadow_q] ||
+          cand_q[cand].poison[!shadow_q];
     end
   end
+
+  `WG_ASSERT(active_mark_kept_a, write_grant && (job_q != JOB_SCRUB) |-> &active_mark_kept)
 
   `WG_ASSERT(active_bits_kept_a, write_grant && (job_q != JOB_SCRUB) |-> &active_kept)
   `WG_ASSERT(cuckoo_once_a, cuckoo_start |-> job_q == JOB_HASHED && op_q == TBL_INSERT)

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/hash
 rtl/wg_pkg.sv
 rtl/wg_secded_pkg.sv
 rtl/wg_secded_enc.sv
@@ -12,7 +13,12 @@ rtl/wg_crc_walk.sv
 rtl/wg_hash_func.sv
 rtl/wg_hash_lookup.sv
 rtl/wg_hash_cuckoo.sv
+rtl/wg_hash_stash.sv
+rtl/wg_hash_report.sv
+rtl/wg_hash_plan.sv
+rtl/wg_hash_walk.sv
 rtl/wg_hash_maint.sv
 rtl/wg_hash_table.sv
-dv/unit/hash_table/hash_table_env.sv
+dv/model/wg_ref_pkg.sv
+dv/hash/hash_env.sv
 dv/unit/hash_table/tb_hash_table.sv

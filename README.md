@@ -50,7 +50,9 @@ hand-written SystemVerilog, targeting ASAP7.
 - Two-way cuckoo hash tables with a stash and a membership bit per view:
   MAC+VLAN, IPv4 and IPv6 labels, L2 FDB and CAN route. The 8-kick
   insertion never reuses a slot on its own path and moves entries without a
-  lookup ever missing them.
+  lookup ever missing them, writing each new place before it frees the old
+  one. Stash entries carry SECDED like the bucket words, and a repaired
+  word stays uncorrectable for the active view until a checked flip.
 - ACL scan of 16 ternary rules a cycle over 16 rows, lowest index first,
   SECDED on every row, safe action on an uncorrectable row before the winner.
 - Compressed stride-8 trie for IPv4 and IPv6 (to /64) prefixes, with pools
@@ -73,8 +75,7 @@ hand-written SystemVerilog, targeting ASAP7.
   as 32-byte records to a host ring by a 128-bit AXI4 master with up to four
   writes outstanding, with overflow counting.
 
-The repair of the hashed tables is not built yet. These and other open points
-are listed in
+These and other open points are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
