@@ -14,6 +14,8 @@ package wg_tb_pkg;
   localparam int unsigned ScenOverrun = 6;
   localparam int unsigned ScenHost = 7;
   localparam int unsigned ScenEcc = 8;
+  localparam int unsigned ScenLog = 20;
+  localparam int unsigned ScenIrq = 21;
 
   // FRAMES
 

@@ -314,6 +314,7 @@ module wg_top_harness
     if (busy >= ReleaseDepth) begin
       lost_headers++;
       lost_expected[port]++;
+      log_lost(port);
       return;
     end
     item = new();
@@ -395,6 +396,7 @@ module wg_top_harness
     end else begin
       predicted = item.predicted;
     end
+    log_decision(port, item, predicted, item.dropped || item.late);
     if (got.rule_hit) hits++;
     if (got !== predicted) begin
       fail($sformatf(
@@ -471,6 +473,7 @@ module wg_top_harness
     aligned = 0;
     time_known = 0;
     model.boot();
+    log_scoreboard_reset();
   endfunction
 
   // ETHERNET MAC MODELS
@@ -616,19 +619,7 @@ module wg_top_harness
     end
   endfunction
 
-  // MEMORY MODEL
-  // The log ring is disabled in every scenario, so the master must stay idle.
-
-  always @(posedge clk) begin
-    m_awready <= ($urandom_range(3) != 0);
-    m_wready <= ($urandom_range(3) != 0);
-    m_bvalid <= 1'b0;
-    m_bid <= '0;
-    m_bresp <= '0;
-    if (rst_n && (m_awvalid === 1'b1 || m_wvalid === 1'b1)) begin
-      fail("log master writes while LOG_CTRL.ENABLE is 0");
-    end
-  end
+  `include "wg_scen_log.svh"
 
   // MAIN CLOCKED PROCESS
 
@@ -650,7 +641,9 @@ module wg_top_harness
       if (open_cycle < 0) open_cycle = cycle;
       if (can_ready !== '1 || eth_tready !== '1) fail("ports open unevenly");
     end
-    if (rst_n && irq !== '0) fail("interrupt line raised with every cause disabled");
+    if (rst_n && (irq & ~irq_allowed()) !== '0) begin
+      fail($sformatf("interrupt line raised for a disabled cause: %b", irq));
+    end
 
     for (int p = 0; p < NumEth; p++) mac_sample(p);
     for (int k = 0; k < NumCan; k++) can_step(k);
@@ -2114,6 +2107,8 @@ module wg_top_harness
       ScenOverrun: scenario_overrun();
       ScenHost: scenario_host();
       ScenEcc: scenario_ecc();
+      ScenLog: scenario_log();
+      ScenIrq: scenario_irq();
       default: scenario_reset();
     endcase
     report();
