@@ -15,7 +15,6 @@
   localparam bit [15:0] RegLogOvf = 16'h071C;
   localparam bit [1:0] RespDecerr = 2'b11;
   localparam longint LogMatchWait = longint'(Cfg.delay_can) + 4000;
-  localparam longint LogEventSlack = 400;  // cycles an overrun or lost record may wait
 
   // MEMORY MODEL
   // AXI4 slave of the log ring with random backpressure and response latency
@@ -27,9 +26,7 @@
   bit mem_hold_aw = 0;  // take no address
   bit mem_hold_b = 0;  // give no response
   bit mem_error_next = 0;  // answer the next completed write with SLVERR
-  bit mem_stale = 0;  // keep one response through the next reset
   longint mem_issued = 0;
-  longint mem_stale_taken = -1;
   bit [255:0] memory[bit [63:0]];
 
   typedef struct {
@@ -43,7 +40,6 @@
     bit [255:0] data;
     longint due;
     bit [1:0] resp;
-    bit stale;
   } mem_write_t;
 
   mem_addr_t mem_addr_q[$];
@@ -139,20 +135,10 @@
       mem_data_q.delete();
       mem_beat = 0;
       mem_outstanding = 0;
-      if (mem_stale && mem_resp_q.size() > 0) begin
-        // A slave outside the reset keeps offering the response of an abandoned write
-        mem_write_t stale;
-        stale = mem_resp_q[0];
-        stale.stale = 1;
-        mem_resp_q.delete();
-        mem_resp_q.push_back(stale);
-        m_bvalid <= 1'b1;
-        m_bresp  <= stale.resp;
-        mem_stale = 0;
-      end else if (mem_resp_q.size() == 0 || !mem_resp_q[0].stale) begin
-        mem_resp_q.delete();
-        m_bvalid <= 1'b0;
-      end
+
+      // The memory is reset with the block, so writes in flight are forgotten
+      mem_resp_q.delete();
+      m_bvalid <= 1'b0;
       m_awready <= 1'b0;
       m_wready  <= 1'b0;
       m_bid     <= '0;
@@ -186,7 +172,6 @@
         write.data = mem_data_q.pop_front();
         write.due = cycle + 1 + $urandom_range(mem_latency);
         write.resp = mem_error_next ? RespSlverr : RespOkay;
-        write.stale = 0;
         mem_error_next = 0;
         mem_resp_q.push_back(write);
       end
@@ -197,13 +182,9 @@
       if (b_take) begin
         mem_write_t write;
         write = mem_resp_q.pop_front();
-        if (write.stale) begin
-          mem_stale_taken = cycle;
-        end else begin
-          mem_outstanding--;
-          if (write.resp == RespOkay) memory[write.addr] = write.data;
-          log_response(write.addr, write.data, write.resp);
-        end
+        mem_outstanding--;
+        if (write.resp == RespOkay) memory[write.addr] = write.data;
+        log_response(write.addr, write.data, write.resp);
       end
       if (m_bvalid === 1'b1 && !b_take) begin
         // held until bready
@@ -277,7 +258,7 @@
   // 0 no record, 1 a record, 2 either, for a record made in [first, last]
   function automatic int log_window(longint first, longint last);
     foreach (log_enable_cycle[i]) begin
-      if (log_enable_cycle[i] + log_enable_slack[i] >= first &&
+      if (log_enable_slack[i] > 0 && log_enable_cycle[i] + log_enable_slack[i] >= first &&
           log_enable_cycle[i] - log_enable_slack[i] <= last) begin
         return 2;
       end
@@ -285,23 +266,23 @@
     return log_enabled_at(first) ? 1 : 0;
   endfunction
 
-  function automatic void log_expect(log_record_t rec, bit with_key, longint first,
-                                     longint last);
+  // A record exists when ENABLE is 1 in its event cycle, and it carries the time of that cycle
+  function automatic void log_expect(log_record_t rec, bit with_key, longint event_cycle);
     wg_ref_log_pkg::LogExpect item;
-    int state = log_window(first, last);
+    int state = log_window(event_cycle, event_cycle);
     if (state == 0) return;
     item = new();
     item.rec = rec;
     item.with_key = with_key;
-    item.made_first = first;
-    item.made_last = last;
-    item.time_first = time_known ? time_at(first) : 0;
-    item.time_last = time_known ? time_at(last) : 64'hFFFF_FFFF_FFFF_FFFF;
+    item.made_first = event_cycle;
+    item.made_last = event_cycle;
+    item.time_first = time_known ? time_at(event_cycle) : 0;
+    item.time_last = time_known ? time_at(event_cycle) : 64'hFFFF_FFFF_FFFF_FFFF;
     item.maybe = (state == 2);
     log_expected.push_back(item);
   endfunction
 
-  // Record a descriptor makes; called by the scoreboard for every descriptor
+  // Record a descriptor makes, from its event cycle: t0 + 52, or the due cycle of an overrun
   function automatic void log_decision(int port, Pending item, desc_t predicted, bit overrun);
     int unsigned cause = wg_ref_log_pkg::decision_cause(predicted);
     bit epoch = predicted.epoch;
@@ -317,13 +298,13 @@
       action = model.view[epoch].globals.default_action;
     end
     if (!overrun) key = model.acl_key(item.req, epoch);
-    log_expect(wg_ref_log_pkg::decision_record(port, predicted, key, action), !overrun,
-               item.complete, overrun ? cycle + LogEventSlack : cycle);
+    log_expect(wg_ref_log_pkg::decision_record(port, predicted, key, action), 1,
+               overrun ? cycle : item.dispatch + LookupLat);
   endfunction
 
   function automatic void log_lost(int port);
     if (log_enable_cycle.size() == 0) return;
-    log_expect(wg_ref_log_pkg::lost_record(port), 1, cycle, cycle + LogEventSlack);
+    log_expect(wg_ref_log_pkg::lost_record(port), 1, cycle);
   endfunction
 
   // Address check of every write the master issues
@@ -369,7 +350,7 @@
       log_errors_seen++;
       log_enable_cycle.push_back(cycle);
       log_enable_value.push_back(0);
-      log_enable_slack.push_back(LogEventSlack);
+      log_enable_slack.push_back(2);
       log_after_error = ring.outstanding;
       log_error_mode = ring.outstanding > 0;
       return;
@@ -438,6 +419,11 @@
 
   always @(posedge clk) if (log_written.size() > 0 && cycle % 64 == 0) log_match(0);
 
+  // Records of a test that enabled the log, balanced at its end
+  task automatic log_final();
+    if (log_used) log_settle("end of test");
+  endtask
+
   // HOST ACCESS TO THE LOG
 
   task automatic log_ctrl(bit enable);
@@ -447,7 +433,7 @@
     if (resp != RespOkay) fail($sformatf("LOG_CTRL write %0d got response %0d", enable, resp));
     log_enable_cycle.push_back(accept + 1);
     log_enable_value.push_back(enable);
-    log_enable_slack.push_back(2);
+    log_enable_slack.push_back(0);
     if (enable) log_used = 1;
   endtask
 
@@ -458,6 +444,10 @@
     wr(RegLogSize, 32'(size));
     ring.set_size(size);
     ring_content.delete();
+    log_head_cycle.delete();
+    log_head_value.delete();
+    log_head_cycle.push_back(cycle);
+    log_head_value.push_back(0);
   endtask
 
   task automatic log_tail(int tail);
@@ -480,12 +470,13 @@
     bit [31:0] value;
     longint accept;
     int head;
-    int newest;
     rd(RegLogHead, value, accept);
     head = int'(value[15:0]);
-    newest = ring.head;
-    if (head != newest && head != head_at(accept - 1) && head != head_at(accept - 2)) begin
-      fail($sformatf("LOG_HEAD %0d in cycle %0d, model head %0d", head, accept, newest));
+
+    // A response in cycle b moves the head read from b + 1 on
+    if (head != head_at(accept - 1)) begin
+      fail($sformatf("LOG_HEAD %0d in cycle %0d, model head %0d", head, accept, head_at(accept - 1)
+                     ));
       return;
     end
     for (int index = ring.tail; index != head; index = (index + 1) % ring.size) begin
@@ -736,6 +727,23 @@
     phase_end("wrap");
     if (log_matched_wrap < 2) fail($sformatf("ring wrapped %0d times", log_matched_wrap));
 
+    // Overruns and lost headers of port 0 beside the traffic
+    consumer_on = 1;
+    fork
+      consumer();
+    join_none
+    for (int n = 0; n < 4; n++) begin
+      burst(5 + n % 2);
+      run_until(cycle + $urandom_range(300));
+    end
+    consumer_on = 0;
+    while (consumer_busy) @(posedge clk);
+    phase_end("bursts");
+    if (log_cause_count[LOG_OVERRUN] == 0 || log_cause_count[LOG_LOST] == 0) begin
+      fail($sformatf("bursts wrote %0d overrun and %0d lost records", log_cause_count[LOG_OVERRUN],
+                     log_cause_count[LOG_LOST]));
+    end
+
     // Ring full: nobody reads
     run_until(cycle + 6000);
     phase_end("ring full");
@@ -791,7 +799,6 @@
       if (ring.outstanding < int'(wg_ref_log_pkg::LogMaxOutstanding))
         fail($sformatf("only %0d log writes outstanding before the reset", ring.outstanding));
     end
-    mem_stale = 1;
     apply_reset(5 + $urandom_range(10));
     mem_hold_b = 0;
     mac_hold[0] = 1;
@@ -804,10 +811,6 @@
                      open_reset_cycle));
     end
     if (value != 0) fail($sformatf("LOG_STATUS %h in the open cycle", value));
-    if (mem_stale_taken >= 0 && mem_stale_taken < open_reset_cycle) begin
-      fail($sformatf("stale response taken in %0d, before the open cycle %0d", mem_stale_taken,
-                     open_reset_cycle));
-    end
     if (held_accept[0] != open_reset_cycle || held_accept[NumEth] != open_reset_cycle) begin
       fail($sformatf(
            "transfers held through initialization accepted in %0d and %0d, open cycle %0d",
@@ -823,9 +826,6 @@
     expect_reg(RegLogCtrl, 32'hFFFF_FFFF, 0, "LOG_CTRL after reset");
     expect_reg(RegLogStatus, 32'hFFFF_FFFF, 0, "LOG_STATUS after reset");
     expect_reg(RegIrqStatus, 32'h70, 0, "log interrupt status after reset");
-    $display("stale response %s", (mem_stale_taken >= 0) ?
-             $sformatf("taken in cycle %0d, open cycle %0d", mem_stale_taken, open_reset_cycle) :
-             "still offered");
 
     // The log starts over at record 0 of a new ring
     p = log_tables();
@@ -978,14 +978,15 @@
     run_until(cycle + longint'(Cfg.delay_1g) + 400);
     irq_gone(IRQ_DEC_FAULT, "DEC_FAULT");
 
-    // Log causes: a ring of two that fills and drops, then an error response
+    // Log causes from overrun and lost records: a ring of two fills and drops, then an error
     log_setup(random_base(), 2);
     irq_cause(IRQ_LOG_PEND, 1, "LOG_PEND");
     log_ctrl(1);
-    traffic_on = 1;
+    burst(6);
     irq_after(IRQ_LOG_PEND, 1, "LOG_PEND", 20000);
     irq_enable('0);
     irq_cause(IRQ_LOG_OVF, 0, "LOG_OVF");
+    burst(6);
     irq_after(IRQ_LOG_OVF, 0, "LOG_OVF", 20000);
     irq_enable('0);
     drain_traffic();
@@ -995,12 +996,15 @@
     irq_gone(IRQ_LOG_OVF, "LOG_OVF");
     irq_cause(IRQ_LOG_BUSERR, 1, "LOG_BUSERR");
     mem_error_next = 1;
-    traffic_on = 1;
+    burst(6);
     irq_after(IRQ_LOG_BUSERR, 0, "LOG_BUSERR", 20000);
     drain_traffic();
+    expect_reg(RegLogCtrl, 32'h1, 32'h0, "LOG_CTRL.ENABLE after SLVERR");
     log_ctrl(1);
     irq_gone(IRQ_LOG_BUSERR, "LOG_BUSERR");
     log_consume();
+    burst(6);
+    drain_traffic();
     log_settle("error response");
     log_ctrl(0);
     log_consume();

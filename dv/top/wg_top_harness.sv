@@ -2111,6 +2111,7 @@ module wg_top_harness
       ScenIrq: scenario_irq();
       default: scenario_reset();
     endcase
+    log_final();
     report();
     if (errors == 0) $display("TEST PASSED");
     else begin
