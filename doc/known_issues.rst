@@ -32,6 +32,22 @@ Features not built yet
        of a hashed table or the trie stays until the next reset, and an
        insert whose buckets hold one answers ``ST_UE``
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - reason
+   * - ``top_log``
+     - decisions do not reach the log yet, so no deny or safe record is
+       written and the ring-full, FIFO-full and error phases see too few
+       records. ``m_axi_bready_o`` is 1 while the ports are closed
+   * - ``top_irq``
+     - ``m_axi_bready_o`` is 1 while the ports are closed, and a record
+       whose write got SLVERR is not counted in ``LOG_OVF``
+
 Departures from the specification or the requirements
 -----------------------------------------------------
 

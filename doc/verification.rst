@@ -134,7 +134,21 @@ queue-manager model. That model checks the content and cycle of every
 descriptor against the reference model under the epoch active at the
 header's dispatch boundary, and fails on a header without a descriptor. At
 the end, most scenarios read ``KEYQ_OVF``, ``OVERRUN`` and ``LOST`` of every
-port and compare them with the counts the harness expects. ``top_smoke``,
+port and compare them with the counts the harness expects. The memory model
+is an AXI4 slave for the log ring. It takes addresses and data with random
+backpressure, answers after a random latency, can answer SLVERR to a chosen
+write and fails on a protocol fault of the master (a ``valid`` or payload
+changed before ``ready``, a burst other than two 16-byte INCR beats with
+every ``wstrb`` set, ``wlast`` misplaced, more than four writes outstanding,
+activity while the ports are closed). Whenever a scenario enables the log,
+the harness predicts one record per logged decision, overrun and lost header
+from the descriptors it checks, with the time of the event cycle, and
+compares every record answered OKAY with the prediction and its ring slot
+with the model's head. At the end of each phase and of the test it waits
+until the log is idle and requires every predicted record to be written or
+counted in ``LOG_OVF``. Every interrupt line is checked in every cycle
+against the enable register, and every read of ``IRQ_STATUS`` or
+``IRQ_PENDING`` against ``irq_o`` of the same cycle. ``top_smoke``,
 ``walk_top`` and the three counterexample tests below have testbenches of
 their own.
 
@@ -188,6 +202,24 @@ their own.
      - a single-bit error in a label word with scrub off, read by one test
        lookup: the decision keeps the stored label, ``ECC_CORR`` counts
        once and ``ECC_UNCORR`` stays 0
+   * - ``top_log``
+     - small
+     - minimum-size frames on every port with deny-with-log rules and
+       random backpressure; every record's content, time and ring slot;
+       ring wrap with software freeing the ring; overrun and lost records
+       from bursts; ring full and FIFO full with exact ``LOG_OVF``; an
+       error response with ``ENABLE``, ``BUSERR`` and resume; ``ENABLE``
+       cleared and set in mid-traffic; reset with four writes outstanding,
+       then a snoop beat, a CAN record and an AXI4-Lite read taken in the
+       open cycle and the log registers at their reset values
+   * - ``top_irq``
+     - small
+     - each of the ten causes raised by its own source (timer compare, a
+       table read, a flip, a bad checksum, a burst, log records, a full
+       ring, SLVERR, a single-bit and a double-bit flip found by scrub)
+       with only its own line enabled; masked, enabled again, kept against
+       a clear of the other bits, cleared by W1C, and kept set by a clear
+       that meets its level condition (``IRQ_TIMER``, ``IRQ_LOG_PEND``)
    * - ``walk_top``
      - small
      - arms through the host port with two label results swapped, one ACL
@@ -214,9 +246,12 @@ Other cases are checked as follows, or are planned:
   uncorrectable rows before, at and after the winner.
 * ``top_frame_end``, ``top_ecc_rmw`` and ``top_repair`` are planned for the
   design-review findings listed in ``design_review.rst``.
-* ``top_log``, ``top_policer_accuracy``, ``top_policer_shared`` and
-  ``top_policer_rmw`` wait for the log and policer units, which are not
-  built.
+* ``top_policer_accuracy``, ``top_policer_shared`` and
+  ``top_policer_rmw`` wait for the policer unit, which is not built. The
+  other harness scenarios leave the log disabled, so their records are not
+  compared yet; the end-of-test balance applies to them once they enable it.
+* Records of uncorrectable words and of policer exceeds are not predicted
+  yet, because no scenario makes them with the log enabled.
 
 Protocol model counterexamples
 ------------------------------
@@ -319,7 +354,12 @@ yet, so the list below is the plan.
   route table and in the trie; trie fault and invalid root;
 * full key queue, overrun, lost header;
 * orphan frame end, missing frame end, open-header timeout;
-* full log FIFO, full ring, error response;
+* full log FIFO, full ring, error response, a write outstanding at the
+  error, ``ENABLE`` cleared with records queued, ring wrap, a reset with
+  writes outstanding;
+* each record cause, an event that meets a pending event of its port, two
+  ports with an overrun in one cycle;
+* each interrupt cause raised, masked and cleared;
 * W1C against a set, counter clear against an event, read and write of one
   register in one cycle, access in the open cycle, reset in mid-frame;
 * every parse flag, zero, one and two tags, zero to three IPv6 extension
