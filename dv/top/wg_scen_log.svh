@@ -424,6 +424,12 @@
     if (log_used) log_settle("end of test");
   endtask
 
+  // A ring too large to fill, so a scenario that never reads it still loses no record
+  task automatic log_start();
+    log_setup(random_base(), int'(wg_ref_log_pkg::LogMaxSize));
+    log_ctrl(1);
+  endtask
+
   // HOST ACCESS TO THE LOG
 
   task automatic log_ctrl(bit enable);
