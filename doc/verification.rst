@@ -117,6 +117,22 @@ Unit tests
      - arm-walk checksums of the ACL, the IPv4 label table and the trie
        against zlib values from a case file, two walks in a row equal, a
        double error in a shadow trie node reported
+   * - ``log_rec``
+     - ``wg_log_rec``
+     - large, small and formal builds side by side against a cycle model of
+       the log rules: record fields of every cause, event-cycle times,
+       decisions first and the round-robin order of the other sources,
+       events of many ports in one cycle, an event meeting a pending one,
+       a full FIFO, ``ENABLE`` toggling
+   * - ``log_master``
+     - ``wg_log_master``, ``wg_host_log``
+     - against a memory model with random backpressure on AW and W and
+       random response delay: burst form, address and content of every
+       record, the head and tail handshake of software, ring full at
+       ``LOG_SIZE - 1`` records, 16 records kept at a full FIFO, a beat in
+       every cycle of a ready slave, an error response with four writes
+       outstanding (head kept, 4 drops, ``BUSERR``, resume at the head),
+       reset with bursts outstanding, ``LOG_STATUS`` and ``LOG_OVF``
    * - ``fv_calendar``, ``fv_release``, ``fv_epoch_ctrl``, ``fv_acl_scan``
      - proof harnesses in ``formal/``
      - random stimulus within each harness's environment, with the
@@ -249,7 +265,8 @@ Other cases are checked as follows, or are planned:
 * ``top_policer_accuracy``, ``top_policer_shared`` and
   ``top_policer_rmw`` wait for the policer unit, which is not built. The
   other harness scenarios leave the log disabled, so their records are not
-  compared yet; the end-of-test balance applies to them once they enable it.
+  compared yet. The harness parameter ``LogOn`` logs any scenario into a ring
+  that never fills, and the end-of-test balance then applies.
 * Records of uncorrectable words and of policer exceeds are not predicted
   yet, because no scenario makes them with the log enabled.
 
@@ -354,12 +371,14 @@ yet, so the list below is the plan.
   route table and in the trie; trie fault and invalid root;
 * full key queue, overrun, lost header;
 * orphan frame end, missing frame end, open-header timeout;
-* full log FIFO, full ring, error response, a write outstanding at the
-  error, ``ENABLE`` cleared with records queued, ring wrap, a reset with
-  writes outstanding;
-* each record cause, an event that meets a pending event of its port, two
-  ports with an overrun in one cycle;
-* each interrupt cause raised, masked and cleared;
+* full log FIFO, full ring, an error response with several writes
+  outstanding, four writes outstanding, AW and W each stalled (the
+  ``WG_COVER`` points of ``wg_log_master``), ring wrap, ``ENABLE`` cleared
+  with records queued, a reset with writes outstanding;
+* an event meeting a pending event of its source, events of several ports
+  in one cycle (``wg_log_rec``);
+* each record cause written through ``wg_top``;
+* every interrupt cause raised on its own line, masked and cleared;
 * W1C against a set, counter clear against an event, read and write of one
   register in one cycle, access in the open cycle, reset in mid-frame;
 * every parse flag, zero, one and two tags, zero to three IPv6 extension

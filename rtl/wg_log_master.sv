@@ -65,7 +65,9 @@ module wg_log_master
   localparam logic [2:0] BeatSize = 3'd4;  // 16 bytes
 
   // FIFO
+  // A record that meets a full FIFO is dropped, so the push is offered only when there is room.
 
+  logic fifo_room;
   logic fifo_valid;
   logic fifo_pop;
   log_record_t fifo_rec;
@@ -76,14 +78,16 @@ module wg_log_master
   ) u_fifo (
       .clk_i,
       .rst_ni,
-      .push_valid_i(rec_valid_i),
-      .push_ready_o(rec_ready_o),
+      .push_valid_i(rec_valid_i && fifo_room),
+      .push_ready_o(fifo_room),
       .push_data_i (rec_i),
       .pop_valid_o (fifo_valid),
       .pop_ready_i (fifo_pop),
       .pop_data_o  (fifo_rec),
       .level_o     (level_o)
   );
+
+  assign rec_ready_o = fifo_room;
 
   // TAKE AND RING FULL
   // The slot pointer runs ahead of the head by the writes outstanding.
@@ -224,7 +228,7 @@ module wg_log_master
     if (!rst_ni) begin
       drop_q <= '0;
     end else begin
-      drop_q <= {b_fire && discard_q, ring_drop};
+      drop_q <= {b_fire && (discard_q || b_error), ring_drop};
     end
   end
 
@@ -245,7 +249,8 @@ module wg_log_master
   assign m_axi_wlast_o = w_beat_q;
   assign m_axi_wvalid_o = w_count_q != '0;
 
-  assign m_axi_bready_o = 1'b1;
+  // No response is taken while none is owed, which keeps ready low through reset and boot
+  assign m_axi_bready_o = out_q != '0;
 
   // ASSERTIONS
 
