@@ -41,12 +41,12 @@ Failing tests
    * - test
      - reason
    * - ``top_log``
-     - decisions do not reach the log yet, so no deny or safe record is
-       written and the ring-full, FIFO-full and error phases see too few
-       records. ``m_axi_bready_o`` is 1 while the ports are closed
+     - a lookup whose result comes in its due cycle or later also makes a
+       deny record, although an overrun makes only an overrun record
+       (seeds 1 and 3)
    * - ``top_irq``
-     - ``m_axi_bready_o`` is 1 while the ports are closed, and a record
-       whose write got SLVERR is not counted in ``LOG_OVF``
+     - the same extra record of a late lookup, dropped at the full ring of
+       two, raises ``LOG_OVF`` by one more than expected (seed 2)
 
 Departures from the specification or the requirements
 -----------------------------------------------------

@@ -50,6 +50,7 @@
   int mem_outstanding = 0;
 
   // Master outputs of the previous cycle for the stability checks
+  logic prev_rst_n = 0;
   logic prev_awvalid = 0;
   logic prev_awready = 0;
   logic [3:0] prev_awid;
@@ -64,15 +65,12 @@
   logic prev_wlast;
 
   bit closed_reported = 0;  // one report per reset
+  bit log_used = 0;  // the log was enabled since the reset
 
   function automatic void mem_protocol();
-    if ($isunknown({m_awvalid, m_wvalid, m_bready})) begin
-      fail("log master valid or ready is unknown");
-      return;
-    end
-    // The response channel of the idle master is checked by the log scenarios only
-    if (eth_tready[0] !== 1'b1 && !closed_reported &&
-        (m_awvalid || m_wvalid || (m_bready && Scenario >= ScenLog))) begin
+    // Cycle 0 of a random initial state is not checked, as for the other outputs
+    if (cycle > 0 && eth_tready[0] !== 1'b1 && !closed_reported &&
+        (m_awvalid === 1'b1 || m_wvalid === 1'b1 || m_bready === 1'b1)) begin
       closed_reported = 1;
       fail($sformatf(
            "log master active while the ports are closed: awvalid %0d wvalid %0d bready %0d",
@@ -80,6 +78,13 @@
            m_wvalid,
            m_bready
            ));
+    end
+
+    // Reset abandons every transfer, so handshake rules restart after it
+    if (!rst_n || !prev_rst_n) return;
+    if ($isunknown({m_awvalid, m_wvalid, m_bready})) begin
+      fail("log master valid or ready is unknown");
+      return;
     end
     if (prev_awvalid && !prev_awready &&
         (!m_awvalid || m_awaddr !== prev_awaddr || m_awlen !== prev_awlen ||
@@ -90,6 +95,10 @@
         (!m_wvalid || m_wdata !== prev_wdata || m_wstrb !== prev_wstrb || m_wlast !== prev_wlast))
     begin
       fail("log master changed or dropped W before wready");
+    end
+    if (!log_used && m_bready) fail("bready high with no log write since the reset");
+    if (mem_outstanding > 0 && !m_bready) begin
+      fail($sformatf("bready low with %0d log writes outstanding", mem_outstanding));
     end
     if (m_awvalid && (m_awlen !== 8'd1 || m_awsize !== 3'd4 || m_awburst !== 2'b01 ||
                       m_awid !== 4'd0 || m_awaddr[4:0] !== 5'd0)) begin
@@ -117,6 +126,7 @@
     aw_take = m_awvalid === 1'b1 && m_awready === 1'b1;
     w_take = m_wvalid === 1'b1 && m_wready === 1'b1;
     b_take = m_bvalid === 1'b1 && m_bready === 1'b1;
+    prev_rst_n <= rst_n;
     prev_awvalid <= m_awvalid;
     prev_awready <= m_awready;
     prev_awid <= m_awid;
@@ -211,12 +221,12 @@
   wg_ref_log_pkg::LogRing ring = new();
   wg_ref_log_pkg::LogExpect log_expected[$];
   log_record_t log_written[$];  // answered OKAY, not yet matched
+  log_record_t log_late[$];  // what a discarded late result would log, to name such a record
   longint log_written_cycle[$];
   log_record_t ring_content[int];  // record the model placed at each ring index
   longint log_enable_cycle[$];  // ENABLE history: value from the cycle on
   bit log_enable_value[$];
   longint log_enable_slack[$];
-  bit log_used = 0;  // the log was enabled since the reset
   bit log_error_mode = 0;  // responses of writes issued after a failed one
   int log_after_error = 0;
   longint log_ovf_base = 0;
@@ -233,6 +243,7 @@
     log_expected.delete();
     log_written.delete();
     log_written_cycle.delete();
+    log_late.delete();
     ring_content.delete();
     log_enable_cycle.delete();
     log_enable_value.delete();
@@ -298,6 +309,17 @@
       action = model.view[epoch].globals.default_action;
     end
     if (!overrun) key = model.acl_key(item.req, epoch);
+    if (overrun && item.late && log_enabled_at(item.dispatch + LookupLat)) begin
+      desc_t late_desc = model.decide(item.req, epoch_at(item.dispatch));
+      acl_key_t late_key = model.acl_key(item.req, epoch_at(item.dispatch));
+      action_t late_action = late_desc.rule_hit ?
+          model.view[late_desc.epoch].acl_action[late_desc.rule] :
+          model.view[late_desc.epoch].globals.default_action;
+      log_record_t late_rec = wg_ref_log_pkg::decision_record(port, late_desc, late_key,
+                                                              late_action);
+      late_rec.time_ns = time_at(item.dispatch + LookupLat);
+      if (late_rec.cause != 0) log_late.push_back(late_rec);
+    end
     log_expect(wg_ref_log_pkg::decision_record(port, predicted, key, action), 1,
                overrun ? cycle : item.dispatch + LookupLat);
   endfunction
@@ -393,8 +415,11 @@
         log_written.delete(index);
         log_written_cycle.delete(index);
       end else if (final_pass || cycle > log_written_cycle[index] + LogMatchWait) begin
-        fail($sformatf("log record the model does not expect: %s", wg_ref_log_pkg::record_text(
-                       rec)));
+        bit late = 0;
+        foreach (log_late[i]) if (log_late[i] == rec) late = 1;
+        fail($sformatf("log record the model does not expect%s: %s",
+                       late ? " (of a late lookup whose result was discarded)" : "",
+                       wg_ref_log_pkg::record_text(rec)));
         explain_record(rec);
         log_written.delete(index);
         log_written_cycle.delete(index);
@@ -542,6 +567,10 @@
           shown++;
         end
       end
+    end
+    if (log_late.size() > 0) begin
+      $display("  %0d late results so far had a record to make if they were not discarded",
+               log_late.size());
     end
     $display("%s: %0d records written so far, LOG_OVF %0d (%0d dropped now, %0d uncertain)",
              what, log_records, value, value - log_ovf_base, maybe);
@@ -765,15 +794,26 @@
 
     // FIFO full: the memory takes no address for a while
     mem_hold_aw = 1;
-    run_until(cycle + 3000);
-    read_log_status(value);
-    log_fifo_peak = value[12:8];
-    if (value[12:8] != wg_ref_log_pkg::LogFifoDepth) begin
-      fail($sformatf("LOG_STATUS %h: FIFO level %0d while the memory stalls", value, value[12:8]));
+    begin
+      longint guard = cycle + 40000;
+      do begin
+        run_until(cycle + 100);
+        read_log_status(value);
+        if (value[12:8] > log_fifo_peak) log_fifo_peak = value[12:8];
+      end while (value[12:8] < wg_ref_log_pkg::LogFifoDepth && cycle < guard);
     end
+    if (log_fifo_peak != wg_ref_log_pkg::LogFifoDepth) begin
+      fail($sformatf("LOG_STATUS %h: FIFO level at most %0d while the memory stalls", value,
+                     log_fifo_peak));
+    end
+    run_until(cycle + 2000);
     mem_hold_aw = 0;
     traffic_with_consumer(3000);
-    phase_end("FIFO full");
+    begin
+      longint ovf_before = log_ovf_base;
+      phase_end("FIFO full");
+      if (log_ovf_base == ovf_before) fail("no record dropped at the full FIFO");
+    end
 
     // Error response
     irq_clear(10'h040);
