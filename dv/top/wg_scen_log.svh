@@ -189,14 +189,16 @@
         fail("log master sends data far ahead of its addresses");
       end
 
-      if (b_take) begin
+      if (b_take && mem_resp_q.size() == 0) begin
+        fail("log master took a response with no write outstanding");
+      end else if (b_take) begin
         mem_write_t write;
         write = mem_resp_q.pop_front();
         mem_outstanding--;
         if (write.resp == RespOkay) memory[write.addr] = write.data;
         log_response(write.addr, write.data, write.resp);
       end
-      if (m_bvalid === 1'b1 && !b_take) begin
+      if (m_bvalid === 1'b1 && !b_take && mem_resp_q.size() > 0) begin
         // held until bready
       end else if (mem_resp_q.size() > 0 && !mem_hold_b && cycle >= mem_resp_q[0].due &&
                    $urandom_range(99) >= mem_b_stall) begin
@@ -410,6 +412,7 @@
       end
       if (found >= 0) begin
         log_expected[found].matched = 1;
+        while (log_expected.size() > 0 && log_expected[0].matched) void'(log_expected.pop_front());
         log_records++;
         if (int'(rec.cause) < 7) log_cause_count[rec.cause]++;
         log_written.delete(index);
