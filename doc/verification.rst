@@ -263,10 +263,12 @@ Other cases are checked as follows, or are planned:
 * ``top_frame_end``, ``top_ecc_rmw`` and ``top_repair`` are planned for the
   design-review findings listed in ``design_review.rst``.
 * ``top_policer_accuracy``, ``top_policer_shared`` and
-  ``top_policer_rmw`` wait for the policer unit, which is not built. The
-  other harness scenarios leave the log disabled, so their records are not
-  compared yet. The harness parameter ``LogOn`` logs any scenario into a ring
-  that never fills, and the end-of-test balance then applies.
+  ``top_policer_rmw`` wait for the policer unit, which is not built.
+* With the harness parameter ``LogOn`` a scenario logs into a ring of 65536
+  records that it never reads, and the end-of-test balance applies. Every
+  harness test sets it except ``top_overrun``, whose late lookups meet the
+  open log failure of ``known_issues.rst``. ``top_reset`` logs only until
+  its reset.
 * Records of uncorrectable words and of policer exceeds are not predicted
   yet, because no scenario makes them with the log enabled.
 

@@ -12,7 +12,8 @@ module tb_top_all_ports;
       .CanPorts(32'hFFFF),
       .MinimumOnly(1),
       .Watchdog(600000),
-      .ArmLead(122000)
+      .ArmLead(122000),
+      .LogOn(1)
   ) u_harness ();
 
 endmodule

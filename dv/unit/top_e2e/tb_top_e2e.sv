@@ -12,7 +12,8 @@ module tb_top_e2e;
       .CanPorts(32'h1),
       .MinimumOnly(0),
       .Watchdog(300000),
-      .ArmLead(42000)
+      .ArmLead(42000),
+      .LogOn(1)
   ) u_harness ();
 
 endmodule
