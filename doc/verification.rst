@@ -267,7 +267,7 @@ Other cases are checked as follows, or are planned:
 * With the harness parameter ``LogOn`` a scenario logs into a ring of 65536
   records that it never reads, and the end-of-test balance applies. Every
   harness test sets it except ``top_overrun``, whose late lookups meet the
-  open log failure of ``known_issues.rst``. ``top_reset`` logs only until
+  open log failure listed in the known issues. ``top_reset`` logs only until
   its reset.
 * Records of uncorrectable words and of policer exceeds are not predicted
   yet, because no scenario makes them with the log enabled.
