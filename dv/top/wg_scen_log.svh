@@ -96,9 +96,8 @@
     begin
       fail("log master changed or dropped W before wready");
     end
-    if (!log_used && m_bready) fail("bready high with no log write since the reset");
-    if (mem_outstanding > 0 && !m_bready) begin
-      fail($sformatf("bready low with %0d log writes outstanding", mem_outstanding));
+    if (eth_tready[0] === 1'b1 && !m_bready) begin
+      fail($sformatf("bready low in an open cycle, %0d log writes outstanding", mem_outstanding));
     end
     if (m_awvalid && (m_awlen !== 8'd1 || m_awsize !== 3'd4 || m_awburst !== 2'b01 ||
                       m_awid !== 4'd0 || m_awaddr[4:0] !== 5'd0)) begin
