@@ -32,22 +32,6 @@ Features not built yet
        of a hashed table or the trie stays until the next reset, and an
        insert whose buckets hold one answers ``ST_UE``
 
-Failing tests
--------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - reason
-   * - ``top_log``
-     - a lookup whose result comes in its due cycle or later also makes a
-       deny record, although an overrun makes only an overrun record
-       (seeds 1 and 3)
-   * - ``top_irq``
-     - the same extra record of a late lookup, dropped at the full ring of
-       two, raises ``LOG_OVF`` by one more than expected (seed 2)
-
 Departures from the specification or the requirements
 -----------------------------------------------------
 

@@ -266,9 +266,7 @@ Other cases are checked as follows, or are planned:
   ``top_policer_rmw`` wait for the policer unit, which is not built.
 * With the harness parameter ``LogOn`` a scenario logs into a ring of 65536
   records that it never reads, and the end-of-test balance applies. Every
-  harness test sets it except ``top_overrun``, whose late lookups meet the
-  open log failure listed in the known issues. ``top_reset`` logs only until
-  its reset.
+  harness test sets it. ``top_reset`` logs only until its reset.
 * Records of uncorrectable words and of policer exceeds are not predicted
   yet, because no scenario makes them with the log enabled.
 

@@ -12,7 +12,8 @@ module tb_top_overrun;
       .CanPorts(32'hFF),
       .MinimumOnly(0),
       .Watchdog(300000),
-      .ArmLead(42000)
+      .ArmLead(42000),
+      .LogOn(1)
   ) u_harness ();
 
 endmodule
