@@ -32,6 +32,19 @@ Features not built yet
        of a hashed table or the trie stays until the next reset, and an
        insert whose buckets hold one answers ``ST_UE``
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - reason
+   * - ``top_log_ue``
+     - an uncorrectable word that scrub finds in the MAC label table raises
+       ``IRQ_ECC_UNCORR`` but makes no log record, because the tables'
+       reports do not reach the log yet
+
 Departures from the specification or the requirements
 -----------------------------------------------------
 

@@ -236,6 +236,12 @@ their own.
        with only its own line enabled; masked, enabled again, kept against
        a clear of the other bits, cleared by W1C, and kept set by a clear
        that meets its level condition (``IRQ_TIMER``, ``IRQ_LOG_PEND``)
+   * - ``top_log_ue``
+     - small
+     - a single-bit and a double-bit error in MAC label words found by
+       scrub: no record for the corrected word, at least one record of
+       cause 6 with table id 1 for the uncorrectable one (target and index
+       not checked)
    * - ``walk_top``
      - small
      - arms through the host port with two label results swapped, one ACL
@@ -267,8 +273,10 @@ Other cases are checked as follows, or are planned:
 * With the harness parameter ``LogOn`` a scenario logs into a ring of 65536
   records that it never reads, and the end-of-test balance applies. Every
   harness test sets it. ``top_reset`` logs only until its reset.
-* Records of uncorrectable words and of policer exceeds are not predicted
-  yet, because no scenario makes them with the log enabled.
+* Records of safe decisions and of policer exceeds are not predicted yet,
+  because the harness's model has no uncorrectable word in a lookup and no
+  policer. Records of uncorrectable words are checked in ``top_log_ue``
+  only by cause, table and time, and any number of them is accepted.
 
 Protocol model counterexamples
 ------------------------------

@@ -223,6 +223,9 @@
   wg_ref_log_pkg::LogExpect log_expected[$];
   log_record_t log_written[$];  // answered OKAY, not yet matched
   log_record_t log_late[$];  // what a discarded late result would log, to name such a record
+  int log_ue_table = -1;  // table whose uncorrectable-word records are taken, any number of them
+  longint unsigned log_ue_time;  // no earlier than this
+  int log_ue_seen = 0;
   longint log_written_cycle[$];
   log_record_t ring_content[int];  // record the model placed at each ring index
   longint log_enable_cycle[$];  // ENABLE history: value from the cycle on
@@ -245,6 +248,7 @@
     log_written.delete();
     log_written_cycle.delete();
     log_late.delete();
+    log_ue_table = -1;
     ring_content.delete();
     log_enable_cycle.delete();
     log_enable_value.delete();
@@ -395,6 +399,14 @@
     log_written_cycle.push_back(cycle);
   endfunction
 
+  // Scrub reports a word on every pass, so the count is open; target and index are not checked
+  function automatic bit ue_record_ok(log_record_t rec);
+    log_record_t want = wg_ref_log_pkg::ue_record(log_ue_table, 0, 0);
+    if (log_ue_table < 0 || rec.cause != LOG_UE || rec.time_ns < log_ue_time) return 0;
+    if (rec.key[127:32] != 0 || rec.key[7:0] != want.key[7:0]) return 0;
+    return wg_ref_log_pkg::same_content(rec, want, 0);
+  endfunction
+
   // Pairs written records with expected ones; unmatched expected records are dropped ones
   function automatic void log_match(bit final_pass);
     int index = 0;
@@ -409,7 +421,12 @@
           found = i;
         end
       end
-      if (found >= 0) begin
+      if (found < 0 && ue_record_ok(rec)) begin
+        log_ue_seen++;
+        $display("uncorrectable-word record: %s", wg_ref_log_pkg::record_text(rec));
+        log_written.delete(index);
+        log_written_cycle.delete(index);
+      end else if (found >= 0) begin
         log_expected[found].matched = 1;
         while (log_expected.size() > 0 && log_expected[0].matched) void'(log_expected.pop_front());
         log_records++;
@@ -945,7 +962,7 @@
   int flip_bucket = -1;
   int flip_bits = 0;
 
-  if ((Scenario == ScenIrq) && Build == BUILD_SMALL) begin : g_flip
+  if ((Scenario == ScenIrq || Scenario == ScenLogUe) && Build == BUILD_SMALL) begin : g_flip
     always @(negedge clk) begin
       if (flip_bucket >= 0) begin
         u_dut.u_mac_label.gen_way[0].gen_col[0].u_ram.u_ram.mem[flip_bucket][3] ^= 1'b1;
@@ -1072,4 +1089,40 @@
     run_until(cycle + 200);
     irq_gone(IRQ_ECC_UNCORR, "ECC_UNCORR");
     check_event_counters();
+  endtask
+
+  // UNCORRECTABLE-WORD RECORDS
+
+  // Words found by scrub: a corrected one makes no record, an uncorrectable one at least one
+  task automatic wait_status(int cause, string what);
+    logic [NumIrq-1:0] status;
+    longint guard = cycle + 200000;
+    do begin
+      run_until(cycle + 200);
+      irq_read(status);
+    end while (!status[cause] && cycle < guard);
+    if (!status[cause]) fail($sformatf("%s: IRQ_STATUS bit %0d never set", what, cause));
+  endtask
+
+  task automatic scenario_log_ue();
+    bring_up();
+
+    // Boot-drop traffic first, because a lookup that reads a flipped word decides safe
+    traffic_on = 1;
+    run_until(cycle + 3000);
+    drain_traffic();
+    log_setup(random_base(), 64);
+    log_ctrl(1);
+    irq_clear('1);
+    flip_word(int'(Cfg.label_buckets) - 1 - $urandom_range(3), 1);
+    wait_status(IRQ_ECC_CORR, "corrected word");
+    log_settle("corrected word");
+    log_ue_table = TableMacLabel;
+    log_ue_time  = time_at(cycle);
+    flip_word(int'(Cfg.label_buckets) - 5 - $urandom_range(3), 2);
+    wait_status(IRQ_ECC_UNCORR, "uncorrectable word");
+    wr(RegCtrl, 32'h0);
+    run_until(cycle + 400);
+    log_settle("uncorrectable word");
+    if (log_ue_seen == 0) fail("no record of the uncorrectable word found by scrub");
   endtask

@@ -16,6 +16,7 @@ package wg_tb_pkg;
   localparam int unsigned ScenEcc = 8;
   localparam int unsigned ScenLog = 20;
   localparam int unsigned ScenIrq = 21;
+  localparam int unsigned ScenLogUe = 22;
 
   // FRAMES
 

@@ -2111,6 +2111,7 @@ module wg_top_harness
       ScenEcc: scenario_ecc();
       ScenLog: scenario_log();
       ScenIrq: scenario_irq();
+      ScenLogUe: scenario_log_ue();
       default: scenario_reset();
     endcase
     log_final();
