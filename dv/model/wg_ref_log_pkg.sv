@@ -59,11 +59,6 @@ package wg_ref_log_pkg;
     return rec;
   endfunction
 
-  // Two beats of a burst, record byte 0 in bits 7:0 of the first
-  function automatic log_record_t record_from_beats(logic [127:0] first, logic [127:0] second);
-    return log_record_t'({second, first});
-  endfunction
-
   function automatic string record_text(log_record_t rec);
     return $sformatf(
         "cause %0d port %0d rule %0d flags %b action %h key %h time %0d",
@@ -132,11 +127,6 @@ package wg_ref_log_pkg;
       head = (head + 1) % size;
     endfunction
 
-    // Records between the tail and the head
-    function int pending();
-      if (size == 0) return 0;
-      return (head - tail + size) % size;
-    endfunction
   endclass
 
   // LOG REGISTER RULES
@@ -151,12 +141,6 @@ package wg_ref_log_pkg;
   endfunction
 
   // INTERRUPTS
-
-  // Status after one cycle: a condition wins over a write-1-to-clear of its bit
-  function automatic logic [NumIrq-1:0] irq_status_next(
-      logic [NumIrq-1:0] status, logic [NumIrq-1:0] set, logic [NumIrq-1:0] clear);
-    return (status & ~clear) | set;
-  endfunction
 
   function automatic logic [NumIrq-1:0] irq_lines(logic [NumIrq-1:0] status,
                                                   logic [NumIrq-1:0] enable);

@@ -580,16 +580,16 @@
            log_ovf_base + definite,
            (maybe > 0) ? $sformatf(" to %0d", log_ovf_base + definite + maybe) : ""
            ));
+      if (log_late.size() > 0) begin
+        $display("  %0d late results so far had a record to make if they were not discarded",
+                 log_late.size());
+      end
       foreach (log_expected[i]) begin
         if (!log_expected[i].matched && !log_expected[i].maybe && shown < 3) begin
           $display("  not written: %s", wg_ref_log_pkg::record_text(log_expected[i].rec));
           shown++;
         end
       end
-    end
-    if (log_late.size() > 0) begin
-      $display("  %0d late results so far had a record to make if they were not discarded",
-               log_late.size());
     end
     $display("%s: %0d records written so far, LOG_OVF %0d (%0d dropped now, %0d uncertain)",
              what, log_records, value, value - log_ovf_base, maybe);
@@ -631,7 +631,7 @@
     status = value[NumIrq-1:0];
     line = irq_history[accept%64];
     if (value[31:NumIrq] != 0) fail($sformatf("IRQ_STATUS %h has bits above the causes", value));
-    if (line !== (status & irq_enable_at(accept))) begin
+    if (line !== wg_ref_log_pkg::irq_lines(status, irq_enable_at(accept))) begin
       fail($sformatf(
            "irq_o %b in cycle %0d, IRQ_STATUS %b and IRQ_ENABLE %b",
            line,
@@ -756,6 +756,7 @@
     longint accept;
     logic [NumIrq-1:0] status;
     int size = 8 + $urandom_range(8);
+    longint bad_sizes[3] = '{0, 1, 65537};
 
     bring_up();
     traffic_on = 1;
@@ -765,10 +766,13 @@
     activate(act_time_at($urandom_range(15), ArmLead), 1);
 
     // Ring registers and their refusals
-    wr_expect(RegLogSize, 32'h1, RespSlverr, "LOG_SIZE 1");
-    wr_expect(RegLogSize, 32'h10001, RespSlverr, "LOG_SIZE 65537");
+    foreach (bad_sizes[i]) begin
+      wr_expect(RegLogSize, 32'(bad_sizes[i]), wg_ref_log_pkg::size_ok(bad_sizes[i]) ? RespOkay :
+                RespSlverr, $sformatf("LOG_SIZE %0d", bad_sizes[i]));
+    end
     log_setup(random_base(), size);
-    wr_expect(RegLogTail, 32'(size), RespSlverr, "LOG_TAIL at the size");
+    wr_expect(RegLogTail, 32'(size), wg_ref_log_pkg::tail_ok(size, size) ? RespOkay : RespSlverr,
+              "LOG_TAIL at the size");
     expect_reg(RegLogHead, 32'hFFFF, 0, "LOG_HEAD after LOG_SIZE");
     irq_enable(10'h070);
     log_ctrl(1);
