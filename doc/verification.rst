@@ -223,8 +223,9 @@ their own.
      - minimum-size frames on every port with deny-with-log rules and
        random backpressure; every record's content, time and ring slot;
        ring wrap with software freeing the ring; overrun and lost records
-       from bursts; ring full and FIFO full with exact ``LOG_OVF``; an
-       error response with ``ENABLE``, ``BUSERR`` and resume; ``ENABLE``
+       from bursts; ring full and FIFO full with exact ``LOG_OVF``; a
+       DECERR, and a SLVERR with four writes outstanding, each with
+       ``ENABLE``, ``BUSERR``, the dropped writes and resume; ``ENABLE``
        cleared and set in mid-traffic; reset with four writes outstanding,
        then a snoop beat, a CAN record and an AXI4-Lite read taken in the
        open cycle and the log registers at their reset values

@@ -25,7 +25,9 @@
   int mem_latency = 12;  // most cycles from the last beat to the response
   bit mem_hold_aw = 0;  // take no address
   bit mem_hold_b = 0;  // give no response
-  bit mem_error_next = 0;  // answer the next completed write with SLVERR
+  bit mem_error_next = 0;  // answer the next completed write with mem_error_resp
+  bit [1:0] mem_error_resp = RespSlverr;
+  bit mem_error_head = 0;  // answer the oldest waiting write with SLVERR
   longint mem_issued = 0;
   bit [255:0] memory[bit [63:0]];
 
@@ -180,7 +182,7 @@
         write.issue = item.issue;
         write.data = mem_data_q.pop_front();
         write.due = cycle + 1 + $urandom_range(mem_latency);
-        write.resp = mem_error_next ? RespSlverr : RespOkay;
+        write.resp = mem_error_next ? mem_error_resp : RespOkay;
         mem_error_next = 0;
         mem_resp_q.push_back(write);
       end
@@ -201,6 +203,8 @@
         // held until bready
       end else if (mem_resp_q.size() > 0 && !mem_hold_b && cycle >= mem_resp_q[0].due &&
                    $urandom_range(99) >= mem_b_stall) begin
+        if (mem_error_head) mem_resp_q[0].resp = RespSlverr;
+        mem_error_head = 0;
         m_bvalid <= 1'b1;
         m_bresp  <= mem_resp_q[0].resp;
       end else begin
@@ -838,21 +842,42 @@
       if (log_ovf_base == ovf_before) fail("no record dropped at the full FIFO");
     end
 
-    // Error response
-    irq_clear(10'h040);
-    mem_error_next = 1;
-    traffic_with_consumer(2000);
-    expect_reg(RegLogCtrl, 32'h1, 32'h0, "LOG_CTRL.ENABLE after SLVERR");
-    expect_reg(RegLogStatus, 32'h3, 32'h2, "LOG_STATUS after SLVERR");
-    expect_reg(RegStatus, 32'h10, 32'h0, "STATUS.LOG_RUN after SLVERR");
-    irq_read(status);
-    if (!status[IRQ_LOG_BUSERR]) fail($sformatf("IRQ_STATUS %b after SLVERR", status));
-    log_consume();
-    log_ctrl(1);
-    expect_reg(RegLogStatus, 32'h3, 32'h1, "LOG_STATUS after ENABLE");
-    traffic_with_consumer(3000);
-    phase_end("error response");
-    if (log_errors_seen != 1) fail($sformatf("%0d error responses seen", log_errors_seen));
+    // Error responses: DECERR with the writes as they come, SLVERR with four outstanding
+    for (int n = 0; n < 2; n++) begin
+      irq_clear(10'h040);
+      consumer_on = 1;
+      fork
+        consumer();
+      join_none
+      if (n == 0) begin
+        mem_error_resp = RespDecerr;
+        mem_error_next = 1;
+      end else begin
+        longint guard = cycle + 8000;
+        mem_hold_b = 1;
+        while (mem_resp_q.size() < int'(wg_ref_log_pkg::LogMaxOutstanding) && cycle < guard)
+          @(posedge clk);
+        if (mem_resp_q.size() < int'(wg_ref_log_pkg::LogMaxOutstanding)) begin
+          fail($sformatf("only %0d log writes outstanding before the error", mem_resp_q.size()));
+        end
+        mem_error_head = 1;
+        mem_hold_b = 0;
+      end
+      run_until(cycle + 2000);
+      consumer_on = 0;
+      while (consumer_busy) @(posedge clk);
+      expect_reg(RegLogCtrl, 32'h1, 32'h0, "LOG_CTRL.ENABLE after an error response");
+      expect_reg(RegLogStatus, 32'h3, 32'h2, "LOG_STATUS after an error response");
+      expect_reg(RegStatus, 32'h10, 32'h0, "STATUS.LOG_RUN after an error response");
+      irq_read(status);
+      if (!status[IRQ_LOG_BUSERR]) fail($sformatf("IRQ_STATUS %b after an error response", status));
+      log_consume();
+      log_ctrl(1);
+      expect_reg(RegLogStatus, 32'h3, 32'h1, "LOG_STATUS after ENABLE");
+      traffic_with_consumer(3000);
+    end
+    phase_end("error responses");
+    if (log_errors_seen != 2) fail($sformatf("%0d error responses seen", log_errors_seen));
 
     // ENABLE cleared and set in mid-traffic
     consumer_toggles = 4;
