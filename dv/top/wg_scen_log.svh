@@ -747,9 +747,14 @@
   // LOG SCENARIO
 
   // Traffic stops and drains, so every record made is written or counted
-  task automatic phase_end(string what);
+  task automatic phase_end(string what, bit clear_ovf = 0);
     drain_traffic();
     log_settle(what);
+    if (clear_ovf) begin
+      wr(RegLogOvf, $urandom());
+      expect_reg(RegLogOvf, 32'hFFFF_FFFF, 0, "LOG_OVF after a clear");
+      log_ovf_base = 0;
+    end
     traffic_on = 1;
   endtask
 
@@ -808,7 +813,7 @@
 
     // Ring full: nobody reads
     run_until(cycle + 6000);
-    phase_end("ring full");
+    phase_end("ring full", 1);
     rd(RegLogHead, value, accept);
     if ((int'(value[15:0]) + 1) % size != ring.tail) begin
       fail($sformatf("LOG_HEAD %0d in a full ring, tail %0d, size %0d", value, ring.tail, size));
