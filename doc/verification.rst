@@ -224,12 +224,12 @@ their own.
        random backpressure; every record's content, time and ring slot;
        ring wrap with software freeing the ring; overrun and lost records
        from bursts; ring full and FIFO full with exact ``LOG_OVF`` and its
-       clear; a
-       DECERR, and a SLVERR with four writes outstanding, each with
-       ``ENABLE``, ``BUSERR``, the dropped writes and resume; ``ENABLE``
-       cleared and set in mid-traffic; reset with four writes outstanding,
-       then a snoop beat, a CAN record and an AXI4-Lite read taken in the
-       open cycle and the log registers at their reset values
+       clear; a DECERR, and a SLVERR with four writes outstanding, each
+       with ``ENABLE``, ``BUSERR``, the dropped writes and resume;
+       ``ENABLE`` cleared and set in mid-traffic; reset with four writes
+       outstanding, then a snoop beat, a CAN record and an AXI4-Lite read
+       taken in the open cycle, ``bready`` high from the open cycle and the
+       log registers at their reset values
    * - ``top_irq``
      - small
      - each of the ten causes raised by its own source (timer compare, a
