@@ -223,7 +223,7 @@ their own.
      - minimum-size frames on every port with deny-with-log rules and
        random backpressure; every record's content, time and ring slot;
        ring wrap with software freeing the ring; overrun and lost records
-       from bursts; ring full and FIFO full with exact ``LOG_OVF`` and its
+       from bursts on one port and on every Ethernet port at once; ring full and FIFO full with exact ``LOG_OVF`` and its
        clear; a DECERR, and a SLVERR with four writes outstanding, each
        with ``ENABLE``, ``BUSERR``, the dropped writes and resume;
        ``ENABLE`` cleared and set in mid-traffic; reset with four writes

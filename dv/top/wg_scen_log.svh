@@ -729,6 +729,22 @@
     while (consumer_busy) @(posedge clk);
   endtask
 
+  // Bursts on every Ethernet port at once, so overruns and lost headers of several ports meet
+  task automatic burst_all(int count);
+    bit busy;
+    for (int p = 0; p < NumEth; p++) begin
+      longint boundary = next_dispatch(p, cycle + 300);
+      longint written = boundary + 1 + longint'($urandom_range(39));
+      burst_at[p]   = written - ParserLat - 7;
+      burst_left[p] = count;
+    end
+    do begin
+      @(posedge clk);
+      busy = 0;
+      for (int p = 0; p < NumEth; p++) busy |= burst_left[p] > 0 || mac_busy[p];
+    end while (busy);
+  endtask
+
   task automatic read_log_status(output bit [31:0] value);
     longint accept;
     rd(RegLogStatus, value, accept);
@@ -800,7 +816,8 @@
       consumer();
     join_none
     for (int n = 0; n < 4; n++) begin
-      burst(5 + n % 2);
+      if (n % 2) burst_all(5);
+      else burst(6);
       run_until(cycle + $urandom_range(300));
     end
     consumer_on = 0;
