@@ -84,8 +84,7 @@ package wg_ref_log_pkg;
   class LogExpect;
     log_record_t rec;
     bit with_key;
-    longint made_first;  // cycles in which the record can be made
-    longint made_last;
+    longint event_cycle;  // the record exists if ENABLE is 1 in this cycle
     longint unsigned time_first;  // bounds of the time field
     longint unsigned time_last;
     bit maybe;  // ENABLE changed in the window, so the record may not exist

@@ -28,17 +28,12 @@
   bit mem_error_next = 0;  // answer the next completed write with mem_error_resp
   bit [1:0] mem_error_resp = RespSlverr;
   bit mem_error_head = 0;  // answer the oldest waiting write with SLVERR
-  longint mem_issued = 0;
   bit [255:0] memory[bit [63:0]];
 
-  typedef struct {
-    bit [63:0] addr;
-    longint issue;
-  } mem_addr_t;
+  typedef struct {bit [63:0] addr;} mem_addr_t;
 
   typedef struct {
     bit [63:0] addr;
-    longint issue;
     bit [255:0] data;
     longint due;
     bit [1:0] resp;
@@ -156,8 +151,7 @@
     end else begin
       if (aw_take) begin
         mem_addr_t item;
-        item.addr  = m_awaddr;
-        item.issue = mem_issued++;
+        item.addr = m_awaddr;
         mem_addr_q.push_back(item);
         mem_outstanding++;
         if (mem_outstanding > int'(wg_ref_log_pkg::LogMaxOutstanding)) begin
@@ -179,7 +173,6 @@
         mem_addr_t item;
         item = mem_addr_q.pop_front();
         write.addr = item.addr;
-        write.issue = item.issue;
         write.data = mem_data_q.pop_front();
         write.due = cycle + 1 + $urandom_range(mem_latency);
         write.resp = mem_error_next ? mem_error_resp : RespOkay;
@@ -294,8 +287,7 @@
     item = new();
     item.rec = rec;
     item.with_key = with_key;
-    item.made_first = event_cycle;
-    item.made_last = event_cycle;
+    item.event_cycle = event_cycle;
     item.time_first = time_known ? time_at(event_cycle) : 0;
     item.time_last = time_known ? time_at(event_cycle) : 64'hFFFF_FFFF_FFFF_FFFF;
     item.maybe = (state == 2);
@@ -457,9 +449,9 @@
     foreach (log_expected[i]) begin
       if (!log_expected[i].matched && !log_expected[i].settled &&
           log_expected[i].rec.port == rec.port && shown < 3) begin
-        $display("  expected on port %0d: %s, time %0d to %0d%s", rec.port,
+        $display("  expected on port %0d: %s, time %0d, event cycle %0d%s", rec.port,
                  wg_ref_log_pkg::record_text(log_expected[i].rec), log_expected[i].time_first,
-                 log_expected[i].time_last, log_expected[i].maybe ? ", maybe" : "");
+                 log_expected[i].event_cycle, log_expected[i].maybe ? ", maybe" : "");
         shown++;
       end
     end
@@ -590,7 +582,8 @@
       end
       foreach (log_expected[i]) begin
         if (!log_expected[i].matched && !log_expected[i].maybe && shown < 3) begin
-          $display("  not written: %s", wg_ref_log_pkg::record_text(log_expected[i].rec));
+          $display("  not written: %s, event cycle %0d", wg_ref_log_pkg::record_text(
+                   log_expected[i].rec), log_expected[i].event_cycle);
           shown++;
         end
       end
