@@ -900,6 +900,7 @@
     phase_end("ENABLE toggles");
 
     // Reset with bursts outstanding, then an access on every port in the open cycle
+    log_consume();
     mem_hold_b = 1;
     begin
       longint guard = cycle + 8000;

@@ -620,7 +620,7 @@ module wg_top_harness
     end
   endfunction
 
-  `include "wg_scen_log.svh"
+  `include "dv/top/wg_scen_log.svh"
 
   // MAIN CLOCKED PROCESS
 

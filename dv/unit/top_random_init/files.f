@@ -1,4 +1,3 @@
-+incdir+dv/top
 -f rtl/wg_rtl.f
 dv/model/wg_ref_pkg.sv
 dv/model/wg_ref_log_pkg.sv
