@@ -514,6 +514,12 @@ These runs were made on the current tree with eight cores.
        and the 30 mutant rows passed (26 killed, 2 equivalent, 2 waived).
        The whole run took 423 s on 8 cores
 
+The log and interrupt tests were added after that run. ``top_log``,
+``top_irq`` and ``top_log_ue`` and every harness test with ``LogOn`` were
+run with the test runner that ``make test`` calls, one test at a time on
+seeds 1 to 3 and on two shared cores, but not in a CI run. All passed except
+``top_log_ue``, which is listed in the known issues.
+
 ``make model`` passed outside CI (epoch model 147,776 states, hash-move
 model 2,421,432 states). ``make synth-units`` and ``make synth`` were run
 once, and every unit and the whole large build met 2.5 ns by the estimate
