@@ -485,8 +485,12 @@
 
   task automatic log_setup(bit [63:0] base, int size);
     ring.base = base;
-    wr(RegLogBaseLo, base[31:0]);
+
+    // Bits 4:0 of the base read 0 and the master must not use them
+    wr(RegLogBaseLo, base[31:0] | 32'($urandom_range(31)));
     wr(RegLogBaseHi, base[63:32]);
+    expect_reg(RegLogBaseLo, 32'hFFFF_FFFF, base[31:0], "LOG_BASE_LO");
+    expect_reg(RegLogBaseHi, 32'hFFFF_FFFF, base[63:32], "LOG_BASE_HI");
     wr(RegLogSize, 32'(size));
     ring.set_size(size);
     ring_content.delete();
