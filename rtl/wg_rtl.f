@@ -37,6 +37,8 @@ rtl/wg_policer.sv
 rtl/wg_resolve.sv
 rtl/wg_release_queue.sv
 rtl/wg_release.sv
+rtl/wg_frame_end.sv
+rtl/wg_rule_counters.sv
 rtl/wg_log_rec.sv
 rtl/wg_log_master.sv
 rtl/wg_host_cmd.sv

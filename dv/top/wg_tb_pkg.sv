@@ -17,6 +17,11 @@ package wg_tb_pkg;
   localparam int unsigned ScenLog = 20;
   localparam int unsigned ScenIrq = 21;
   localparam int unsigned ScenLogUe = 22;
+  localparam int unsigned ScenPolicerAccuracy = 10;
+  localparam int unsigned ScenPolicerShared = 11;
+  localparam int unsigned ScenPolicerRmw = 12;
+  localparam int unsigned ScenFrameEnd = 13;
+  localparam int unsigned ScenEccRmw = 14;
 
   // FRAMES
 

@@ -316,6 +316,7 @@ module wg_top_harness
       lost_headers++;
       lost_expected[port]++;
       log_lost(port);
+      police_header(port, null);
       return;
     end
     item = new();
@@ -327,6 +328,7 @@ module wg_top_harness
     item.written = cycle + ((port < NumEth) ? ParserLat : CanKeyLat);
     item.dispatch = -1;
     pend[port].push_back(item);
+    police_header(port, item);
   endfunction
 
   // Dispatch and expected decision of each pending header, in port order
@@ -357,6 +359,7 @@ module wg_top_harness
         if (!item.dropped && !item.late && !item.evaluated && cycle >= item.dispatch + 40) begin
           item.predicted = model.decide(item.req, epoch_at(item.dispatch));
           item.evaluated = 1;
+          police_evaluated(item);
         end
       end
     end
@@ -398,6 +401,7 @@ module wg_top_harness
       predicted = item.predicted;
     end
     log_decision(port, item, predicted, item.dropped || item.late);
+    police_predict(port, item, predicted, got);
     if (got.rule_hit) hits++;
     if (got !== predicted) begin
       fail($sformatf(
@@ -475,6 +479,7 @@ module wg_top_harness
     time_known = 0;
     model.boot();
     log_scoreboard_reset();
+    police_reset();
   endfunction
 
   // ETHERNET MAC MODELS
@@ -648,6 +653,7 @@ module wg_top_harness
 
     for (int p = 0; p < NumEth; p++) mac_sample(p);
     for (int k = 0; k < NumCan; k++) can_step(k);
+    police_cycle();
 
     // A reset net that starts low in a random initial state sees no falling edge, so its
     // flops clear only at the first clock edge. Outputs of cycle 0 are not checked.
@@ -656,6 +662,7 @@ module wg_top_harness
     scoreboard_step();
     missing_check();
     for (int p = 0; p < NumEth; p++) mac_drive(p);
+    police_drive();
   end
 
   // HOST MODEL
@@ -1497,7 +1504,9 @@ module wg_top_harness
     traffic_on = 1;
     p = make_tables();
     program_policy(p, 1);
+    police_all_ports_setup(1);
     activate(act_time_at($urandom_range(15), ArmLead), 1);
+    police_all_ports_repair();
     background_writes(cycle + longint'(TrafficCycles));
     drain_traffic();
     check_event_counters();
@@ -2049,6 +2058,8 @@ module wg_top_harness
     check_event_counters();
   endtask
 
+  `include "wg_scen_police.svh"
+
   // First open cycle after the last reset
   always @(posedge clk) begin
     if (!rst_n) was_open <= 0;
@@ -2112,9 +2123,15 @@ module wg_top_harness
       ScenLog: scenario_log();
       ScenIrq: scenario_irq();
       ScenLogUe: scenario_log_ue();
+      ScenPolicerAccuracy: scenario_policer_accuracy();
+      ScenPolicerShared: scenario_policer_shared();
+      ScenPolicerRmw: scenario_policer_rmw();
+      ScenFrameEnd: scenario_frame_end();
+      ScenEccRmw: scenario_ecc_rmw();
       default: scenario_reset();
     endcase
     log_final();
+    police_final();
     report();
     if (errors == 0) $display("TEST PASSED");
     else begin
