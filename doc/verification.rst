@@ -369,9 +369,10 @@ Other cases are checked as follows, or are planned:
 * The policer unit itself is checked by ``policer`` and the two accuracy
   tests ``policer_accuracy_plus`` and ``policer_accuracy_minus``.
 * With the harness parameter ``LogOn`` a scenario logs into a ring of 65536
-  records that it never reads, and the end-of-test balance applies. Every
-  harness test of the log and earlier sets it. ``top_reset`` logs only
-  until its reset.
+  records that it never reads, and the end-of-test balance applies. The
+  harness tests listed before ``top_log`` set it, and ``top_reset`` logs
+  only until its reset. The policer, frame-end and ECC read-modify-write
+  tests do not set it yet.
 * Records of safe decisions and of policer exceeds are predicted from the
   descriptors the harness's model gives, and no scenario makes a safe
   decision with the log enabled. Records of uncorrectable words are

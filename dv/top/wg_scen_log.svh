@@ -953,8 +953,9 @@
     phase_end("after reset");
     traffic_on = 0;
     check_event_counters();
-    $display("log records by cause: deny %0d, safe %0d, overrun %0d, lost %0d", log_cause_count[1],
-             log_cause_count[3], log_cause_count[4], log_cause_count[5]);
+    $display("log records by cause: deny %0d, exceed %0d, safe %0d, overrun %0d, lost %0d",
+             log_cause_count[1], log_cause_count[2], log_cause_count[3], log_cause_count[4],
+             log_cause_count[5]);
     if (log_cause_count[LOG_DENY] == 0) fail("no deny record was written");
   endtask
 

@@ -400,8 +400,8 @@ module wg_top_harness
     end else begin
       predicted = item.predicted;
     end
-    log_decision(port, item, predicted, item.dropped || item.late);
     police_predict(port, item, predicted, got);
+    log_decision(port, item, predicted, item.dropped || item.late);
     if (got.rule_hit) hits++;
     if (got !== predicted) begin
       fail($sformatf(
