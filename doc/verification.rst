@@ -369,15 +369,14 @@ Other cases are checked as follows, or are planned:
 * The policer unit itself is checked by ``policer`` and the two accuracy
   tests ``policer_accuracy_plus`` and ``policer_accuracy_minus``.
 * With the harness parameter ``LogOn`` a scenario logs into a ring of 65536
-  records that it never reads, and the end-of-test balance applies. The
-  harness tests listed before ``top_log`` set it, and ``top_reset`` logs
-  only until its reset. The policer, frame-end and ECC read-modify-write
-  tests do not set it yet.
-* Records of safe decisions and of policer exceeds are predicted from the
-  descriptors the harness's model gives, and no scenario makes a safe
-  decision with the log enabled. Records of uncorrectable words are
-  checked in ``top_log_ue`` only by cause, table and time, and any number
-  of them is accepted.
+  records that it never reads, and the end-of-test balance applies. Every
+  harness test sets it except ``top_policer_shared``, whose final log check
+  would run past its watchdog, and ``top_reset`` logs only until its reset.
+  Safe and policer-exceed records are predicted from the descriptors the
+  harness's model gives, and ``top_ecc_rmw`` and the policer tests write
+  them.
+* Records of uncorrectable words are checked in ``top_log_ue`` only by
+  cause, table and time, and any number of them is accepted.
 
 Protocol model counterexamples
 ------------------------------

@@ -461,7 +461,11 @@
 
   // Records of a test that enabled the log, balanced at its end
   task automatic log_final();
-    if (log_used) log_settle("end of test");
+    if (!log_used) return;
+    log_settle("end of test");
+    $display("log records by cause: deny %0d, exceed %0d, safe %0d, overrun %0d, lost %0d",
+             log_cause_count[1], log_cause_count[2], log_cause_count[3], log_cause_count[4],
+             log_cause_count[5]);
   endtask
 
   // A ring too large to fill, so a scenario that never reads it still loses no record

@@ -12,7 +12,8 @@ module tb_top_ecc_rmw;
       .CanPorts(32'hF),
       .MinimumOnly(0),
       .Watchdog(500000),
-      .ArmLead(42000)
+      .ArmLead(42000),
+      .LogOn(1)
   ) u_harness ();
 
 endmodule

@@ -12,7 +12,8 @@ module tb_top_frame_end;
       .CanPorts(32'h0),
       .MinimumOnly(0),
       .Watchdog(700000),
-      .ArmLead(42000)
+      .ArmLead(42000),
+      .LogOn(1)
   ) u_harness ();
 
 endmodule

@@ -12,7 +12,8 @@ module tb_top_policer_rmw;
       .CanPorts(32'h0),
       .MinimumOnly(0),
       .Watchdog(900000),
-      .ArmLead(42000)
+      .ArmLead(42000),
+      .LogOn(1)
   ) u_harness ();
 
 endmodule
