@@ -294,8 +294,9 @@ compared with the model.
    * - ``top_irq``
      - small
      - each of the ten causes raised by its own source (timer compare, a
-       table read, a flip, a bad checksum, a burst, log records, a full
-       ring, SLVERR, a single-bit and a double-bit flip found by scrub)
+       table read, a flip, a bad checksum, a burst, overrun and lost
+       records, a full ring of two, SLVERR, a single-bit and a double-bit
+       flip found by scrub)
        with only its own line enabled; masked, enabled again, kept against
        a clear of the other bits, cleared by W1C, and kept set by a clear
        that meets its level condition (``IRQ_TIMER``, ``IRQ_LOG_PEND``)
