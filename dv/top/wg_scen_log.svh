@@ -239,6 +239,48 @@
   longint log_head_cycle[$];  // model head history for the LOG_HEAD reads
   int log_head_value[$];
 
+  // Key and actions of a lookup's view at its evaluation, because a flip can hand that view
+  // to the host before the descriptor leaves
+  acl_key_t log_item_key[Pending];
+  action_t log_item_action[Pending];
+  action_t log_item_safe[Pending];
+
+  function automatic void log_evaluated(Pending item);
+    desc_t desc = item.predicted;
+    log_item_key[item] = model.acl_key(item.req, desc.epoch);
+    log_item_action[item] = desc.rule_hit ? model.view[desc.epoch].acl_action[desc.rule] :
+        model.view[desc.epoch].globals.default_action;
+    log_item_safe[item] = model.view[desc.epoch].globals.safe_action;
+  endfunction
+
+  // Timebase segments of the harness's time model, so a record made before a timebase
+  // write gets the time of its own cycle
+  longint time_seg_cycle[$];
+  bit [95:0] time_seg_ref[$];
+  bit [63:0] time_seg_incr[$];
+
+  always @(posedge clk) begin
+    if (time_known && (time_seg_cycle.size() == 0 || time_seg_cycle[$] != time_ref_cycle ||
+                       time_seg_ref[$] != time_ref || time_seg_incr[$] != time_incr)) begin
+      time_seg_cycle.push_back(time_ref_cycle);
+      time_seg_ref.push_back(time_ref);
+      time_seg_incr.push_back(time_incr);
+    end
+  end
+
+  function automatic longint unsigned log_time_at(longint c);
+    int seg = 0;
+    bit [95:0] value;
+    if (time_seg_cycle.size() == 0) return time_at(c);
+    foreach (time_seg_cycle[i]) if (time_seg_cycle[i] <= c) seg = i;
+    if (c >= time_seg_cycle[seg]) begin
+      value = time_seg_ref[seg] + 96'(time_seg_incr[seg]) * 96'(c - time_seg_cycle[seg]);
+    end else begin
+      value = time_seg_ref[seg] - 96'(time_seg_incr[seg]) * 96'(time_seg_cycle[seg] - c);
+    end
+    return value[95:32];
+  endfunction
+
   function automatic void log_scoreboard_reset();
     ring = new();
     log_expected.delete();
@@ -246,6 +288,12 @@
     log_written_cycle.delete();
     log_late.delete();
     log_ue_table = -1;
+    log_item_key.delete();
+    log_item_action.delete();
+    log_item_safe.delete();
+    time_seg_cycle.delete();
+    time_seg_ref.delete();
+    time_seg_incr.delete();
     ring_content.delete();
     log_enable_cycle.delete();
     log_enable_value.delete();
@@ -288,8 +336,8 @@
     item.rec = rec;
     item.with_key = with_key;
     item.event_cycle = event_cycle;
-    item.time_first = time_known ? time_at(event_cycle) : 0;
-    item.time_last = time_known ? time_at(event_cycle) : 64'hFFFF_FFFF_FFFF_FFFF;
+    item.time_first = time_known ? log_time_at(event_cycle) : 0;
+    item.time_last = time_known ? log_time_at(event_cycle) : 64'hFFFF_FFFF_FFFF_FFFF;
     item.maybe = (state == 2);
     log_expected.push_back(item);
   endfunction
@@ -300,16 +348,22 @@
     bit epoch = predicted.epoch;
     action_t action;
     acl_key_t key;
-    if (cause == 0 || log_enable_cycle.size() == 0) return;
-    key.bits = '0;
-    if (overrun || predicted.reason.safe) begin
-      action = model.view[epoch].globals.safe_action;
-    end else if (predicted.rule_hit) begin
-      action = model.view[epoch].acl_action[predicted.rule];
-    end else begin
-      action = model.view[epoch].globals.default_action;
+    bit known = log_item_key.exists(item);
+    if (known) begin
+      key = log_item_key[item];
+      action = predicted.reason.safe ? log_item_safe[item] : log_item_action[item];
+      log_item_key.delete(item);
+      log_item_action.delete(item);
+      log_item_safe.delete(item);
     end
-    if (!overrun) key = model.acl_key(item.req, epoch);
+    if (cause == 0 || log_enable_cycle.size() == 0) return;
+    if (overrun) begin
+      key.bits = '0;
+      action = model.view[epoch].globals.safe_action;
+    end else if (!known) begin
+      fail($sformatf("port %0d: log record of a lookup the harness never evaluated", port));
+      return;
+    end
     if (overrun && item.late && log_enabled_at(item.dispatch + LookupLat)) begin
       desc_t late_desc = model.decide(item.req, epoch_at(item.dispatch));
       acl_key_t late_key = model.acl_key(item.req, epoch_at(item.dispatch));

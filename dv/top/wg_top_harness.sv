@@ -359,6 +359,7 @@ module wg_top_harness
         if (!item.dropped && !item.late && !item.evaluated && cycle >= item.dispatch + 40) begin
           item.predicted = model.decide(item.req, epoch_at(item.dispatch));
           item.evaluated = 1;
+          log_evaluated(item);
           police_evaluated(item);
         end
       end
