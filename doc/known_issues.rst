@@ -32,7 +32,7 @@ Failing tests
      - reason
    * - ``top_log_ue``
      - an uncorrectable word that scrub finds in the MAC label table raises
-       ``IRQ_ECC_UNCORR`` but makes no log record, because the tables'
+       ``IRQ_ECC_UNCORR`` but makes no log record. The hashed tables'
        reports do not reach the log yet
 
 Departures from the specification or the requirements

@@ -1011,9 +1011,6 @@
     phase_end("after reset");
     traffic_on = 0;
     check_event_counters();
-    $display("log records by cause: deny %0d, exceed %0d, safe %0d, overrun %0d, lost %0d",
-             log_cause_count[1], log_cause_count[2], log_cause_count[3], log_cause_count[4],
-             log_cause_count[5]);
     if (log_cause_count[LOG_DENY] == 0) fail("no deny record was written");
   endtask
 
@@ -1043,7 +1040,9 @@
     if (!status[cause]) fail($sformatf("%s: IRQ_STATUS %b after masking", what, status));
     irq_enable(NumIrq'(1) << cause);
     run_until(cycle + 2);
-    if (irq[cause] !== 1'b1) fail($sformatf("%s: irq_o[%0d] low after enabling again", what, cause));
+    if (irq[cause] !== 1'b1) begin
+      fail($sformatf("%s: irq_o[%0d] low after enabling again", what, cause));
+    end
 
     irq_clear(~(NumIrq'(1) << cause));
     irq_read(status);

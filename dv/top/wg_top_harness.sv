@@ -12,8 +12,8 @@ module wg_top_harness
     parameter bit [31:0] CanPorts = 32'hFFFF_FFFF,  // active CAN ports, counted from the first
     parameter bit MinimumOnly = 0,
     parameter longint unsigned Watchdog = 400000,
-    parameter longint ArmLead = 42000,  // cycles from the arm to the activation time, 100 us or more
-    parameter bit LogOn = 0  // log every scenario into a ring nobody reads
+    parameter bit LogOn = 0,  // log every scenario into a ring nobody reads
+    parameter longint ArmLead = 42000  // cycles from the arm to the activation time, 100 us or more
 ) ();
 
   localparam build_cfg_t Cfg = build_cfg(Build);
