@@ -181,31 +181,31 @@ mapping of the large build is:
      - RAMs
      - tiles
    * - MAC+VLAN labels, entry RAM
-     - 70 + 8 x 512
+     - 72 + 8 x 512
      - 256x32
      - 3 x 2
      - 8
      - 48
    * - IPv4 labels, entry RAM
-     - 42 + 7 x 512
+     - 44 + 7 x 512
      - 256x64
      - 1 x 2
      - 8
      - 16
    * - IPv6 labels, entry RAM
-     - 138 + 9 x 512
+     - 140 + 9 x 512
      - 256x32
      - 5 x 2
      - 8
      - 80
    * - L2 FDB, entry RAM
-     - 105 + 8 x 512
+     - 107 + 8 x 512
      - 256x128
      - 1 x 2
      - 8
      - 16
    * - CAN route, entry RAM
-     - 80 + 8 x 1024
+     - 82 + 8 x 1024
      - 256x32
      - 3 x 4
      - 8
@@ -223,26 +223,29 @@ mapping of the large build is:
      - 2
      - 2
    * - trie node
-     - 273 + 10 x 8192
+     - 275 + 10 x 8192
      - 2048x39
      - 8 x 4
      - 1
      - 32
    * - trie entry
-     - 28 + 7 x 32768
+     - 30 + 7 x 32768
      - 2048x39
      - 1 x 16
      - 1
      - 16
    * - trie result
-     - 45 + 7 x 2048
+     - 47 + 7 x 2048
      - 256x64
      - 1 x 8
      - 1
      - 8
 
 The large build holds 410 macro tiles. The hashed stash, the trie roots and
-the globals are flops.
+the globals are flops. Each stash entry is stored with its SECDED check
+bits. A lookup samples the stash code words in its RAM read cycle, decodes
+them in the next cycle and compares them beside the RAM words, so the stash
+path has the depth of a RAM read and the lookup latency stays the same.
 
 Units and their signals
 -----------------------
@@ -436,8 +439,10 @@ Every table has the same command port, driven by the host register file:
 ``rsp_o`` (``tbl_rsp_t``). ``cmd_ready_o`` is high when the table's
 maintenance sequencer can take a command; exactly one response pulse follows
 every accepted command. Every table also has ``epoch_i`` (the active epoch,
-for write protection), ``init_done_o``, and the pulses ``ecc_corr_o`` and
-``ecc_uncorr_o``.
+for write protection), ``init_done_o``, the pulses ``ecc_corr_o`` and
+``ecc_uncorr_o``, and ``ue_evt_valid_o`` with ``ue_evt_o`` (``ue_loc_t``),
+a pulse for each uncorrectable word that scrub, the walk or a command reads.
+The ACL and the trie raise it in the cycle after the word's read data.
 
 ``wg_hash_table`` (parameters ``KeyW``, ``ResW``, ``Buckets``)
 
@@ -445,8 +450,13 @@ for write protection), ``init_done_o``, and the pulses ``ecc_corr_o`` and
   ``res_valid_o`` and ``res_o`` (``hash_res_t``) in t + ``HashLat``.
 * Command data: ``data[127:0]`` key, ``data[191:128]`` result, zero-extended.
   ``TBL_READ`` takes a slot index (way 0 buckets, way 1 buckets, then the
-  stash, four entries a bucket) and returns key, result and
-  ``data[192]``/``data[193]`` as the view 0 and view 1 bits.
+  stash, four entries a bucket) and returns key, result,
+  ``data[192]``/``data[193]`` as the view 0 and view 1 bits and
+  ``data[194]``/``data[195]`` as the view 0 and view 1 poison bits.
+* A stored entry is {poison bits, view bits, result, key}, so a bucket
+  word is ``KeyW + ResW + 4`` bits before its check bits. The poison bits
+  are written only by ``TBL_REPAIR``, by SYNC and by command writes of the
+  shadow view, which clear the shadow view's bit.
 
 ``wg_acl_scan``
 
@@ -462,8 +472,11 @@ for write protection), ``init_done_o``, and the pulses ``ecc_corr_o`` and
   that has just become the shadow.
 * Command targets: 0 rule row (``data[127:0]`` value, ``data[255:128]`` mask,
   ``data[256]`` rule valid), 1 action word (``data[31:0]``). ``index`` is the
-  rule number. Writes go into the shadow bank.
+  rule number. Writes and repairs go into the shadow bank.
 * Lane maintenance uses the slots in which no scan runs.
+* Parts: ``wg_acl_best`` (compare and running best), ``wg_acl_maint`` (init,
+  commands, SYNC and scrub) and ``wg_acl_checksum`` (the walk of the shadow
+  bank, which reads in the sequencer's free cycles).
 
 ``wg_trie``
 
@@ -480,9 +493,18 @@ for write protection), ``init_done_o``, and the pulses ``ecc_corr_o`` and
   covering this slot at this level, so the last result seen on the walk
   wins.
 * Result record: ``route_res_t`` and one membership bit per view.
+* Every record also holds one repair mark per view, above the membership
+  bits and inside the SECDED word. The lookup pipeline reads a word marked
+  for its tag like an uncorrectable one, in the same stage, so the marks
+  add no latency.
 * Roots: one node per family and view; only the shadow roots are written.
 * Command targets: 0 node, 1 entry, 2 result, 3 root.
 * Scrub walks every word of the node, entry and result RAMs.
+* Parts: ``wg_trie_walk`` (the lookup pipeline), ``wg_trie_maint`` (init,
+  commands, SYNC and scrub, one word at a time), ``wg_trie_decide`` (what a
+  command, SYNC or scrub writes back into the word it read, with the
+  protection and repair rules), ``wg_trie_image`` (command images to stored
+  words and back) and ``wg_trie_checksum`` (the walk of the shadow view).
 
 Lookup control
 ~~~~~~~~~~~~~~
@@ -765,9 +787,6 @@ and ``pol_res_i``. It drives ``pol_commit_o`` and, beside its release write,
 cycles, so the decision is held in one register while a valid bit shifts to
 the write offset. The policer outcome is merged into that register in
 t0 + 50. ``decision_t.policer`` and ``reserve`` are 0 unless ``charged``.
-
-``wg_release`` also drives ``wr_taken_o``, high when a result write finds
-its entry before due.
 
 Log
 ~~~

@@ -35,7 +35,11 @@ planned name is the one used in ``verification.rst``.
        first boundary ``b`` with ``time(b) >= T``.
      - ``top_flip_sweep`` (one activation at each cycle position of a
        slot, on the boundary included, with the never-early and
-       16-cycle checks), unit test ``epoch_ctrl`` (this case at 40,000 and
+       16-cycle checks), ``top_all_ports_act`` and
+       ``top_all_ports_act_small`` (on a boundary, mid-slot and at phase
+       15 under minimum-size frames on every port), ``top_step`` (steps
+       backward, forward and to one nanosecond short of the time while
+       armed), unit test ``epoch_ctrl`` (this case at 40,000 and
        39,998) and the proof ``epoch_flip``
    * - R2
      - A late arm was checked only at boundaries. With the time reached at
@@ -46,7 +50,8 @@ planned name is the one used in ``verification.rst``.
        the time is reached while the arm is held or walking.
      - unit test ``epoch_ctrl`` (time reached while held and while
        walking), ``walk_top`` (activation time reached during the walk is
-       rejected as late) and ``cex_rearm``
+       rejected as late), ``top_step`` (a timebase step past the time
+       during the walk is rejected as late) and ``cex_rearm``
    * - R3
      - Banked RAMs were not initialized after reset. After power-up, ACL
        rows, actions and policer configuration held random words, the first
@@ -57,8 +62,9 @@ planned name is the one used in ``verification.rst``.
        RAM, roots and globals are reset to drop, and the ports open only
        afterwards.
      - ``top_random_init`` (random initial state, every decision before the
-       first activation checked); the netlist reset check from X is not
-       run yet
+       first activation checked), ``top_reset`` (trie and ACL words read
+       the boot image after resets in a walk and in a trie fill); the
+       netlist reset check from X is not run yet
    * - R4
      - An orphan frame end shifted every later charge. The header of a
        1,518-byte frame arrived during initialization (ready low), and its
@@ -176,10 +182,17 @@ planned name is the one used in ``verification.rst``.
        the active view, so active lookups keep the safe action until a
        checked activation replaces it.
      - unit tests ``acl_scan`` (a repair of the active bank is refused and
-       writes nothing, a shadow repair lands at the flip) and ``trie``
-       (repair refused); the host refuses every repair command. The
-       per-view poison flag is not built, and no top-level test sends a
-       repair yet
+       writes nothing, a shadow repair lands at the flip), ``trie`` (a
+       repaired word keeps ``ue`` in the active view and reaches lookups at
+       the flip, its mark ends with a later shadow write or SYNC, and a
+       repair of a good active word with new content is refused) and
+       ``hash_table`` (an uncorrectable word repaired with a new result
+       stays uncorrectable for active lookups and finds through scrub and
+       SYNC, is seen by shadow lookups, becomes active at the flip and loses
+       its mark at the next SYNC; a good word, a misplaced key and a key
+       stored elsewhere are refused), and ``top_repair`` (trie, label and
+       ACL words repaired under traffic, active repairs refused, active
+       lookups safe until the checked flip, no safe decision after it)
    * - L4
      - The checksums left out the trie's packed entries. A wrong child
        pointer or result index in the shadow passed the walk and
@@ -189,7 +202,9 @@ planned name is the one used in ``verification.rst``.
        each with its membership.
      - ``walk_tables`` and ``walk_top`` (the trie checksum over nodes,
        entries, results and roots equals zlib's over the specification's
-       serialization); a walk with one wrong entry is not tested yet
+       serialization) and ``walk_tables`` (one wrong result index in a
+       shadow entry gives zlib's checksum of the wrong image, not the
+       expected one)
    * - L5
      - A missing frame end on a port that then went quiet kept its
        reservation forever. A policer shared with other ports lost that
@@ -236,7 +251,9 @@ planned name is the one used in ``verification.rst``.
      - Writes to shadow state wait until DRAIN ends and take their shadow
        view when they are performed.
      - ``cex_drain_hold`` (default action written two cycles after the
-       flip, against a test lookup dispatched at ``b - 16``)
+       flip, against a test lookup dispatched at ``b - 16``) and
+       ``top_cuckoo_flip`` (an insert written two cycles after the flip is
+       answered after DRAIN and lands in the new shadow view)
    * - E4
      - DRAIN one cycle shorter than the last old-epoch read. A held write
        landed in the cycle of that read.
@@ -249,8 +266,13 @@ planned name is the one used in ``verification.rst``.
      - A kick path executed from the new key's end overwrote each victim
        before it had moved, so a lookup of that key missed.
      - high
-     - The path is executed from its free end backward.
-     - unit test ``hash_cuckoo`` (lookups checked during every move)
+     - The path is executed from its free end backward, and each move
+       writes the new place before it frees the old one.
+     - unit test ``hash_cuckoo`` (lookups of the moved key in every state
+       of a move, two copies seen between its two writes), ``top_cuckoo_flip``
+       (a two-kick chain through entries of both views while traffic looks
+       them up); ``make model`` with ``ExecuteForward`` or
+       ``ClearBeforeWrite``
    * - H3
      - A scrub read a bucket, an insert wrote it, and the scrub's write-back
        restored the old word, so the inserted entry was lost.

@@ -250,10 +250,12 @@ or by the open-header timeout. The events are:
        0
 
 A frame end that arrives before its header's result exists is held by the
-port and charged once the result is known, from the cycle after the
-decision is written (``t0 + 53``). The timeout closes a header that
+port and charged once the result is known. Its charge and count leave
+the port two cycles after the decision is written (``t0 + 54``) or later,
+within the window given in `Policers`_. The timeout closes a header that
 completed in cycle ``c`` in cycle ``c + HDR_TIMEOUT``, unless a frame end
-arrives in that cycle or earlier. A frame whose decision is not written
+arrives in that cycle or earlier. A new ``HDR_TIMEOUT`` at or below the age
+of an open header closes it in the cycle the new value applies. A frame whose decision is not written
 before its due cycle overruns, and if its check admitted it, its
 reservation is released at once as by a close. Frame ends that arrive
 before the open cycle are ignored and counted nowhere. The FCS status does
@@ -1415,12 +1417,12 @@ Each table counts its ECC events as follows.
 
 * ACL: scrub alone counts, once per word and pass. A corrected word is
   written back. Lookups and commands count nothing.
-* Hashed tables: every read of a bucket pair (lookup, command or scrub)
-  counts one event of each kind that any of its eight words showed. The
-  stash has no code and counts nothing.
+* Hashed tables: every read of a bucket pair (lookup, command, walk or
+  scrub) also reads the four stash entries, and it counts one event of each
+  kind that any of its eight words or four stash entries showed.
 * Trie: ``ECC_CORR`` counts the words that scrub writes back corrected.
   ``ECC_UNCORR`` counts the uncorrectable words read by scrub and by
-  lookups.
+  lookups. A word marked by a repair has a good code and is not counted.
 * Rule counters: every read of a counter word by an update, a command or
   scrub counts, except a read whose word is replaced by a newer write
   already in flight. A corrected word is written back.
@@ -1428,6 +1430,17 @@ Each table counts its ECC events as follows.
   and pass. A state word counts each time a check, charge, close, sweep step
   or host read takes it from the RAM. A repair counts nothing. A state word
   is rewritten corrected by every operation but a host read.
+
+Every table also reports to the log each uncorrectable word that scrub, a
+walk or a command reads, with its target and index as in the command images.
+Lookups report nothing. A word is reported once for every such read, so
+scrub reports it once per pass until it is repaired.
+
+* ACL: the words read by scrub, the walk, ``TBL_READ`` and SYNC. Writes and
+  fills read nothing.
+* Trie: the words read by scrub, the walk and every command, the range
+  check of a write or fill included. A word that the walk reads as marked
+  for the shadow view is reported like an uncorrectable one.
 
 Tables
 ------
@@ -1587,16 +1600,19 @@ Status:
   locked.
 * ``ST_FULL``: an insert found no free slot within 8 kicks. Nothing moves.
 * ``ST_NOT_FOUND``: a delete or find without the key in the view.
-* ``ST_UE``: the command read an uncorrectable word it needed. Nothing
-  changes. A ``TBL_READ`` of an uncorrectable word, and a trie
+* ``ST_UE``: the command read an uncorrectable word it needed (on a hashed
+  table also a word poisoned for the view it works on). Nothing changes. A ``TBL_READ`` of an uncorrectable word, and a trie
   ``TBL_WRITE`` or ``TBL_FILL`` whose range holds one, answer ``ST_UE``.
   ``TBL_INSERT``, ``TBL_DELETE`` and ``TBL_FIND`` answer ``ST_UE`` when the
   key is not in a good word of the view and a word they read was
   uncorrectable.
 
 Hashed tables hold two ways of 4-entry buckets and a 4-entry stash. Each
-bucket entry is one SECDED word. The stash is held in flops without a
-code. Slot
+bucket entry and each stash entry is one SECDED word. A single-bit error is
+corrected on every read and written back by scrub, which writes back the
+stash with every bucket pair. A stash entry with a double-bit error is an
+uncorrectable word like a bucket word, and every lookup and every command
+reads the whole stash. Slot
 ``s`` is way 0 for ``s < 4B``, way 1 for ``4B <= s < 8B`` and the stash for
 ``8B <= s < 8B + 4``, with ``B`` buckets per way and four slots a bucket.
 The bucket of a key in way ``w`` is an H3 hash: index bit ``r`` is the
@@ -1635,11 +1651,12 @@ and holds at most 8 kicks. When the walk from one home bucket fails, it is
 tried once from the other. A search that meets an uncorrectable word in a
 bucket without a free slot ends with ``ST_UE``, because that word could
 belong to the path. A found path is executed from its free end backward.
-Each move writes the entry into its new place and frees the old place in
-one cycle. The two places lie in different ways, which a lookup reads in
-the same cycle, so a lookup finds the entry exactly once before and after
-the move. A moved entry keeps both bits, and every entry stays in a slot
-that its own lookups read. Once a home slot is free, the
+Each move writes the entry into its new place and frees the old place in a
+later cycle. A lookup that reads the RAMs between the two writes finds two
+identical copies of the entry and returns it once, as a hit without
+``ue``. A lookup before or after the move finds it once. A moved entry
+keeps both bits, and every entry stays in a slot that its own lookups
+read. Once a home slot is free, the
 insert is decided again as above. A move that finds a word gone
 uncorrectable since the search stops with ``ST_UE``. The moves already
 made stay, each of them whole, and the key is not inserted.
@@ -1670,13 +1687,101 @@ Policer state can only be read and repaired. Rule counters can be read,
 written and filled in every state, and a write clears ``invalid``.
 
 ``TBL_REPAIR`` takes the same image as a write. For banked state and
-counters it is a write. For versioned state it writes the given content
-and shadow bit even when the item is in the active view, and marks the word
-poisoned for the active view. Lookups of that view still read it as
-uncorrectable, so they keep the safe action until an activation replaces the
-view. The mark is cleared by the next write of the word in a later shadow
-view and by SYNC. For policer state, a repair sets an empty bucket (tokens
-0, reserved 0, last update now) whatever the image.
+counters it is a write. For versioned state, a repair of an uncorrectable
+word writes the given content and shadow bit even when the item is in the
+active view, and marks the word poisoned for the active view. Lookups of
+that view still read it as uncorrectable, so they keep the safe action until
+an activation replaces the view. The mark is cleared by the next write of
+the word in a later shadow view and by SYNC. For policer state, a repair sets an empty bucket (tokens
+0, reserved 0, last update now) whatever the image. A repair never changes
+what the active view decides.
+
+The ACL's banks are separate words, so its shadow bank already is the
+shadow content. An ACL repair is a write into the bank that ``CMD_VIEW``
+names, and that must be the shadow bank:
+
+* ``CMD_VIEW`` names the shadow bank: the word is written as by
+  ``TBL_WRITE``, good or uncorrectable, and the answer is ``ST_OK``.
+* ``CMD_VIEW`` names the active bank: ``ST_PROTECT``, nothing is written.
+
+An uncorrectable word of the active bank stays as it is, and it is its own
+mark. Scans of the active view keep the safe case until a flip makes the
+repaired shadow bank active. The old bank's word is then replaced by a
+write, a fill or SYNC, and until then a walk of that bank rejects the arm.
+
+A trie repair of a node, entry or result reads the word first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - word read
+     - outcome
+   * - uncorrectable, or marked for the active view
+     - the content and the shadow bit of the image are written, the active
+       bit is stored as 0 and the word is marked for the active view;
+       ``ST_OK``
+   * - good and not marked for the active view
+     - as ``TBL_WRITE``: ``ST_OK``, or ``ST_PROTECT`` with nothing written
+       when the item is in the active view and the content differs
+
+A repair of a good word without a mark never sets one, so the host cannot
+use it to turn an active route into a safe one. A repair is checked like a
+write first (index, pointers and the lock), and a trie root repair is a root
+write.
+
+A trie word marked for view ``v`` reads as uncorrectable to every lookup,
+walk and SYNC of view ``v``, although its code is good. Lookups tagged ``v``
+give ``ue`` without counting in ``ECC_UNCORR``, a walk of ``v`` as the
+shadow rejects the arm with reason uncorrectable word, and a SYNC while
+``v`` is active skips the word. ``TBL_READ`` answers ``ST_OK`` with the
+stored content and bits, and the mark is not part of the image. A write or
+fill of a word marked for the active view keeps the mark, and it may change
+the content because the stored active bit is 0. The mark of view ``v`` ends
+when bit ``v`` is next written, by a write, fill, repair or SYNC, which can
+only happen once ``v`` is the shadow. A repair made while view ``a`` is
+active therefore reaches lookups only through the checked activation: the
+walk reads the repaired content in the shadow view, the flip makes it
+active, and view ``a`` keeps its mark until the word is rewritten or synced.
+Reset clears every mark.
+
+On a hashed table ``INDEX`` is the slot index of ``TBL_READ`` and the image
+is that of an insert, with the shadow view's bit ([192] or [193]) as the new
+shadow bit. Each word holds one poison bit per view, read back by
+``TBL_READ`` in [194] (view 0) and [195] (view 1). A lookup, a find or a
+checksum walk of a view whose poison bit is set reads the word as
+uncorrectable, and a poison bit alone counts no ECC event. The repair reads
+the slot's bucket, the key's bucket in the other way and the stash, and
+answers as follows (``s`` shadow view, ``a`` active view).
+
+.. list-table::
+   :header-rows: 1
+
+   * - slot
+     - answer and action
+   * - correctable and neither poison bit set
+     - ``ST_PROTECT``, nothing changes
+   * - shadow bit 1 in the image and the slot in way ``w`` is not the key's
+       bucket in ``w``, or another good word of the read holds the key in
+       ``s``
+     - ``ST_BAD_INDEX``, nothing changes
+   * - shadow bit 1 in the image and another word of the read uncorrectable
+       or poisoned for ``s``
+     - ``ST_UE``, nothing changes
+   * - uncorrectable
+     - ``ST_OK``; key, result and ``s`` bit from the image, ``a`` bit 0,
+       poisoned for ``a`` and not for ``s``
+   * - correctable with a poison bit set
+     - ``ST_OK``; key, result and ``s`` bit from the image, ``a`` bit and
+       the poison bit of ``a`` kept, the poison bit of ``s`` cleared
+
+Every write of a word by a command clears its poison bit of the shadow view.
+SYNC skips a word poisoned for the active view, as it skips an uncorrectable
+word, and gives a word poisoned for the shadow view the active bit and
+clears that mark. Inserts, deletes and SYNC never clear a poison bit of the
+active view, and moves never take a poisoned word, so the active view's
+decisions change only through an activation. A repaired word in the shadow
+view is covered by the checksum walk like any other entry, so the
+activation that hands it to the active view is checked.
 
 Epoch sequence
 --------------
@@ -1695,8 +1800,17 @@ The epoch register names the active view. The other view is the shadow.
    read by the walk, rejects the arm. A walk reads one word in each free
    maintenance cycle of its table. The trie is the longest, with about
    10,800 words in the small build and 43,000 in the large one, and lookups
-   take some of its cycles, so the host should place ``ACT_TIME`` at least
-   100 us (small) or 300 us (large) after the arm. Every walk starts from
+   take some of its cycles. With minimum-size frames on every port, scrub on
+   and host writes running, the longest walk we measured from the accept of
+   ARM to the first read of ARMED was 10,938 cycles (27.3 us) in the small
+   build and 45,018 cycles (112.5 us) in the large one (``make test``, tests
+   ``top_all_ports_act_small`` and ``top_all_ports_act``, three seeds and
+   three arms each). The host must place ``ACT_TIME`` at least 60 us (small)
+   or 250 us (large) after the arm, about twice the measured walk, so a
+   heavier lookup load or a slow poll of ``EPOCH_STATE`` still leaves the arm
+   in time. The lead does not cover a long host command that the arm waits
+   for in HELD, so such a command should be finished before the arm. Every
+   walk starts from
    the beginning of each table. A walk abandoned by a disarm or a late
    reject is stopped, and its completion is dropped, even when a new arm
    has already started the next walk. Only a walk that runs whole within

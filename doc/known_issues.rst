@@ -9,18 +9,13 @@ Features not built yet
 
    * - feature
      - reason
-   * - uncorrectable-word log records
-     - the log takes ``ue_evt_valid`` and ``ue_evt`` of every table, but the
-       top level ties them to 0, so no record of cause 6 is made. The
-       policers and rule counters drive their reports, which are not
-       connected yet. The ECC counters and interrupts are not affected
-   * - repair of tables 0-6
-     - the per-view poison flag that a repair needs is not built, so the
-       host's repair command is refused for tables 0-6. Policer state and
-       rule counters have no view and take it. An uncorrectable ACL row is
-       replaced through the shadow bank and a flip. An uncorrectable word
-       of a hashed table or the trie stays until the next reset, and an
-       insert whose buckets hold one answers ``ST_UE``
+   * - uncorrectable-word log records of the hashed tables, policers and
+       rule counters
+     - the log takes ``ue_evt_valid`` and ``ue_evt`` of every table. The ACL
+       and the trie drive them. The top level ties those of the hashed
+       tables to 0, and the policers and rule counters drive reports that
+       are not connected yet, so their uncorrectable words make no record
+       of cause 6. The ECC counters and interrupts are not affected
 
 Failing tests
 -------------
@@ -38,24 +33,7 @@ Failing tests
 Departures from the specification or the requirements
 -----------------------------------------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - issue
-     - reason
-   * - the stash of each hashed table is four entries of flops without
-       SECDED, although the requirements ask for SECDED on all table
-       memories
-     - four entries are far below the size of a RAM, so the stash is kept
-       in flops, which the SECDED wrappers do not cover. A stash upset is
-       neither corrected nor reported
-   * - a cuckoo move writes the entry's new place and frees its old place
-       in one cycle, where the requirements describe the new place being
-       written before the old one is cleared
-     - the two places are in different ways, which a lookup reads in one
-       cycle, so a lookup still finds the entry exactly once. This
-       departs from the wording only, and the requirement that no lookup
-       misses a present entry is kept
+None are known.
 
 Verification not run yet
 ------------------------
@@ -95,11 +73,12 @@ Design notes
 
    * - item
      - reason
-   * - the sequencers ``wg_hash_maint``, ``wg_trie_maint`` and
-       ``wg_acl_maint`` and the register file ``wg_host_regs`` are 670 to
-       840 lines, past the team's split point of about 600 lines of logic
+   * - the sequencer ``wg_hash_maint`` and the register file
+       ``wg_host_regs`` are past the team's split point of about 600 lines
+       of logic
      - the checksum walk and the kick engine's hook were added to them
-       last. A split into command, walk and scrub parts is planned
+       last. A split like that of the ACL and trie sequencers, whose
+       checksum walks now stand in their own modules, is planned
    * - the log builder holds a 64-bit time for each of its 61 sources in
        the large build, about 3,900 flops
      - the time of the event cycle is exact for every cause this way. A

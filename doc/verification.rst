@@ -90,9 +90,10 @@ Unit tests
        globals changed between lookups; the commit of t0 + 45, an exceed,
        an uncorrectable configuration word and a check cancelled by a trie
        word merged into the write, and the decision record beside it
-   * - ``frame_end``
+   * - ``frame_end``, ``frame_end_formal``
      - ``wg_frame_end``
-     - 60,000 cycles of every Ethernet port at once against an event model
+     - 60,000 cycles of every Ethernet port at once, in the large build and
+       in the formal build's two ports, against an event model
        of the frame-end rules: orphans, missing frame ends, the timeout,
        frame ends in the cycle of a header, frame ends held for their
        decision, lost headers, overruns and late decisions, with both
@@ -114,29 +115,45 @@ Unit tests
      - ``wg_hash_table``
      - lookups in both views against a view model, the insert cases,
        delete, find, SYNC, slot reads, ``ST_FULL``, ECC events of lookups
-       and scrub, uncorrectable words kept through scrub and SYNC, small
-       and large builds
+       and scrub, uncorrectable words kept through scrub and SYNC, stash
+       bits flipped through a force on its flops (a single-bit error
+       corrected, counted and written back by scrub, a double-bit error
+       seen by lookups, reads, inserts and finds and kept through scrub and
+       SYNC), ``TBL_REPAIR`` with its poison mark through scrub, SYNC and
+       a flip, small and large builds
    * - ``hash_cuckoo``
      - ``wg_hash_table`` kick paths
      - inserts that need kicks, a path that revisits a slot, an
        uncorrectable word on a path, reset during moves, a full table;
-       lookups checked during every move
+       lookups checked during every move, with lookups of the moved key
+       read in each state of a move (both copies stored between the
+       write of the new place and the clear of the old one) and lookups
+       of stash keys beside moves
    * - ``acl_scan``, ``acl_scan_large``
      - ``wg_acl_scan``
      - lowest-index match, boot image, uncorrectable rows before, at and
-       after the winner, scrub, SYNC, write protection, writes during
-       scans, flips (small build; the large build runs one short pass)
+       after the winner, scrub, SYNC, write protection, repair of the
+       shadow bank and refusal of the active one, writes during scans,
+       flips, uncorrectable-word events of scrub and SYNC (small build;
+       the large build runs one short pass)
    * - ``trie``, ``trie_large``
      - ``wg_trie``
      - walks against a Python longest-prefix match on random, vehicle and
        worst-case capacity sets, faults on a clear bit, write protection,
-       uncorrectable words in lookups and commands, repair refused
-       (``trie_large`` runs the capacity set of the large build)
+       uncorrectable words in lookups and commands; repairs of a result,
+       an entry and a node under lookups of both views before and after
+       the flip, a refused repair of a good active word, marks ended by a
+       later shadow write and by SYNC, and the events of reads, writes,
+       SYNC and scrub but none of lookups (``trie_large`` runs the
+       capacity set of the large build)
    * - ``walk_tables``
      - ``wg_acl_scan``, ``wg_hash_table``, ``wg_trie``
      - arm-walk checksums of the ACL, the IPv4 label table and the trie
-       against zlib values from a case file, two walks in a row equal, a
-       double error in a shadow trie node reported
+       against zlib values from a case file, two walks in a row equal, one
+       wrong result index in a shadow trie entry giving zlib's checksum of
+       the wrong image, and double errors in a shadow trie node and a
+       shadow ACL row, each reported by the walk and by one event that
+       names the word
    * - ``log_rec``
      - ``wg_log_rec``
      - large, small and formal builds side by side against a cycle model of
@@ -221,13 +238,18 @@ which differ only when the bucket fills in between. Charges less than 64
 cycles from a check are tried in every order, and where the orders disagree
 either admission is accepted and the state follows the one seen. A check
 is also left free when a host repair of its policer lies within 64 cycles,
-when its policer index is beyond the build's policers (the specification
-does not say which state such an index reaches), and after a flip between
-views whose configurations differ, until the policer is repaired. Every
-other check must match exactly. At the end of every harness test, every
-rule counter is read with ``TBL_READ`` on table 8, and ``FE_ORPHAN``,
-``FE_MISSING`` and the reserved bytes of every policer that was used are
-compared with the model.
+where the reserved bytes are held as bounds as well, and after a flip
+between views whose configurations differ, until the policer is repaired.
+The check of a late lookup is never seen, so only the high bound holds its
+reservation until the due cycle releases it. Every other check must match
+exactly, and a decision that names a policer beyond the pool must not be
+policed. The model takes operations on one policer to apply with
+non-decreasing times, so a last update never moves backward. At the end of
+every harness test, every rule counter is read with ``TBL_READ`` on table
+8, and ``FE_ORPHAN``, ``FE_MISSING``, the reserved bytes and the tokens of
+every policer that was used are compared with the model. The stored tokens
+belong to the stored last update, to which the model's bounds are refilled
+first.
 
 .. list-table::
    :header-rows: 1
@@ -262,8 +284,16 @@ compared with the model.
        first activation is the boot drop
    * - ``top_reset``
      - small
-     - reset in mid-traffic with a CAN record and a snoop beat held through
-       it, accesses taken in the open cycle, a new policy after reset
+     - reset in mid-traffic, then in WALK with a snoop half taken and CAN
+       headers in flight, then with a trie fill running (``BUSY`` read
+       first, no write response after the reset), then in DRAIN with a
+       global write held (never performed), then with SYNC running; after
+       each reset a snoop
+       beat on every Ethernet port, a record on every CAN port and an
+       AXI4-Lite read and write held through initialization are all taken
+       in the open cycle, the epoch, command and walk registers read their
+       reset values, trie and ACL words read the boot image, and a test
+       lookup sees the default action written in the open cycle
    * - ``top_overrun``
      - small
      - bursts on one port that overflow its key queue and release queue;
@@ -279,14 +309,75 @@ compared with the model.
      - a single-bit error in a label word with scrub off, read by one test
        lookup: the decision keeps the stored label, ``ECC_CORR`` counts
        once and ``ECC_UNCORR`` stays 0
+   * - ``top_all_ports_act``, ``top_all_ports_act_small``
+     - large, small
+     - minimum-size frames on every port, scrub on, shadow writes between
+       arms and non-shadow host writes through every arm and flip; three
+       activations with the time on a boundary, mid-slot (armed with the
+       minimum lead of the epoch sequence) and at phase 15, each followed
+       through ``EPOCH_STATE`` and ``FLIP_TIME``; the arm walk's length from
+       the accept of ARM to the first read of ARMED is printed
+   * - ``top_step``
+     - small
+     - while armed, a step backward (the flip waits for the time to come
+       again), a step forward to the activation time or past it (the flip
+       at the next boundary), a step to one nanosecond short of it and an
+       ``ADJUST`` backward then forward past it, each
+       at the first boundary with ``time(b) >= ACT_TIME`` by the stepped
+       timebase and at most 16 cycles after the time is reached; a step
+       past the time in WALK rejects the arm as late with
+       ``IRQ_ARM_REJECT``; an arm for a time already passed is rejected as
+       late at once, and SYNC in WALK and ARMED gets SLVERR; a DISARM
+       accepted two cycles before the boundary
+       disarms, and one accepted in the cycle of the flip decision lets the
+       flip and DRAIN go on; a test lookup of the old view started three
+       cycles before the last flip decides in that view
+   * - ``top_regs``
+     - small
+     - every row of the register tables: reset value, RO writes refused,
+       RW read back, WO reads 0, WC cleared, W1C and ``IRQ_PENDING`` with
+       ``irq_o``; unmapped rows, per-port rows past the last port and
+       unaligned addresses refused with SLVERR and read data 0; the
+       ``LOG_SIZE`` and ``LOG_TAIL`` SLVERR rules; low words held and high
+       words committing for ``ACT_TIME``, ``ROUTER_MAC``, ``LOG_BASE``,
+       ``INCR``, ``STEP`` and ``TIMER_CMP``; ``TIME`` read across a carry
+       with the high word read late; a read and a write of ``MAX_FRAME``,
+       ``EXP_CRC[3]`` and ``KEYQ_OVF[0]`` accepted in one cycle; counters
+       cleared after bursts; refused commands without ``IRQ_CMD_DONE``
+   * - ``top_ecc_winner``
+     - small
+     - under traffic, ACL words of the active bank made uncorrectable one at
+       a time: a row after every winner (ignored), the winner's action word
+       and another winner's row (safe action with the winner's index), a
+       row before the winner (safe hit at that row); every descriptor and
+       directed test lookups against the model, ``TBL_READ`` of each bad
+       word answers ``ST_UE``, scrub counts ``ECC_UNCORR[0]``
+   * - ``top_repair``
+     - small
+     - after a SYNC, the active view's IPv4 trie root node, a label word and
+       a busy ACL row made uncorrectable under traffic; repairs of active
+       content refused (ACL bank of the active view, a good trie entry with
+       new content, a good label word); repairs into the shadow answered
+       ``ST_OK`` with the repaired label's poison bits read back; shadow
+       lookups see the repair and active ones stay safe; the arm walk
+       covers the repaired words, no safe decision after the flip, and a
+       second SYNC clears the old view's marks
+   * - ``top_cuckoo_flip``
+     - small
+     - label keys built so that one insert needs a two-kick chain through
+       entries of both views; the insert is written two cycles after a flip,
+       held in DRAIN and performed after it while frames that carry the
+       moved keys are looked up in the active view; the chain is read back
+       from the buckets and every key is looked up in both views
    * - ``top_log``
      - small
      - minimum-size frames on every port with deny-with-log rules and
        random backpressure; every record's content, time and ring slot;
        ring wrap with software freeing the ring; overrun and lost records
        from bursts on one port and on every Ethernet port at once; ring
-       full and FIFO full with exact ``LOG_OVF`` and its clear; a DECERR, and a SLVERR with four writes outstanding, each
-       with ``ENABLE``, ``BUSERR``, the dropped writes and resume;
+       full and FIFO full with exact ``LOG_OVF`` and its clear; a DECERR,
+       and a SLVERR with four writes outstanding, each with ``ENABLE``,
+       ``BUSERR``, the dropped writes and resume;
        ``ENABLE`` cleared and set in mid-traffic; reset with four writes
        outstanding, then a snoop beat, a CAN record and an AXI4-Lite read
        taken in the open cycle, ``bready`` high from the open cycle and the
@@ -296,10 +387,10 @@ compared with the model.
      - each of the ten causes raised by its own source (timer compare, a
        table read, a flip, a bad checksum, a burst, overrun and lost
        records, a full ring of two, SLVERR, a single-bit and a double-bit
-       flip found by scrub)
-       with only its own line enabled; masked, enabled again, kept against
-       a clear of the other bits, cleared by W1C, and kept set by a clear
-       that meets its level condition (``IRQ_TIMER``, ``IRQ_LOG_PEND``)
+       flip found by scrub) with only its own line enabled; masked, enabled
+       again, kept against a clear of the other bits, cleared by W1C, and
+       kept set by a clear that meets its level condition (``IRQ_TIMER``,
+       ``IRQ_LOG_PEND``)
    * - ``top_log_ue``
      - small
      - a single-bit and a double-bit error in MAC label words found by
@@ -316,8 +407,9 @@ compared with the model.
        traffic
    * - ``top_policer_shared``
      - small
-     - one 200 Mb/s policer with a 1,500-byte burst for every Ethernet
-       port, 120 rounds of frames started on all ports in one cycle;
+     - one 400 Mb/s policer with a 1,600-byte burst for every Ethernet
+       port, 120 rounds of frames started on all ports in one cycle, every
+       fourth with a full bucket and the largest frame on every port;
        admitted bytes against rate times time plus burst plus one maximum
        frame
    * - ``top_policer_rmw``
@@ -329,11 +421,16 @@ compared with the model.
      - small
      - a dropped frame end, a repeated one, a frame end in the cycle of the
        next header, a port that goes quiet with its reservation open until
-       ``HDR_TIMEOUT`` closes it, the timeout turned off, frame ends during
-       reset and initialization, and orphans after the open cycle
+       ``HDR_TIMEOUT`` closes it, frame ends one cycle before, in and after
+       the timeout's cycle, the timeout turned off, a timeout written below
+       the age of an open header, the reservation of a frame without a
+       length hint after a ``MAX_FRAME`` write, frame ends during reset and
+       initialization, and orphans after the open cycle
    * - ``top_ecc_rmw``
      - small
-     - two flipped bits in a policer state word with frames in flight
+     - rule counters preset by ``TBL_FILL`` and ``TBL_WRITE`` with the
+       ``invalid`` bit set in the image (a write clears it), then two
+       flipped bits in a policer state word with frames in flight
        (reservations back to 0 once they end), in a rule counter word
        (zeroed, flagged ``invalid`` and then counted), and in a policer
        configuration word of the active view (safe decisions)
@@ -349,20 +446,15 @@ Other cases are checked as follows, or are planned:
 
 * A late arm is checked in ``epoch_ctrl`` and ``walk_top``, a walk over
   swapped label results in ``walk_top``, and the trie checksum in
-  ``walk_tables`` and ``walk_top``. A walk with one wrong trie entry is not
-  tested yet.
+  ``walk_tables`` and ``walk_top``. A walk with one wrong trie entry is
+  checked in ``walk_tables``, whose case file also holds the expected
+  checksums of that image for a top-level arm.
 * Host test lookups are checked in ``top_host``, ``top_smoke`` and
   ``cex_drain_hold``. SLVERR is checked in ``top_protect`` and
   ``top_smoke``.
-* ``top_regs`` is planned for reset values, access types and tear-free
-  access of every register.
-* ``top_step`` is planned for timebase steps across a pending activation.
-  ``epoch_ctrl`` checks steps and adjusts while armed at unit level.
-* ``top_cuckoo_flip`` and ``top_ecc_winner`` are planned. At unit level,
-  ``hash_cuckoo`` checks lookups during every move and ``acl_scan``
-  uncorrectable rows before, at and after the winner.
-* ``top_repair`` is planned for the design-review findings listed in
-  ``design_review.rst``.
+* Steps and adjusts while armed are also checked at unit level in
+  ``epoch_ctrl``, lookups during every move in ``hash_cuckoo``, and
+  uncorrectable rows around the winner in ``acl_scan``.
 * The background sweep of the policers cannot be steered from the ports, so
   ``top_policer_rmw`` meets it only by chance. The model does not depend on
   the sweep, because refills at any times in between add up to the same
@@ -370,9 +462,11 @@ Other cases are checked as follows, or are planned:
 * The policer unit itself is checked by ``policer`` and the two accuracy
   tests ``policer_accuracy_plus`` and ``policer_accuracy_minus``.
 * With the harness parameter ``LogOn`` a scenario logs into a ring of 65536
-  records that it never reads, and the end-of-test balance applies. Every
-  harness test sets it except ``top_policer_shared``, whose final log check
-  would run past its watchdog, and ``top_reset`` logs only until its reset.
+  records that it never reads, and the end-of-test balance applies. Most
+  harness tests set it. ``top_policer_shared`` does not, because its final
+  log check would run past its watchdog, and neither do the tests of the
+  epoch and table corners, which were merged last. ``top_reset`` logs only
+  until its reset.
   Safe and policer-exceed records are predicted from the descriptors the
   harness's model gives, and ``top_ecc_rmw`` and the policer tests write
   them.
@@ -460,10 +554,15 @@ Targets
    * - each policer admits within 0.1% of rate times time plus burst, or
        within one maximum frame, whichever is larger
      - ``top_policer_accuracy``: admitted bytes summed over one 1 ms
-       window for 10, 500 and 1,000 Mb/s with the increment trimmed by
-       +100 ppm. Rates of 1 and 100 Mb/s and a trim of -100 ppm are not
-       run. At 10 Mb/s the limit is below one maximum frame, so only the
-       per-decision check of the model is tight there. At unit level, admitted bytes are summed over 1 ms
+       window through ``wg_top`` for 10, 500 and 1,000 Mb/s with the
+       increment trimmed by +100 ppm. Rates of 1 and 100 Mb/s and a trim of
+       -100 ppm are not run at top level. The allowance is the largest frame
+       of the traffic (462 bytes). On seeds 1 to 3
+       (``python3 tools/run_tests.py top_policer_accuracy``) the errors are
+       -166 to +116 bytes (-0.25% to +0.18%) at 500 Mb/s, -221 to -123
+       bytes (-0.17% to -0.09%) at 1,000 Mb/s and +40 to +312 bytes at
+       10 Mb/s, where the limit of 1,438 bytes is below one frame, so only
+       the per-decision check of the model is tight there. At unit level, admitted bytes are summed over 1 ms
        windows for rates of 1, 10, 100 and 1,000 Mb/s, with the increment
        trimmed by +100 and -100 ppm, in ``policer_accuracy_plus`` and
        ``policer_accuracy_minus`` (``make test``). The largest error is
@@ -606,7 +705,15 @@ seeds 1 to 3 and on two shared cores, but not in a CI run. All passed except
 ``top_log_ue``, which is listed in the known issues.
 
 ``make model`` passed outside CI (epoch model 147,776 states, hash-move
-model 2,421,432 states). ``make synth-units`` and ``make synth`` were run
+model 2,821,320 states, each switch of the hash-move model with its
+counterexample; the epoch model was last run before the two-step moves). ``make synth-units`` and ``make synth`` were run
 once, and every unit and the whole large build met 2.5 ns by the estimate
 before placement. Not run: ``vtest`` over every test, coverage, the netlist
 checks and layout.
+
+The corner tests ``top_step``, ``top_regs``, ``top_ecc_winner``,
+``top_reset``, ``top_repair``, ``top_cuckoo_flip``, ``top_all_ports_act``
+and ``top_all_ports_act_small`` were run one at a time through the test
+runner on their three seeds after the policer and trie work was merged, and
+all passed. The small-build ones also passed seeds 4 to 7 in the simulator
+on the tree before that merge. They were not part of the ``ci`` run above.

@@ -7,7 +7,8 @@ module wg_hash_maint #(
     parameter  int unsigned BucketEntries = 4,
     parameter  int unsigned StashEntries  = 4,
     localparam int unsigned IndexW        = $clog2(Buckets),
-    localparam int unsigned EntryW        = KeyW + ResW + 2
+    localparam int unsigned EntryW        = KeyW + ResW + 4,
+    localparam int unsigned StashCodeW    = wg_secded_pkg::secded_code_bits(EntryW)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,7 +33,10 @@ module wg_hash_maint #(
     input  logic [NumWays-1:0][BucketEntries-1:0]             ram_double_i,
     input  logic [NumWays-1:0][BucketEntries-1:0][EntryW-1:0] ram_rdata_i,
 
-    output logic [StashEntries-1:0][EntryW-1:0] stash_o,
+    // Stash code words, and the stash's ECC flags of a maintenance read
+    output logic [StashEntries-1:0][StashCodeW-1:0] stash_o,
+    output logic                                    stash_single_o,
+    output logic                                    stash_double_o,
 
     // Checksum walk of the shadow view
     input  logic                    walk_start_i,
@@ -45,6 +49,7 @@ module wg_hash_maint #(
   `include "wg_assert.svh"
 
   typedef struct packed {
+    logic [1:0] poison;  // lookups of a view whose bit is set read the word as uncorrectable
     logic [1:0] view;
     logic [ResW-1:0] result;
     logic [KeyW-1:0] key;
@@ -62,6 +67,7 @@ module wg_hash_maint #(
   localparam int unsigned CountW = $clog2(BucketEntries + 1);
   localparam int unsigned CmdResultLsb = 128;
   localparam int unsigned CmdView0Bit = 192;
+  localparam int unsigned CmdPoison0Bit = 194;
   localparam logic [IndexW-1:0] LastBucket = IndexW'(Buckets - 1);
 
   if (2 ** IndexW != Buckets || NumWays != 2 || TotalSlots >= 2 ** CmdIndexW) begin : gen_bad_size
@@ -88,7 +94,8 @@ module wg_hash_maint #(
     JOB_INDEX  = 3'd1,  // read by slot index
     JOB_SYNC   = 3'd2,
     JOB_SCRUB  = 3'd3,
-    JOB_WALK   = 3'd4
+    JOB_WALK   = 3'd4,
+    JOB_REPAIR = 3'd5
   } job_e;
 
   // STATE
@@ -109,7 +116,7 @@ module wg_hash_maint #(
   logic sync_adding_d;
   logic moved_q;  // insert already made room once
   logic moved_d;
-  logic [StashEntries-1:0][EntryW-1:0] stash_q;
+  logic [StashEntries-1:0][StashCodeW-1:0] stash_q;
   logic walk_run_q;  // buckets left
   logic walk_busy_q;  // started and not done
   logic walk_stale_q;  // a bucket step of an abandoned walk is still running
@@ -122,6 +129,10 @@ module wg_hash_maint #(
   tbl_op_e op_q;
   logic shadow_q;
   logic find_view_q;
+  logic repair_bit_q;  // shadow bit of the repair image
+  logic slot_way_q;  // way of the repaired slot
+  logic slot_stash_q;
+  logic [IndexW-1:0] slot_bucket_q;
   logic [KeyW-1:0] key_q;
   logic [ResW-1:0] result_q;
   logic [CandW-1:0] sel_q;
@@ -133,13 +144,17 @@ module wg_hash_maint #(
 
   entry_t [NumCand-1:0] cand_q;
   logic [NumCand-1:0][1:0] orig_view_q;
-  logic [RamEntries-1:0] single_q;
-  logic [RamEntries-1:0] double_q;
+  logic [NumCand-1:0][1:0] orig_poison_q;
+  logic [NumCand-1:0] single_q;
+  logic [NumCand-1:0] double_q;
   logic [NumCand-1:0] key_eq_q;
   logic [NumCand-1:0] result_eq_q;
   logic [NumCand-1:0] free_q;
   logic [NumCand-1:0] write_q;
-  logic [NumCand-1:0] word_good;  // stash flops carry no code
+  logic [NumCand-1:0] word_good;
+  logic [NumCand-1:0] cmd_good;  // readable in the view the command works on
+  logic [NumCand-1:0] cmd_poisoned;
+  logic cmd_view;
 
   // PLAN
 
@@ -162,7 +177,42 @@ module wg_hash_maint #(
   assign write_grant = (state_q == MNT_WRITE) && grant_i;
   assign capture = (state_q == MNT_WAIT) && (wait_q == '0);
   assign last_bucket = bucket_q == LastBucket;
-  assign word_good = {{StashEntries{1'b1}}, ~double_q};
+  assign word_good = ~double_q;
+  assign cmd_view = (job_q == JOB_HASHED && op_q == TBL_FIND) ? find_view_q : shadow_q;
+
+  always_comb begin
+    for (int unsigned cand = 0; cand < NumCand; cand++) begin
+      cmd_poisoned[cand] = cand_q[cand].poison[cmd_view];
+      cmd_good[cand] = word_good[cand] && !cmd_poisoned[cand];
+    end
+  end
+
+  // STASH CODE
+  // Each stash entry is stored with its SECDED check bits, decoded on every
+  // read and encoded again on every write.
+
+  entry_t [StashEntries-1:0] stash_data;
+  logic [StashEntries-1:0] stash_single;
+  logic [StashEntries-1:0] stash_double;
+  logic [StashEntries-1:0][StashCodeW-1:0] stash_wcode;
+
+  for (genvar slot = 0; slot < StashEntries; slot++) begin : gen_stash
+    wg_secded_dec #(
+        .DataW(EntryW)
+    ) u_dec (
+        .code_i  (stash_q[slot]),
+        .data_o  (stash_data[slot]),
+        .single_o(stash_single[slot]),
+        .double_o(stash_double[slot])
+    );
+
+    wg_secded_enc #(
+        .DataW(EntryW)
+    ) u_enc (
+        .data_i(cand_q[RamEntries+slot]),
+        .code_o(stash_wcode[slot])
+    );
+  end
 
   // KICK PATHS
   // An insert that finds its buckets and the stash full hands over to the
@@ -225,15 +275,14 @@ module wg_hash_maint #(
   logic [IndexW-1:0] index_bucket;
   logic [CandW-1:0] index_cand;
   logic [StashW-1:0] index_stash_slot;
-  entry_t index_stash_entry;
 
   assign cmd_index = cmd_i.index;
   assign index_bad = cmd_index >= CmdIndexW'(TotalSlots);
   assign index_stash = cmd_index >= CmdIndexW'(RamSlots);
   assign index_bucket = cmd_index[EntrySelW+:IndexW];
   assign index_stash_slot = cmd_index[StashW-1:0];
-  assign index_cand = CandW'({cmd_index[EntrySelW+IndexW], cmd_index[EntrySelW-1:0]});
-  assign index_stash_entry = entry_t'(stash_q[index_stash_slot]);
+  assign index_cand = index_stash ? CandW'(RamEntries + int'(index_stash_slot)) :
+      CandW'({cmd_index[EntrySelW+IndexW], cmd_index[EntrySelW-1:0]});
 
   function automatic logic [CmdDataW-1:0] entry_data(entry_t entry);
     logic [CmdDataW-1:0] data;
@@ -241,6 +290,7 @@ module wg_hash_maint #(
     data[KeyW-1:0] = entry.key;
     data[CmdResultLsb+:ResW] = entry.result;
     data[CmdView0Bit+:2] = entry.view;
+    data[CmdPoison0Bit+:2] = entry.poison;
     return data;
   endfunction
 
@@ -281,7 +331,7 @@ module wg_hash_maint #(
     shadow_index = first_set(shadow_match);
     active_index = first_set(active_same);
     view_index = first_set(view_match);
-    any_ue = |double_q;
+    any_ue = |(double_q | cmd_poisoned);
   end
 
   // Free slot in the emptier bucket, then in the stash
@@ -313,6 +363,7 @@ module wg_hash_maint #(
     fresh.result = result_q;
     fresh.view = '0;
     fresh.view[shadow_q] = 1'b1;
+    fresh.poison = '0;
 
     case (job_q)
       JOB_HASHED: begin
@@ -368,7 +419,7 @@ module wg_hash_maint #(
           default: begin
             if (|view_match) begin
               plan_data = entry_data(cand_q[view_index]);
-              plan_data[CmdView0Bit+:2] = '0;
+              plan_data[CmdView0Bit+:4] = '0;
             end else if (any_ue) begin
               plan_status = ST_UE;
             end else begin
@@ -379,26 +430,63 @@ module wg_hash_maint #(
       end
 
       JOB_INDEX: begin
-        if (double_q[sel_q[$clog2(RamEntries)-1:0]]) begin
+        if (double_q[sel_q]) begin
           plan_status = ST_UE;
         end else begin
           plan_data = entry_data(cand_q[sel_q]);
         end
       end
 
+      // A repair writes an uncorrectable or poisoned word with the image's
+      // content and shadow bit. A word that was uncorrectable gets its active
+      // bit cleared and the active view's poison mark, so the active view's
+      // decisions stay safe until a checked activation.
+      JOB_REPAIR: begin
+        logic [NumCand-1:0] others;
+        logic misplaced;
+        others = '1;
+        others[sel_q] = 1'b0;
+        misplaced = !slot_stash_q && (hash_index[slot_way_q] != slot_bucket_q);
+        if (word_good[sel_q] && (cand_q[sel_q].poison == '0)) begin
+          plan_status = ST_PROTECT;
+        end else if (repair_bit_q && misplaced) begin
+          plan_status = ST_BAD_INDEX;
+        end else if (repair_bit_q && (|(others & ~cmd_good))) begin
+          plan_status = ST_UE;
+        end else if (repair_bit_q && (|(others & shadow_match))) begin
+          plan_status = ST_BAD_INDEX;
+        end else begin
+          plan_cand[sel_q].key = key_q;
+          plan_cand[sel_q].result = result_q;
+          plan_cand[sel_q].view[shadow_q] = repair_bit_q;
+          plan_cand[sel_q].poison[shadow_q] = 1'b0;
+          if (!word_good[sel_q]) begin
+            plan_cand[sel_q].view[!shadow_q]   = 1'b0;
+            plan_cand[sel_q].poison[!shadow_q] = 1'b1;
+          end
+          plan_write[sel_q] = 1'b1;
+        end
+      end
+
       // Sync takes two walks, first freeing shadow-only entries and then
       // adding active ones, so a shadow lookup never meets one key twice.
-      // Uncorrectable words are skipped, so they are never encoded afresh.
+      // Uncorrectable words and words poisoned for the active view are
+      // skipped, so they are never encoded afresh. A word poisoned for the
+      // shadow view takes the active bit and loses the mark.
       JOB_SYNC: begin
         for (int unsigned cand = 0; cand < NumCand; cand++) begin
           logic in_walk;
           logic active;
           logic shadow;
-          in_walk = word_good[cand] && ((cand < RamEntries) || last_bucket);
-          active  = cand_q[cand].view[!shadow_q];
-          shadow  = cand_q[cand].view[shadow_q];
-          if (in_walk && (sync_adding_q ? (active && !shadow) : (shadow && !active))) begin
-            plan_cand[cand].view[shadow_q] = sync_adding_q;
+          logic marked;
+          in_walk = word_good[cand] && !cand_q[cand].poison[!shadow_q] &&
+              ((cand < RamEntries) || last_bucket);
+          active = cand_q[cand].view[!shadow_q];
+          shadow = cand_q[cand].view[shadow_q];
+          marked = cand_q[cand].poison[shadow_q];
+          if (in_walk && (sync_adding_q ? (marked || (active && !shadow)) : (shadow && !active))) begin
+            plan_cand[cand].view[shadow_q] = sync_adding_q && active;
+            plan_cand[cand].poison[shadow_q] = 1'b0;
             plan_write[cand] = 1'b1;
           end
         end
@@ -406,8 +494,9 @@ module wg_hash_maint #(
 
       JOB_WALK: ;
 
+      // Scrub writes back every corrected word, the stash's included
       default: begin
-        plan_write[RamEntries-1:0] = single_q & ~double_q;
+        plan_write = single_q & ~double_q;
       end
     endcase
   end
@@ -432,11 +521,17 @@ module wg_hash_maint #(
   assign walk_pick = first_set(walk_mask_q);
   assign walk_feed = (state_q == MNT_FEED) && (|walk_mask_q) && !walk_stale_q && !walk_start_i;
 
+  logic [NumCand-1:0] walk_scope;
+  logic [NumCand-1:0] walk_good;
+  logic walk_any_ue;
+
   always_comb begin
     for (int unsigned cand = 0; cand < NumCand; cand++) begin
-      walk_members[cand] = word_good[cand] && ((cand < RamEntries) || walk_last_bucket) &&
-          cand_q[cand].view[walk_shadow_q];
+      walk_scope[cand] = (cand < RamEntries) || walk_last_bucket;
+      walk_good[cand] = word_good[cand] && !cand_q[cand].poison[walk_shadow_q];
+      walk_members[cand] = walk_good[cand] && walk_scope[cand] && cand_q[cand].view[walk_shadow_q];
     end
+    walk_any_ue = |(~walk_good & walk_scope);
     walk_item = '0;
     walk_item[8*KeyBytes-1:0] = (8 * KeyBytes)'(cand_q[walk_pick].key);
     walk_item[8*KeyBytes+:8*ResBytes] = (8 * ResBytes)'(cand_q[walk_pick].result);
@@ -462,7 +557,7 @@ module wg_hash_maint #(
     end else begin
       if (state_q == MNT_DECIDE && job_q == JOB_WALK) begin
         walk_mask_q <= walk_members;
-        if (any_ue && !walk_stale_q) begin
+        if (walk_any_ue && !walk_stale_q) begin
           walk_ue_q <= 1'b1;
         end
       end else if (walk_feed) begin
@@ -543,11 +638,17 @@ module wg_hash_maint #(
               if (index_bad) begin
                 rsp_d.status = ST_BAD_INDEX;
                 state_d = MNT_RESPOND;
-              end else if (index_stash) begin
-                rsp_d.data = entry_data(index_stash_entry);
-                state_d = MNT_RESPOND;
               end else begin
                 state_d = MNT_READ;
+              end
+            end
+            TBL_REPAIR: begin
+              job_d = JOB_REPAIR;
+              if (index_bad) begin
+                rsp_d.status = ST_BAD_INDEX;
+                state_d = MNT_RESPOND;
+              end else begin
+                state_d = MNT_HASH;
               end
             end
             TBL_SYNC: begin
@@ -560,7 +661,7 @@ module wg_hash_maint #(
             TBL_NOP: begin
               state_d = MNT_RESPOND;
             end
-            // Index writes and repair do not exist in a hashed table
+            // Index writes do not exist in a hashed table
             default: begin
               rsp_d.status = ST_BAD_INDEX;
               state_d = MNT_RESPOND;
@@ -577,8 +678,13 @@ module wg_hash_maint #(
         end
       end
 
+      // A repair reads the repaired slot's bucket and the key's bucket in the
+      // other way, both of the key's buckets for a stash slot
       MNT_HASH: begin
-        addr_d  = hash_index;
+        addr_d = hash_index;
+        if (job_q == JOB_REPAIR && !slot_stash_q) begin
+          addr_d[slot_way_q] = slot_bucket_q;
+        end
         state_d = MNT_READ;
       end
 
@@ -592,7 +698,7 @@ module wg_hash_maint #(
       MNT_WAIT: begin
         if (wait_q != '0) begin
           wait_d = wait_q - 1'b1;
-        end else if (job_q == JOB_HASHED) begin
+        end else if (job_q == JOB_HASHED || job_q == JOB_REPAIR) begin
           state_d = MNT_MATCH;
         end else begin
           state_d = MNT_DECIDE;
@@ -686,6 +792,10 @@ module wg_hash_maint #(
       op_q <= TBL_NOP;
       shadow_q <= 1'b0;
       find_view_q <= 1'b0;
+      repair_bit_q <= 1'b0;
+      slot_way_q <= 1'b0;
+      slot_stash_q <= 1'b0;
+      slot_bucket_q <= '0;
       sel_q <= '0;
       stash_q <= '0;
     end else begin
@@ -704,6 +814,10 @@ module wg_hash_maint #(
         shadow_q <= !epoch_i;
         find_view_q <= cmd_i.view;
         sel_q <= index_cand;
+        repair_bit_q <= cmd_i.data[CmdView0Bit+32'(!epoch_i)];
+        slot_way_q <= cmd_index[EntrySelW+IndexW];
+        slot_stash_q <= index_stash;
+        slot_bucket_q <= index_bucket;
       end
       if (state_q == MNT_DECIDE) begin
         write_q <= plan_write;
@@ -711,7 +825,7 @@ module wg_hash_maint #(
       if (write_grant) begin
         for (int unsigned slot = 0; slot < StashEntries; slot++) begin
           if (write_q[RamEntries+slot]) begin
-            stash_q[slot] <= cand_q[RamEntries+slot];
+            stash_q[slot] <= stash_wcode[slot];
           end
         end
       end
@@ -729,21 +843,25 @@ module wg_hash_maint #(
       for (int unsigned way = 0; way < NumWays; way++) begin
         for (int unsigned slot = 0; slot < BucketEntries; slot++) begin
           cand_q[way*BucketEntries+slot] <= entry_t'(ram_rdata_i[way][slot]);
-          orig_view_q[way*BucketEntries+slot] <= ram_rdata_i[way][slot][EntryW-1-:2];
+          orig_view_q[way*BucketEntries+slot] <= ram_rdata_i[way][slot][KeyW+ResW+:2];
+          orig_poison_q[way*BucketEntries+slot] <= ram_rdata_i[way][slot][EntryW-1-:2];
           single_q[way*BucketEntries+slot] <= ram_single_i[way][slot];
           double_q[way*BucketEntries+slot] <= ram_double_i[way][slot];
         end
       end
       for (int unsigned slot = 0; slot < StashEntries; slot++) begin
-        cand_q[RamEntries+slot] <= entry_t'(stash_q[slot]);
-        orig_view_q[RamEntries+slot] <= stash_q[slot][EntryW-1-:2];
+        cand_q[RamEntries+slot] <= stash_data[slot];
+        orig_view_q[RamEntries+slot] <= stash_data[slot].view;
+        orig_poison_q[RamEntries+slot] <= stash_data[slot].poison;
+        single_q[RamEntries+slot] <= stash_single[slot];
+        double_q[RamEntries+slot] <= stash_double[slot];
       end
     end
     if (state_q == MNT_MATCH) begin
       for (int unsigned cand = 0; cand < NumCand; cand++) begin
-        key_eq_q[cand] <= word_good[cand] && (cand_q[cand].key == key_q);
+        key_eq_q[cand] <= cmd_good[cand] && (cand_q[cand].key == key_q);
         result_eq_q[cand] <= cand_q[cand].result == result_q;
-        free_q[cand] <= word_good[cand] && (cand_q[cand].view == '0);
+        free_q[cand] <= word_good[cand] && (cand_q[cand].view == '0) && (cand_q[cand].poison == '0);
       end
     end
     if (state_q == MNT_DECIDE) begin
@@ -797,6 +915,8 @@ module wg_hash_maint #(
   assign rsp_o = rsp_q;
   assign init_done_o = init_done_q;
   assign stash_o = stash_q;
+  assign stash_single_o = capture && (|stash_single);
+  assign stash_double_o = capture && (|stash_double);
 
   // UNUSED COMMAND FIELDS
 
@@ -824,15 +944,21 @@ module wg_hash_maint #(
   `WG_ASSERT(response_has_command_a, rsp_valid_o |-> cmd_open_q)
   `WG_ASSERT(response_pulse_a, rsp_valid_o |=> !rsp_valid_o)
   `WG_ASSERT(ram_only_on_grant_a, |ram_req_o |-> grant_i)
-  // Host writes and sync leave the active bit of every entry as it was
+  // Host writes and sync leave the active bit of every entry as it was, or
+  // leave the entry poisoned for the active view
   logic [NumCand-1:0] active_kept;
+  logic [NumCand-1:0] active_mark_kept;
 
   always_comb begin
     for (int unsigned cand = 0; cand < NumCand; cand++) begin
-      active_kept[cand] = !write_q[cand] ||
+      active_kept[cand] = !write_q[cand] || cand_q[cand].poison[!shadow_q] ||
           (cand_q[cand].view[!shadow_q] == orig_view_q[cand][!shadow_q]);
+      active_mark_kept[cand] = !write_q[cand] || !orig_poison_q[cand][!shadow_q] ||
+          cand_q[cand].poison[!shadow_q];
     end
   end
+
+  `WG_ASSERT(active_mark_kept_a, write_grant && (job_q != JOB_SCRUB) |-> &active_mark_kept)
 
   `WG_ASSERT(active_bits_kept_a, write_grant && (job_q != JOB_SCRUB) |-> &active_kept)
   `WG_ASSERT(cuckoo_once_a, cuckoo_start |-> job_q == JOB_HASHED && op_q == TBL_INSERT)

@@ -103,8 +103,6 @@ module wg_host_cmd
   assign shadow = op_q inside {TBL_WRITE, TBL_FILL, TBL_INSERT, TBL_DELETE, TBL_REPAIR} &&
       32'(table_q) <= LastShadowTable;
 
-  // A repair could rewrite a word of the active view, so it is refused for every table that
-  // versions its words or banks them by view. Policer state and rule counters have no view.
   always_comb begin
     listed = 1'b0;
     if (table_built) begin
@@ -112,7 +110,7 @@ module wg_host_cmd
         TBL_NOP, TBL_READ: listed = 1'b1;
         TBL_WRITE, TBL_FILL:
         listed = 32'(table_q) inside {TableAcl, TableTrie, TablePolicer, TableCounter};
-        TBL_REPAIR: listed = 32'(table_q) inside {TablePolicer, TableCounter};
+        TBL_REPAIR: listed = 1'b1;
         TBL_INSERT, TBL_DELETE, TBL_FIND:
         listed = 32'(table_q) >= TableFirstHash && 32'(table_q) <= TableLastHash;
         default: listed = 1'b0;

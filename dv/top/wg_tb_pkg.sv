@@ -23,6 +23,15 @@ package wg_tb_pkg;
   localparam int unsigned ScenFrameEnd = 13;
   localparam int unsigned ScenEccRmw = 14;
 
+  // Switchover and integrity corners
+  localparam int unsigned ScenStep = 30;
+  localparam int unsigned ScenRegs = 31;
+  localparam int unsigned ScenEccWinner = 32;
+  localparam int unsigned ScenActCorner = 33;
+  localparam int unsigned ScenResetCorner = 34;
+  localparam int unsigned ScenRepair = 35;
+  localparam int unsigned ScenCuckooFlip = 36;
+
   // FRAMES
 
   class Frame;

@@ -190,6 +190,7 @@ module wg_top_harness
   longint open_reset_cycle = -1;
   bit was_open = 0;
   bit readback_failed = 0;
+  bit irq_free = 0;  // a scenario checks irq_o itself
 
   // Calendar alignment: a round whose CAN index is 0 starts at cal_base
   bit aligned = 0;
@@ -648,7 +649,7 @@ module wg_top_harness
       if (open_cycle < 0) open_cycle = cycle;
       if (can_ready !== '1 || eth_tready !== '1) fail("ports open unevenly");
     end
-    if (rst_n && (irq & ~irq_allowed()) !== '0) begin
+    if (rst_n && !irq_free && (irq & ~irq_allowed()) !== '0) begin
       fail($sformatf("interrupt line raised for a disabled cause: %b", irq));
     end
 
@@ -2059,6 +2060,7 @@ module wg_top_harness
     check_event_counters();
   endtask
 
+  `include "dv/top/wg_scen_corner.svh"
   `include "wg_scen_police.svh"
 
   // First open cycle after the last reset
@@ -2124,6 +2126,8 @@ module wg_top_harness
       ScenLog: scenario_log();
       ScenIrq: scenario_irq();
       ScenLogUe: scenario_log_ue();
+      ScenStep, ScenRegs, ScenEccWinner, ScenActCorner, ScenResetCorner, ScenRepair, ScenCuckooFlip:
+      scenario_corner();
       ScenPolicerAccuracy: scenario_policer_accuracy();
       ScenPolicerShared: scenario_policer_shared();
       ScenPolicerRmw: scenario_policer_rmw();

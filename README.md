@@ -73,7 +73,8 @@ hand-written SystemVerilog, targeting ASAP7.
   as 32-byte records to a host ring by a 128-bit AXI4 master with up to four
   writes outstanding, with overflow counting.
 
-The repair of tables 0-6 is not built yet. These and other open points are listed in
+The repair of the hashed tables is not built yet. These and other open points
+are listed in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Measured results
