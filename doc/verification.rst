@@ -464,8 +464,11 @@ Other cases are checked as follows, or are planned:
 * With the harness parameter ``LogOn`` a scenario logs into a ring of 65536
   records that it never reads, and the end-of-test balance applies. Most
   harness tests set it. ``top_policer_shared`` does not, because its final
-  log check would run past its watchdog, and neither do the tests of the
-  epoch and table corners, which were merged last. ``top_reset`` logs only
+  log check would run past its watchdog, nor does ``top_regs``, which reads
+  the log registers at their reset values. ``top_ecc_winner`` and
+  ``top_repair`` do not either, because their uncorrectable ACL words make
+  records of words found by scrub, which the harness does not predict, and
+  ``top_all_ports_act`` has not been run with it. ``top_reset`` logs only
   until its reset.
   Safe and policer-exceed records are predicted from the descriptors the
   harness's model gives, and ``top_ecc_rmw`` and the policer tests write

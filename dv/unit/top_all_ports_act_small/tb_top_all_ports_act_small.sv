@@ -12,6 +12,7 @@ module tb_top_all_ports_act_small;
       .CanPorts(32'hFF),
       .MinimumOnly(1),
       .Watchdog(400000),
+      .LogOn(1),
       .ArmLead(42000)
   ) u_harness ();
 

@@ -12,6 +12,7 @@ module tb_top_step;
       .CanPorts(32'hFF),
       .MinimumOnly(0),
       .Watchdog(600000),
+      .LogOn(1),
       .ArmLead(42000)
   ) u_harness ();
 
