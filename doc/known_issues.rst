@@ -16,6 +16,19 @@ Features not built yet
        uncorrectable words make no record of cause 6. The ECC counters and
        interrupts are not affected
 
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - reason
+   * - ``top_log_ue``
+     - an uncorrectable word that scrub finds in the MAC label table raises
+       ``IRQ_ECC_UNCORR`` but makes no log record. The hashed tables'
+       reports do not reach the log yet
+
 Departures from the specification or the requirements
 -----------------------------------------------------
 

@@ -12,6 +12,7 @@ module wg_top_harness
     parameter bit [31:0] CanPorts = 32'hFFFF_FFFF,  // active CAN ports, counted from the first
     parameter bit MinimumOnly = 0,
     parameter longint unsigned Watchdog = 400000,
+    parameter bit LogOn = 0,  // log every scenario into a ring nobody reads
     parameter longint ArmLead = 42000  // cycles from the arm to the activation time, 100 us or more
 ) ();
 
@@ -315,6 +316,7 @@ module wg_top_harness
     if (busy >= ReleaseDepth) begin
       lost_headers++;
       lost_expected[port]++;
+      log_lost(port);
       police_header(port, null);
       return;
     end
@@ -358,6 +360,7 @@ module wg_top_harness
         if (!item.dropped && !item.late && !item.evaluated && cycle >= item.dispatch + 40) begin
           item.predicted = model.decide(item.req, epoch_at(item.dispatch));
           item.evaluated = 1;
+          log_evaluated(item);
           police_evaluated(item);
         end
       end
@@ -400,6 +403,7 @@ module wg_top_harness
       predicted = item.predicted;
     end
     police_predict(port, item, predicted, got);
+    log_decision(port, item, predicted, item.dropped || item.late);
     if (got.rule_hit) hits++;
     if (got !== predicted) begin
       fail($sformatf(
@@ -476,6 +480,7 @@ module wg_top_harness
     aligned = 0;
     time_known = 0;
     model.boot();
+    log_scoreboard_reset();
     police_reset();
   endfunction
 
@@ -622,19 +627,7 @@ module wg_top_harness
     end
   endfunction
 
-  // MEMORY MODEL
-  // The log ring is disabled in every scenario, so the master must stay idle.
-
-  always @(posedge clk) begin
-    m_awready <= ($urandom_range(3) != 0);
-    m_wready <= ($urandom_range(3) != 0);
-    m_bvalid <= 1'b0;
-    m_bid <= '0;
-    m_bresp <= '0;
-    if (rst_n && (m_awvalid === 1'b1 || m_wvalid === 1'b1)) begin
-      fail("log master writes while LOG_CTRL.ENABLE is 0");
-    end
-  end
+  `include "dv/top/wg_scen_log.svh"
 
   // MAIN CLOCKED PROCESS
 
@@ -656,7 +649,9 @@ module wg_top_harness
       if (open_cycle < 0) open_cycle = cycle;
       if (can_ready !== '1 || eth_tready !== '1) fail("ports open unevenly");
     end
-    if (rst_n && !irq_free && irq !== '0) fail("interrupt line raised with every cause disabled");
+    if (rst_n && !irq_free && (irq & ~irq_allowed()) !== '0) begin
+      fail($sformatf("interrupt line raised for a disabled cause: %b", irq));
+    end
 
     for (int p = 0; p < NumEth; p++) mac_sample(p);
     for (int k = 0; k < NumCan; k++) can_step(k);
@@ -1460,6 +1455,7 @@ module wg_top_harness
     align();
     if (Scenario == ScenFlipSweep) step_time();
     else align_time();
+    if (LogOn) log_start();
   endtask
 
   task automatic run_until(longint stop_at);
@@ -2127,6 +2123,9 @@ module wg_top_harness
       ScenOverrun: scenario_overrun();
       ScenHost: scenario_host();
       ScenEcc: scenario_ecc();
+      ScenLog: scenario_log();
+      ScenIrq: scenario_irq();
+      ScenLogUe: scenario_log_ue();
       ScenStep, ScenRegs, ScenEccWinner, ScenActCorner, ScenResetCorner, ScenRepair, ScenCuckooFlip:
       scenario_corner();
       ScenPolicerAccuracy: scenario_policer_accuracy();
@@ -2136,6 +2135,7 @@ module wg_top_harness
       ScenEccRmw: scenario_ecc_rmw();
       default: scenario_reset();
     endcase
+    log_final();
     police_final();
     report();
     if (errors == 0) $display("TEST PASSED");
