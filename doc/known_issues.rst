@@ -4,30 +4,12 @@ Known issues
 Features not built yet
 ----------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - feature
-     - reason
-   * - uncorrectable-word log records of the policers and rule counters
-     - the log takes ``ue_evt_valid`` and ``ue_evt`` of every table. The
-       ACL, the hashed tables and the trie drive them. The policers and rule
-       counters drive reports that are not connected yet, so their
-       uncorrectable words make no record of cause 6. The ECC counters and
-       interrupts are not affected
+None are known.
 
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - reason
-   * - ``top_log_ue``
-     - an uncorrectable word that scrub finds in the MAC label table raises
-       ``IRQ_ECC_UNCORR`` but makes no log record. The hashed tables'
-       reports do not reach the log yet
+None are known.
 
 Departures from the specification or the requirements
 -----------------------------------------------------
