@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import re
 import shlex
@@ -25,6 +26,8 @@ def parse_args():
     parser.add_argument("--simulator", choices=["poppy", "verilator"], default="poppy")
     parser.add_argument("--unit-dir", type=Path, default=UNIT_DIR)
     parser.add_argument("--known-failing", type=Path, default=KNOWN_FAILING)
+    parser.add_argument("--seed", type=int, action="append",
+                        help="run this seed in place of the seeds file (may be repeated)")
     parser.add_argument("tests", nargs="*", help="run only these tests")
     return parser.parse_args()
 
@@ -44,6 +47,39 @@ def read_seeds(test_dir):
     if not seeds:
         return [], f"{path}: no seed"
     return seeds, None
+
+
+def read_top(test_dir):
+    """Top module: the name in dv/unit/<test>/top, else tb_<test>."""
+    path = test_dir / "top"
+    if not path.exists():
+        return f"tb_{test_dir.name}", None
+    words = path.read_text().split("#", 1)[0].split()
+    if len(words) != 1:
+        return None, f"{path}: expected one module name"
+    return words[0], None
+
+
+def read_plusargs(test_dir):
+    """Plusargs of dv/unit/<test>/plusargs, one a line, passed to the simulator at run time."""
+    path = test_dir / "plusargs"
+    if not path.exists():
+        return [], None
+    plusargs = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        word = line.split("#", 1)[0].strip()
+        if not word:
+            continue
+        if not re.fullmatch(r"\+[A-Za-z_][\w]*(=\S*)?", word):
+            return [], f"{path}:{number}: not a plusarg: {line!r}"
+        plusargs.append(word)
+    return plusargs, None
+
+
+def model_key(test_dir, top):
+    """Tests with the same file list text and top share one compiled model."""
+    text = (test_dir / "files.f").read_bytes()
+    return f"{top}-{hashlib.sha1(text + top.encode()).hexdigest()[:10]}"
 
 
 def read_known_failing(path, names):
@@ -125,32 +161,35 @@ def judge(log, code, timed_out):
     return None
 
 
-def run_poppy(unit_dir, test, seed, timeout, log_dir, state):
+def run_poppy(unit_dir, test, seed, timeout, log_dir, state, top, plusargs):
     log = log_dir / f"{test}.{seed}.log"
     command = ["poppy", "sim", *random_state_options(state, seed), "-f",
-               str(unit_dir / test / "files.f"), "--top", f"tb_{test}", "--seed", str(seed)]
+               str(unit_dir / test / "files.f"), "--top", top, "--seed", str(seed), *plusargs]
     started = time.monotonic()
     code, timed_out = run_logged(command, log, timeout)
     return judge(log, code, timed_out), log, time.monotonic() - started
 
 
-def build_verilator(unit_dir, test, timeout, build_dir):
-    obj = build_dir / test
-    log = build_dir / f"{test}.build.log"
+def build_verilator(unit_dir, test, top, model, timeout, build_dir):
+    """Builds the model of one file list and top, named for the first test that uses it."""
+    obj = build_dir / model
+    log = build_dir / f"{model}.build.log"
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
-               "-f", str(unit_dir / test / "files.f"), "--top-module", f"tb_{test}",
+               "-f", str(unit_dir / test / "files.f"), "--top-module", top,
                "-Mdir", str(obj), "-j", "2"]
+    started = time.monotonic()
     code, timed_out = run_logged(command, log, timeout)
+    seconds = time.monotonic() - started
     if timed_out:
-        return "build time-out", log
+        return "build time-out", log, seconds
     if code != 0:
-        return f"build failed, exit code {code}", log
-    return None, log
+        return f"build failed, exit code {code}", log, seconds
+    return None, log, seconds
 
 
-def run_verilator(test, seed, timeout, build_dir, state):
+def run_verilator(test, seed, timeout, build_dir, state, top, model, plusargs):
     log = build_dir / f"{test}.{seed}.log"
-    command = [str(build_dir / test / f"Vtb_{test}"), f"+verilator+seed+{seed}"]
+    command = [str(build_dir / model / f"V{top}"), f"+verilator+seed+{seed}", *plusargs]
 
     # Verilator draws every variable without an initializer from its own seed, the
     # testbench's included; the module name and seed form do not apply.
@@ -175,6 +214,8 @@ def main():
     problems = []
     tests = {}
     states = {}
+    tops = {}
+    plusargs = {}
     for test_dir in sorted(p for p in args.unit_dir.glob("*") if p.is_dir()):
         name = test_dir.name
         if args.tests and name not in args.tests:
@@ -186,15 +227,26 @@ def main():
                 print(f"note: {test_dir} has no files.f yet, not a test")
             continue
         seeds, error = read_seeds(test_dir)
-        if error:
+        if args.seed:
+            seeds = args.seed
+        if error and not args.seed:
             problems.append((name, "-", error))
             continue
         state, error = read_random_state(test_dir)
         if error:
             problems.append((name, "-", error))
             continue
+        top, error = read_top(test_dir)
+        if error:
+            problems.append((name, "-", error))
+            continue
+        plusargs[name], error = read_plusargs(test_dir)
+        if error:
+            problems.append((name, "-", error))
+            continue
         tests[name] = seeds
         states[name] = state
+        tops[name] = top
     for name in args.tests:
         if not (args.unit_dir / name).is_dir():
             problems.append((name, "-", "no such test"))
@@ -204,15 +256,29 @@ def main():
     problems += [("known_failing", "-", e) for e in known_errors]
 
     # BUILD (Verilator only)
+    # One model per file list text and top, so tests that differ only in plusargs share it.
     runnable = dict(tests)
+    models = {}
     if args.simulator == "verilator" and tests:
+        users = {}
+        for test in tests:
+            models[test] = model_key(args.unit_dir / test, tops[test])
+            users.setdefault(models[test], []).append(test)
+        started = time.monotonic()
         with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
-            builds = {t: pool.submit(build_verilator, args.unit_dir, t, args.timeout, log_dir) for t in tests}
-            for test, future in builds.items():
-                error, log = future.result()
+            builds = {m: pool.submit(build_verilator, args.unit_dir, names[0], tops[names[0]], m,
+                                     args.timeout, log_dir)
+                      for m, names in users.items()}
+            for model, future in builds.items():
+                error, log, seconds = future.result()
+                print(f"{'BUILT' if error is None else 'FAIL':5} {model} for {len(users[model])} "
+                      f"tests {seconds:.1f} s" + ("" if error is None else f": {error} ({log})"),
+                      flush=True)
                 if error:
-                    del runnable[test]
-                    problems.append((test, "-", f"{error} ({log})"))
+                    for test in users[model]:
+                        del runnable[test]
+                        problems.append((test, "-", f"{error} ({log})"))
+        print(f"build time {time.monotonic() - started:.1f} s, {len(users)} models", flush=True)
 
     # RUNS
     results = {}
@@ -223,10 +289,10 @@ def main():
             for seed in seeds:
                 if args.simulator == "poppy":
                     future = pool.submit(run_poppy, args.unit_dir, test, seed, args.timeout, log_dir,
-                                         states[test])
+                                         states[test], tops[test], plusargs[test])
                 else:
                     future = pool.submit(run_verilator, test, seed, args.timeout, log_dir,
-                                         states[test])
+                                         states[test], tops[test], models[test], plusargs[test])
                 futures[future] = (test, seed)
         for future in concurrent.futures.as_completed(futures):
             test, seed = futures[future]
