@@ -58,7 +58,7 @@ include tools/tools.mk
 include tools/mutants.mk
 include tools/synth.mk
 
-.PHONY: ci check-tools lint lint-verilator lint-slang test vtest elab formal formal-slow model check-rtl clean FORCE
+.PHONY: ci check-tools lint lint-verilator lint-slang test vtest vtest-top elab formal formal-slow model check-rtl clean FORCE
 
 # Lint, elaboration and the proofs run in parallel, then the tests and the
 # mutants, which use every core.
@@ -165,6 +165,13 @@ test:
 vtest:
 	@command -v verilator >/dev/null || { echo "vtest: verilator not found"; exit 1; }
 	$(SIM_TEST_RUNNER) --simulator verilator --jobs $(NPROC) --timeout $(TEST_TIMEOUT)
+
+# The top-level part of vtest, which builds one model per build and one per directed bench
+TOP_TESTS := $(sort $(notdir $(wildcard dv/unit/top_*))) walk_top cex_arm_engine cex_rearm cex_drain_hold
+
+vtest-top:
+	@command -v verilator >/dev/null || { echo "vtest-top: verilator not found"; exit 1; }
+	$(SIM_TEST_RUNNER) --simulator verilator --jobs $(NPROC) --timeout $(TEST_TIMEOUT) $(TOP_TESTS)
 
 # FORMAL
 # Each proof runs in its own folder, and sby exits 0 only when every task of

@@ -39,11 +39,16 @@ def make_copy(target):
 
 def simulate(copy, test, seed, timeout):
     """Build, then run one seed of a test inside a copy; returns (state, detail)."""
-    files = ["-f", str(UNIT_DIR / test / "files.f"), "--top", f"tb_{test}"]
+    top, error = run_tests.read_top(UNIT_DIR / test)
+    plusargs, plus_error = run_tests.read_plusargs(UNIT_DIR / test)
+    if error or plus_error:
+        return "error", error or plus_error
+    files = ["-f", str(UNIT_DIR / test / "files.f"), "--top", top]
     code, timed_out = run(["poppy", "elab", *files], copy / "build.log", timeout, copy)
     if timed_out or code != 0:
         return ("timeout", "build stopped by the wall-clock limit") if timed_out else ("no-build", "")
-    code, timed_out = run(["poppy", "sim", *files, "--seed", str(seed)], copy / "run.log", timeout, copy)
+    code, timed_out = run(["poppy", "sim", *files, "--seed", str(seed), *plusargs], copy / "run.log",
+                          timeout, copy)
     error = run_tests.judge(copy / "run.log", code, timed_out)
     if timed_out:
         return "timeout", "stopped by the wall-clock limit"

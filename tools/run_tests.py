@@ -23,6 +23,8 @@ def parse_args():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=float, default=600.0, help="wall-clock seconds per run")
+    parser.add_argument("--build-timeout", type=float, default=3600.0,
+                        help="wall-clock seconds per Verilator model build")
     parser.add_argument("--simulator", choices=["poppy", "verilator"], default="poppy")
     parser.add_argument("--unit-dir", type=Path, default=UNIT_DIR)
     parser.add_argument("--known-failing", type=Path, default=KNOWN_FAILING)
@@ -267,7 +269,7 @@ def main():
         started = time.monotonic()
         with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
             builds = {m: pool.submit(build_verilator, args.unit_dir, names[0], tops[names[0]], m,
-                                     args.timeout, log_dir)
+                                     args.build_timeout, log_dir)
                       for m, names in users.items()}
             for model, future in builds.items():
                 error, log, seconds = future.result()
