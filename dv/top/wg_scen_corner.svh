@@ -324,7 +324,7 @@
         background_writes(cycle + 3000);
       end
       // The middle arm uses the specification's minimum lead
-      act = act_time_at(phases[n], (n == 1) ? MinimumLead : ArmLead);
+      act = act_time_at(phases[n], (n == 1) ? MinimumLead : arm_lead);
       corner_arm(act, s, arm_accept);
       corner_writer_on = 1;
       fork
@@ -337,7 +337,7 @@
     end
     wr(AddrMaxFrame, 32'd1522);
     wr(AddrHdrTimeout, 32'd65536);
-    background_writes(cycle + longint'(TrafficCycles));
+    background_writes(cycle + longint'(traffic_cycles));
     drain_traffic();
     check_event_counters();
     $display(
@@ -418,7 +418,7 @@
     program_policy(p, 1);
 
     // Step backward while armed: the flip waits for the time to come again
-    act = act_time_at($urandom_range(15), ArmLead);
+    act = act_time_at($urandom_range(15), arm_lead);
     corner_arm(act, 1, arm_accept);
     corner_wait_armed(arm_accept, 1, armed, armed_accept);
     if (armed) begin
@@ -436,7 +436,7 @@
     // Step forward past the time while armed: the flip lands at the next boundary
     s = !epoch_at(cycle);
     tweak_policy(s);
-    act = act_time_at($urandom_range(15), ArmLead);
+    act = act_time_at($urandom_range(15), arm_lead);
     corner_arm(act, s, arm_accept);
     corner_wait_armed(arm_accept, s, armed, armed_accept);
     if (armed) begin
@@ -454,7 +454,7 @@
     // Step to one nanosecond short of the time: the flip waits for the next tick
     s = !epoch_at(cycle);
     tweak_policy(s);
-    act = act_time_at($urandom_range(15), ArmLead);
+    act = act_time_at($urandom_range(15), arm_lead);
     corner_arm(act, s, arm_accept);
     corner_wait_armed(arm_accept, s, armed, armed_accept);
     if (armed) begin
@@ -471,7 +471,7 @@
     s = !epoch_at(cycle);
     tweak_policy(s);
     wr(AddrIrqStatus, 32'h3FF);
-    act = act_time_at($urandom_range(15), ArmLead);
+    act = act_time_at($urandom_range(15), arm_lead);
     corner_arm(act, s, arm_accept);
     do read_state(state, epoch, accept); while (state == EPOCH_HELD && cycle < arm_accept + 20000);
     if (state != EPOCH_WALK) begin
@@ -506,7 +506,7 @@
     // ADJUST backward and then forward past the time while armed
     s = !epoch_at(cycle);
     tweak_policy(s);
-    act = act_time_at($urandom_range(15), ArmLead);
+    act = act_time_at($urandom_range(15), arm_lead);
     corner_arm(act, s, arm_accept);
     corner_wait_armed(arm_accept, s, armed, armed_accept);
     if (armed) begin
@@ -536,7 +536,7 @@
       fail($sformatf(
            "arm for a past time: state %0d EPOCH_RESULT %h, late reject expected", state, value));
     end
-    act = act_time_at($urandom_range(15), ArmLead);
+    act = act_time_at($urandom_range(15), arm_lead);
     corner_arm(act, s, arm_accept);
     wr_expect(RegEpochCmd, 32'h3, RespSlverr, "SYNC while arming");
     corner_wait_armed(arm_accept, s, armed, armed_accept);
@@ -546,13 +546,13 @@
     // DISARM accepted one cycle before the flip decision: no flip
     s = !epoch_at(cycle);
     tweak_policy(s);
-    act = act_time_at($urandom_range(15), ArmLead);
+    act = act_time_at($urandom_range(15), arm_lead);
     corner_arm(act, s, arm_accept);
     corner_wait_armed(arm_accept, s, armed, armed_accept);
     if (armed) corner_disarm_at(act, s, 2);
 
     // DISARM accepted in the cycle of the flip decision: the flip and DRAIN go on
-    act = act_time_at($urandom_range(15), ArmLead);
+    act = act_time_at($urandom_range(15), arm_lead);
     corner_arm(act, s, arm_accept);
     corner_wait_armed(arm_accept, s, armed, armed_accept);
     if (armed) corner_disarm_at(act, s, 1);
@@ -561,7 +561,7 @@
 
     // A last arm at the stepped and adjusted time, with a test lookup of the old view started
     // three cycles before the flip
-    act = act_time_at($urandom_range(15), ArmLead);
+    act = act_time_at($urandom_range(15), arm_lead);
     corner_arm(act, s, arm_accept);
     corner_wait_armed(arm_accept, s, armed, armed_accept);
     if (armed) begin
@@ -602,7 +602,7 @@
     end
     reg_cache.delete();
 
-    run_until(cycle + longint'(TrafficCycles));
+    run_until(cycle + longint'(traffic_cycles));
     drain_traffic();
     check_event_counters();
   endtask
@@ -1137,12 +1137,12 @@
     begin
       Policy p = make_tables();
       program_policy(p, 1);
-      activate(act_time_at($urandom_range(15), ArmLead), 1);
+      activate(act_time_at($urandom_range(15), arm_lead), 1);
     end
     expect_read(RegStatus, 32'h3, RespOkay, "STATUS in epoch 1");
     rd(RegFlipLo, value, accept);
     expect_read(RegFlipHi, 32'(flip_obs_time >> 32), RespOkay, "FLIP_TIME_HI");
-    run_until(cycle + longint'(TrafficCycles));
+    run_until(cycle + longint'(traffic_cycles));
     drain_traffic();
     check_event_counters();
   endtask
@@ -1153,7 +1153,7 @@
   int corner_inject_unit;  // lane or bank
   int corner_inject_addr;
 
-  if (Scenario >= 30 && Scenario <= 39 && Build == BUILD_SMALL) begin : g_corner_ram
+  if (Build == BUILD_SMALL) begin : g_corner_ram
     // Two flipped data bits make a word uncorrectable
     always @(negedge clk) begin
       if (corner_inject_ram >= 0) begin
@@ -1337,7 +1337,7 @@
                    $urandom(), $urandom(), $urandom(), $urandom()}, 0, random_action(), 1);
       end
     end
-    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    activate(act_time_at($urandom_range(15), arm_lead), 1);
 
     // Winners of the frame set on every Ethernet port and of random CAN records
     foreach (frames[i]) begin
@@ -1424,7 +1424,7 @@
     test_lookup(sample[first], 1);
     test_lookup(sample[second], 1);
     traffic_on = 1;
-    run_until(cycle + longint'(TrafficCycles));
+    run_until(cycle + longint'(traffic_cycles));
 
     $display("%0d safe decisions of traffic", corner_safe_seen);
     if (corner_safe_seen == 0) fail("no traffic decision met an uncorrectable ACL word");
@@ -1568,7 +1568,7 @@
     // Reset with a walk running, a snoop half taken and CAN headers in flight
     p = make_tables();
     program_policy(p, 0);
-    act = act_time_at(0, ArmLead);
+    act = act_time_at(0, arm_lead);
     wr(RegActLo, act[31:0]);
     wr(RegActHi, act[63:32]);
     for (int k = 0; k < 9; k++) wr(RegExpCrc + 16'(4 * k), model.checksum(k, 0));
@@ -1626,7 +1626,7 @@
       bit armed;
       p = make_tables();
       program_policy(p, 1);
-      act = act_time_at($urandom_range(15), ArmLead);
+      act = act_time_at($urandom_range(15), arm_lead);
       corner_arm(act, 1, arm_accept);
       corner_wait_armed(arm_accept, 1, armed, armed_accept);
       if (armed) begin
@@ -1653,7 +1653,7 @@
     traffic_on = 1;
     p = make_tables();
     program_policy(p, 1);
-    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    activate(act_time_at($urandom_range(15), arm_lead), 1);
     wr(RegEpochCmd, 32'h3);
     run_until(cycle + 300 + $urandom_range(2000));
     read_state(state, epoch, accept);
@@ -1669,8 +1669,8 @@
     traffic_on = 1;
     p = make_tables();
     program_policy(p, 1);
-    activate(act_time_at($urandom_range(15), ArmLead), 1);
-    run_until(cycle + longint'(TrafficCycles));
+    activate(act_time_at($urandom_range(15), arm_lead), 1);
+    run_until(cycle + longint'(traffic_cycles));
     drain_traffic();
     check_event_counters();
   endtask
@@ -1866,7 +1866,7 @@
     label_req.eth.src_mac = key[47:0];
     hash_insert(1, 128'(key), 64'(label));
     model.view[1].mac_label[key] = label;
-    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    activate(act_time_at($urandom_range(15), arm_lead), 1);
     corner_sync();
     routed = routed_request(1);
     if (routed.kind != KIND_IPV4) fail("no routed IPv4 frame under the router MAC");
@@ -1979,7 +1979,7 @@
     run_until(cycle + 3000);
 
     // The arm walk covers the repaired words, and the flip hands them to traffic
-    activate(act_time_at($urandom_range(15), ArmLead), 0);
+    activate(act_time_at($urandom_range(15), arm_lead), 0);
     // Decisions of lookups dispatched before the flip leave up to a CAN delay later
     run_until(cycle + longint'(Cfg.delay_can) + 100);
     corner_safe_seen = 0;
@@ -1996,7 +1996,7 @@
     corner_test_lookup(routed, 1, 0, "routed lookup of the synced view");
     corner_test_lookup(label_req, 1, 0, "label lookup of the synced view");
     expect_status(0, TBL_READ, 0, rule, 1, '0, 0, RespOkay, ST_OK, "synced ACL row", rsp);
-    run_until(cycle + longint'(TrafficCycles));
+    run_until(cycle + longint'(traffic_cycles));
     drain_traffic();
     check_event_counters();
   endtask
@@ -2125,7 +2125,7 @@
     traffic_on = 1;
     p = make_tables();
     program_policy(p, 1);
-    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    activate(act_time_at($urandom_range(15), arm_lead), 1);
     p = make_tables();
     program_policy(p, 0);
 
@@ -2219,7 +2219,7 @@
       fail($sformatf("bucket q holds %p, M %h expected among four", keys, m_key));
     bucket_keys(0, bv, keys);
     if (keys.size() != 3) fail($sformatf("bucket v holds %0d entries, 3 expected", keys.size()));
-    activate(act_time_at($urandom_range(15), ArmLead), 0);
+    activate(act_time_at($urandom_range(15), arm_lead), 0);
 
     // The same entries join view 1 in place
     foreach (k_keys[i]) if (i != 1) label_insert(1, k_keys[i], labels[k_keys[i]]);
@@ -2234,7 +2234,7 @@
     for (int w = 0; w < 7; w++)
       wr(RegCmdData + 16'(4 * w),
          ({128'h0, 64'(labels[x_key]), 128'(x_key)} >> (32 * w)) & 32'hFFFF_FFFF);
-    act = act_time_at($urandom_range(15), ArmLead);
+    act = act_time_at($urandom_range(15), arm_lead);
     corner_arm(act, 1, arm_accept);
     corner_wait_armed(arm_accept, 1, armed, armed_accept);
     if (armed) begin
@@ -2290,8 +2290,8 @@
     end
 
     // X reaches traffic with the next flip
-    activate(act_time_at($urandom_range(15), ArmLead), 0);
-    run_until(cycle + longint'(TrafficCycles));
+    activate(act_time_at($urandom_range(15), arm_lead), 0);
+    run_until(cycle + longint'(traffic_cycles));
     drain_traffic();
     check_event_counters();
   endtask
@@ -2299,7 +2299,7 @@
   // DISPATCH
 
   task automatic scenario_corner();
-    case (Scenario)
+    case (scenario)
       ScenStep: scenario_step();
       ScenRegs: scenario_regs();
       ScenEccWinner: scenario_ecc_winner();
@@ -2307,6 +2307,6 @@
       ScenResetCorner: scenario_reset_corner();
       ScenRepair: scenario_repair();
       ScenCuckooFlip: scenario_cuckoo_flip();
-      default: fail($sformatf("scenario %0d is not written yet", Scenario));
+      default: fail($sformatf("scenario %0d is not written yet", scenario));
     endcase
   endtask

@@ -843,7 +843,7 @@
     p = log_tables();
     program_policy(p, 1);
     log_rules(1);
-    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    activate(act_time_at($urandom_range(15), arm_lead), 1);
 
     // Ring registers and their refusals
     foreach (bad_sizes[i]) begin
@@ -1003,7 +1003,7 @@
     p = log_tables();
     program_policy(p, 1);
     log_rules(1);
-    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    activate(act_time_at($urandom_range(15), arm_lead), 1);
     log_setup(random_base(), 4 + $urandom_range(12));
     log_ctrl(1);
     traffic_with_consumer(8000);
@@ -1069,7 +1069,7 @@
   int flip_bucket = -1;
   int flip_bits = 0;
 
-  if ((Scenario == ScenIrq || Scenario == ScenLogUe) && Build == BUILD_SMALL) begin : g_flip
+  if (Build == BUILD_SMALL) begin : g_flip
     always @(negedge clk) begin
       if (flip_bucket >= 0) begin
         u_dut.u_mac_label.gen_way[0].gen_col[0].u_ram.u_ram.mem[flip_bucket][3] ^= 1'b1;
@@ -1126,14 +1126,14 @@
     p = log_tables();
     program_policy(p, 1);
     irq_cause(IRQ_ACTIVATED, 1, "ACTIVATED");
-    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    activate(act_time_at($urandom_range(15), arm_lead), 1);
     irq_after(IRQ_ACTIVATED, 0, "ACTIVATED");
     irq_gone(IRQ_ACTIVATED, "ACTIVATED");
 
     // ARM_REJECT from a wrong expected checksum
     irq_cause(IRQ_ARM_REJECT, 1, "ARM_REJECT");
-    wr(RegActLo, act_time_at(0, ArmLead) & 64'hFFFF_FFFF);
-    wr(RegActHi, act_time_at(0, ArmLead) >> 32);
+    wr(RegActLo, act_time_at(0, arm_lead) & 64'hFFFF_FFFF);
+    wr(RegActHi, act_time_at(0, arm_lead) >> 32);
     for (int k = 0; k < 9; k++) begin
       wr(RegExpCrc + 16'(4 * k), model.checksum(k, 0) ^ 32'(k == 0));
     end

@@ -593,7 +593,7 @@
     for (int p = 0; p < 4; p++) police_rule(p, p, police_action(policer_of[p]), 1);
     wr(RegIncrLo, IncrTrimmed[31:0]);
     timebase_write(RegIncrHi, IncrTrimmed[63:32], 0, IncrTrimmed, "INCR +100 ppm");
-    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    activate(act_time_at($urandom_range(15), arm_lead), 1);
     police_after_flip();
     for (int k = 0; k < 3; k++) begin
       longint issued = cycle;
@@ -653,7 +653,7 @@
     police_policy(1);
     write_policer(3, rate, burst, 1);
     police_rule(0, -1, police_action(3), 1);
-    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    activate(act_time_at($urandom_range(15), arm_lead), 1);
     police_after_flip();
     repair_policer(3);
     start_ns = time_at(cycle);
@@ -661,9 +661,9 @@
     for (int n = 0; n < rounds; n++) begin
       if (n % 4 == 0) begin
         run_until(cycle + 13000);
-        start_frames(EthPorts, largest, cycle + 20, 0);
+        start_frames(eth_ports, largest, cycle + 20, 0);
       end else begin
-        start_frames(EthPorts, $urandom_range(frames.size() - 1), cycle + 20, n % 3 == 0);
+        start_frames(eth_ports, $urandom_range(frames.size() - 1), cycle + 20, n % 3 == 0);
       end
       wait_quiet();
       run_until(cycle + 300 + $urandom_range(600));
@@ -694,7 +694,7 @@
     write_policer(5, rate, 600, 1);
     police_rule(0, 0, police_action(5), 1);
     police_rule(1, 1, police_action(5), 1);
-    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    activate(act_time_at($urandom_range(15), arm_lead), 1);
     police_after_flip();
     repair_policer(5);
     if (long_frame < 0) begin
@@ -735,7 +735,7 @@
     police_policy(1);
     write_policer(7, 32'((longint'(800) << 32) / 8000), 20000, 1);
     police_rule(0, -1, police_action(7), 1);
-    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    activate(act_time_at($urandom_range(15), arm_lead), 1);
     police_after_flip();
     repair_policer(7);
     run_until(cycle + 20000);
@@ -875,7 +875,7 @@
     police_policy(1);
     write_policer(7, 32'((longint'(800) << 32) / 8000), 20000, 1);
     police_rule(0, -1, police_action(7), 1);
-    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    activate(act_time_at($urandom_range(15), arm_lead), 1);
     police_after_flip();
     repair_policer(7);
     for (int p = 0; p < NumEth; p++) begin
@@ -883,7 +883,7 @@
       fe_bytes_at[p].push_back(64);
     end
     traffic_on = 1;
-    run_until(cycle + longint'(TrafficCycles));
+    run_until(cycle + longint'(traffic_cycles));
     drain_traffic();
   endtask
 
@@ -979,7 +979,7 @@
     PolEvent e;
     bring_up();
     ecc_rmw_policy();
-    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    activate(act_time_at($urandom_range(15), arm_lead), 1);
     police_after_flip();
     for (int i = 9; i <= 11; i++) repair_policer(i);
 
@@ -1054,7 +1054,7 @@
     inject_double(1, 10, 1);
     cfg_ue[1][10] = 1;
     traffic_on = 1;
-    run_until(cycle + longint'(TrafficCycles));
+    run_until(cycle + longint'(traffic_cycles));
     traffic_on = 0;
     drain_traffic();
     if (safe_seen == 0) fail("no decision met the failed configuration word");
@@ -1066,8 +1066,8 @@
   // specification leaves open. Of the two possible places, the one whose word differs from
   // that of a zero configuration is taken. Word 100 holds a zero configuration in both
   // orders, because only policers 9 to 11 are configured.
-  if (Scenario == ScenEccRmw && Build == BUILD_SMALL) begin : g_police_inject
-    initial inject_wired = 1;
+  if (Build == BUILD_SMALL) begin : g_police_inject
+    initial inject_wired = scenario == ScenEccRmw;
     always @(negedge clk) begin
       if (inject_ram >= 0) begin
         inject_error = "";

@@ -32,6 +32,62 @@ package wg_tb_pkg;
   localparam int unsigned ScenRepair = 35;
   localparam int unsigned ScenCuckooFlip = 36;
 
+  // Scenario of a +scenario= plusarg, given by name or number, or ScenUnknown
+  localparam int unsigned ScenUnknown = 32'hFFFF_FFFF;
+
+  function automatic int unsigned scenario_by_name(string name);
+    case (name)
+      "e2e": return ScenE2e;
+      "all_ports": return ScenAllPorts;
+      "flip_sweep": return ScenFlipSweep;
+      "protect": return ScenProtect;
+      "random_init": return ScenRandomInit;
+      "reset": return ScenReset;
+      "overrun": return ScenOverrun;
+      "host": return ScenHost;
+      "ecc": return ScenEcc;
+      "log": return ScenLog;
+      "irq": return ScenIrq;
+      "log_ue": return ScenLogUe;
+      "policer_accuracy": return ScenPolicerAccuracy;
+      "policer_shared": return ScenPolicerShared;
+      "policer_rmw": return ScenPolicerRmw;
+      "frame_end": return ScenFrameEnd;
+      "ecc_rmw": return ScenEccRmw;
+      "step": return ScenStep;
+      "regs": return ScenRegs;
+      "ecc_winner": return ScenEccWinner;
+      "act_corner": return ScenActCorner;
+      "reset_corner": return ScenResetCorner;
+      "repair": return ScenRepair;
+      "cuckoo_flip": return ScenCuckooFlip;
+      default: return ScenUnknown;
+    endcase
+  endfunction
+
+  // RUN SETTINGS
+
+  function automatic int unsigned scenario_setting(int unsigned fallback);
+    string text;
+    if (!$value$plusargs("scenario=%s", text)) return fallback;
+    if (text.len() > 0 && text[0] >= "0" && text[0] <= "9") return text.atoi();
+    return scenario_by_name(text);
+  endfunction
+
+  // A decimal setting, +NAME=VALUE
+  function automatic longint unsigned number_setting(string name, longint unsigned fallback);
+    longint unsigned value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    return fallback;
+  endfunction
+
+  // A port mask in hexadecimal, +NAME=3ff
+  function automatic bit [31:0] mask_setting(string name, bit [31:0] fallback);
+    bit [31:0] value;
+    if ($value$plusargs({name, "=%h"}, value)) return value;
+    return fallback;
+  endfunction
+
   // FRAMES
 
   class Frame;

@@ -4,17 +4,22 @@ module wg_top_harness
   import wg_ref_pkg::*;
   import wg_tb_pkg::*;
 #(
-    parameter build_e Build = BUILD_SMALL,
-    parameter int unsigned Scenario = ScenE2e,
-    parameter longint unsigned TrafficCycles = 60000,
-    parameter int unsigned CanGap = 18800,
-    parameter bit [31:0] EthPorts = 32'hFFFF_FFFF,  // active Ethernet ports
-    parameter bit [31:0] CanPorts = 32'hFFFF_FFFF,  // active CAN ports, counted from the first
-    parameter bit MinimumOnly = 0,
-    parameter longint unsigned Watchdog = 400000,
-    parameter bit LogOn = 0,  // log every scenario into a ring nobody reads
-    parameter longint ArmLead = 42000  // cycles from the arm to the activation time, 100 us or more
+    parameter build_e Build = BUILD_SMALL
 ) ();
+
+  // RUN SETTINGS
+  // Each comes from a plusarg of the same name, so one compiled model serves every test
+  // of a build. A variable initializer runs before any process, so no process sees a default.
+
+  int unsigned scenario = scenario_setting(ScenE2e);
+  longint unsigned traffic_cycles = number_setting("traffic_cycles", 60000);
+  int unsigned can_gap = int'(number_setting("can_gap", 18800));
+  bit [31:0] eth_ports = mask_setting("eth_ports", 32'hFFFF_FFFF);  // active Ethernet ports
+  bit [31:0] can_ports = mask_setting("can_ports", 32'hFFFF_FFFF);  // active CAN ports, from the first
+  bit minimum_only = number_setting("minimum_only", 0) != 0;
+  longint unsigned watchdog = number_setting("watchdog", 400000);
+  bit log_on = number_setting("log_on", 0) != 0;  // log every scenario into a ring nobody reads
+  longint arm_lead = longint'(number_setting("arm_lead", 42000));  // arm to activation, 100 us or more
 
   localparam build_cfg_t Cfg = build_cfg(Build);
   localparam int NumEth = int'(num_eth(Build));
@@ -47,12 +52,6 @@ module wg_top_harness
   localparam bit [15:0] RegAdjust = 16'h0210;
   localparam bit [15:0] RegStepLo = 16'h0218;
   localparam bit [15:0] RegStepHi = 16'h021C;
-  localparam bit [15:0] RegDefaultAction = 16'h0300;
-  localparam bit [15:0] RegCmdTable = 16'h0400;
-  localparam bit [15:0] RegCmdGo = 16'h0418;
-  localparam bit [15:0] RegCmdStatus = 16'h041C;
-  localparam bit [15:0] RegCmdData = 16'h0440;
-  localparam bit [15:0] RegCmdRsp = 16'h0480;
   localparam bit [15:0] RegTestReq = 16'h0500;
   localparam bit [15:0] RegTestView = 16'h0580;
   localparam bit [15:0] RegTestGo = 16'h0584;
@@ -65,8 +64,6 @@ module wg_top_harness
   localparam bit [15:0] RegOverrun = 16'h1080;
   localparam bit [15:0] RegLost = 16'h1100;
 
-  localparam bit [1:0] RespOkay = 2'b00;
-  localparam bit [1:0] RespSlverr = 2'b10;
 
   // CLOCK AND DUT
 
@@ -228,6 +225,9 @@ module wg_top_harness
   longint flip_reach_cycle;
   longint unsigned flip_obs_time;
   longint unsigned flip_act_time;
+
+  `include "dv/top/wg_axil_host.svh"
+  `include "dv/top/wg_policy_setup.svh"
 
   // FAILURE REPORT
 
@@ -421,7 +421,7 @@ module wg_top_harness
            ));
       if (!item.dropped && !item.late) explain(item, got);
     end
-    if (Scenario == ScenRandomInit) begin
+    if (scenario == ScenRandomInit) begin
       if (got.permit || got.egress != 0 || !got.reason.no_match || !got.reason.default_route ||
           got.epoch || got.rule_hit) begin
         fail($sformatf(
@@ -515,7 +515,7 @@ module wg_top_harness
   endfunction
 
   function automatic int pick_frame(int port);
-    if (MinimumOnly || burst_left[port] > 0)
+    if (minimum_only || burst_left[port] > 0)
       return minimum_list[$urandom_range(minimum_list.size()-1)];
     mac_order[port] = (mac_order[port] + 1) % frames.size();
     return ($urandom_range(3) == 0) ? $urandom_range(frames.size() - 1) : mac_order[port];
@@ -548,7 +548,7 @@ module wg_top_harness
       mac_fast[port] = 1;
       burst_left[port]--;
       burst_at[port] = next + mac_beats[port] + 4;
-    end else if (!mac_busy[port] && traffic_on && EthPorts[port] && next >= mac_next[port]) begin
+    end else if (!mac_busy[port] && traffic_on && eth_ports[port] && next >= mac_next[port]) begin
       if (eth_tready[port]) mac_start_frame(port, next);
       else mac_next[port] = next + 1;
     end
@@ -612,7 +612,7 @@ module wg_top_harness
       if (can_ready[k]) begin
         header_done(NumEth + k, can_request(can_rec[k], NumEth + k), "can");
         can_valid[k] <= 1'b0;
-        can_next[k] = cycle + CanGap + $urandom_range(63);
+        can_next[k] = cycle + can_gap + $urandom_range(63);
         if (can_hold[k]) held_accept[NumEth+k] = cycle;
         can_hold[k] = 0;
         return;
@@ -620,7 +620,7 @@ module wg_top_harness
       if (!can_hold[k]) can_valid[k] <= 1'b0;
       return;
     end
-    if (can_hold[k] || (traffic_on && CanPorts[k] && cycle + 1 >= can_next[k] && can_ready[k]))
+    if (can_hold[k] || (traffic_on && can_ports[k] && cycle + 1 >= can_next[k] && can_ready[k]))
     begin
       can_rec[k]   <= random_can();
       can_valid[k] <= 1'b1;
@@ -634,8 +634,8 @@ module wg_top_harness
   always @(posedge clk) begin
     cycle <= cycle + 1;
     port_open = (eth_tready[0] === 1'b1);
-    if (cycle > longint'(Watchdog)) begin
-      fail($sformatf("watchdog after %0d cycles", Watchdog));
+    if (cycle > longint'(watchdog)) begin
+      fail($sformatf("watchdog after %0d cycles", watchdog));
       $fatal(1);
     end
     if (rst_n && $isunknown(desc_valid)) fail("desc_valid is unknown");
@@ -666,144 +666,6 @@ module wg_top_harness
     for (int p = 0; p < NumEth; p++) mac_drive(p);
     police_drive();
   end
-
-  // HOST MODEL
-
-  bit [31:0] reg_cache[bit [15:0]];
-
-  task automatic axil_write(input bit [15:0] addr, input bit [31:0] data, output bit [1:0] resp,
-                            output longint accept);
-    bit aw_done = 0;
-    bit w_done = 0;
-    @(negedge clk);
-    awaddr  = addr;
-    awvalid = 1'b1;
-    wdata   = data;
-    wstrb   = 4'hF;
-    wvalid  = 1'b1;
-    bready  = 1'b1;
-    while (!(aw_done && w_done)) begin
-      @(posedge clk);
-      if (awvalid && awready) aw_done = 1;
-      if (wvalid && wready) w_done = 1;
-      accept = cycle;
-      @(negedge clk);
-      if (aw_done) awvalid = 1'b0;
-      if (w_done) wvalid = 1'b0;
-    end
-    forever begin
-      if (bvalid === 1'b1) break;
-      @(posedge clk);
-      if (bvalid === 1'b1) break;
-      @(negedge clk);
-    end
-    resp = bresp;
-    @(negedge clk);
-    bready = 1'b0;
-  endtask
-
-  task automatic axil_read(input bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp,
-                           output longint accept);
-    @(negedge clk);
-    araddr  = addr;
-    arvalid = 1'b1;
-    rready  = 1'b1;
-    forever begin
-      @(posedge clk);
-      if (arready === 1'b1) break;
-    end
-    accept = cycle;
-    @(negedge clk);
-    arvalid = 1'b0;
-    forever begin
-      if (rvalid === 1'b1) break;
-      @(posedge clk);
-      if (rvalid === 1'b1) break;
-      @(negedge clk);
-    end
-    data = rdata;
-    resp = rresp;
-    @(negedge clk);
-    rready = 1'b0;
-  endtask
-
-  task automatic wr(input bit [15:0] addr, input bit [31:0] data);
-    bit [1:0] resp;
-    longint accept;
-    axil_write(addr, data, resp, accept);
-    if (resp != RespOkay) fail($sformatf("write %h = %h got response %0d", addr, data, resp));
-    reg_cache[addr] = data;
-  endtask
-
-  task automatic wr_cached(input bit [15:0] addr, input bit [31:0] data);
-    if (reg_cache.exists(addr) && reg_cache[addr] == data) return;
-    wr(addr, data);
-  endtask
-
-  task automatic wr_expect(input bit [15:0] addr, input bit [31:0] data, input bit [1:0] want,
-                           input string what);
-    bit [1:0] resp;
-    longint accept;
-    axil_write(addr, data, resp, accept);
-    if (resp != want) begin
-      fail($sformatf("%s: write %h got response %0d, expected %0d", what, addr, resp, want));
-    end
-  endtask
-
-  task automatic rd(input bit [15:0] addr, output bit [31:0] data, output longint accept);
-    bit [1:0] resp;
-    axil_read(addr, data, resp, accept);
-    if (resp != RespOkay) fail($sformatf("read %h got response %0d", addr, resp));
-  endtask
-
-  // TABLE COMMANDS
-
-  task automatic table_cmd(input int table_id, input tbl_op_e op, input int target, input int index,
-                           input int count, input bit view, input bit [319:0] data, input int words,
-                           output bit [1:0] resp, output tbl_status_e status,
-                           output bit [319:0] rsp);
-    bit [31:0] value;
-    longint accept;
-    wr_cached(RegCmdTable, 32'(table_id));
-    wr_cached(RegCmdTable + 4, 32'(op));
-    wr_cached(RegCmdTable + 8, 32'(target));
-    wr_cached(RegCmdTable + 12, 32'(view));
-    wr_cached(RegCmdTable + 16, 32'(index));
-    if (op == TBL_FILL) wr_cached(RegCmdTable + 20, 32'(count));
-    for (int w = 0; w < words; w++) wr_cached(RegCmdData + 16'(4 * w), data[32*w+:32]);
-    axil_write(RegCmdGo, 32'h1, resp, accept);
-    rd(RegCmdStatus, value, accept);
-    status = tbl_status_e'(value[6:4]);
-    if (value[0] || !value[1]) begin
-      fail($sformatf("CMD_STATUS %h after the CMD_GO response: BUSY set or DONE clear", value));
-    end
-    rsp = '0;
-    if (op inside {TBL_READ, TBL_FIND}) begin
-      for (int w = 0; w < 10; w++) begin
-        rd(RegCmdRsp + 16'(4 * w), value, accept);
-        rsp[32*w+:32] = value;
-      end
-    end
-  endtask
-
-  task automatic table_ok(input int table_id, input tbl_op_e op, input int target, input int index,
-                          input int count, input bit [319:0] data, input int words);
-    bit [1:0] resp;
-    tbl_status_e status;
-    bit [319:0] rsp;
-    table_cmd(table_id, op, target, index, count, 0, data, words, resp, status, rsp);
-    if (resp != RespOkay || status != ST_OK) begin
-      fail($sformatf(
-           "table %0d op %0d target %0d index %0d: response %0d status %0d",
-           table_id,
-           op,
-           target,
-           index,
-           resp,
-           status
-           ));
-    end
-  endtask
 
   // POLICY SOURCES
 
@@ -936,33 +798,17 @@ module wg_top_harness
   // SHADOW PROGRAMMING
 
   task automatic write_globals(globals_t g, bit shadow);
-    wr(RegDefaultAction, g.default_action);
-    wr(RegDefaultAction + 4, g.default_route.egress);
-    wr(RegDefaultAction + 8, {21'h0, g.default_route.queue, g.default_route.tunnel});
-    wr(RegDefaultAction + 12, g.safe_action);
-    wr(RegDefaultAction + 16, g.safe_route.egress);
-    wr(RegDefaultAction + 20, {21'h0, g.safe_route.queue, g.safe_route.tunnel});
-    wr(RegDefaultAction + 24, g.router_mac[31:0]);
-    wr(RegDefaultAction + 28, {16'h0, g.router_mac[47:32]});
+    globals_put(g);
     model.view[shadow].globals = g;
   endtask
 
   task automatic write_rule(int index, bit [127:0] value, bit [127:0] mask, bit valid,
                             bit [31:0] action, bit shadow);
-    table_ok(0, TBL_WRITE, 0, index, 0, {63'h0, valid, mask, value}, 9);
-    table_ok(0, TBL_WRITE, 1, index, 0, 320'(action), 1);
+    rule_put(index, value, mask, valid, action);
     model.view[shadow].acl_value[index]  = value;
     model.view[shadow].acl_mask[index]   = mask;
     model.view[shadow].acl_valid[index]  = valid;
     model.view[shadow].acl_action[index] = action;
-  endtask
-
-  task automatic hash_insert(int table_id, bit [127:0] key, bit [63:0] result);
-    table_ok(table_id, TBL_INSERT, 0, 0, 0, {128'h0, result, key}, 6);
-  endtask
-
-  task automatic hash_delete(int table_id, bit [127:0] key);
-    table_ok(table_id, TBL_DELETE, 0, 0, 0, 320'(key), 4);
   endtask
 
   task automatic program_hashed(Policy p, bit s);
@@ -1032,26 +878,22 @@ module wg_top_harness
       foreach (image.results[i]) begin
         trie_result_t item = image.results[i];
         item.member = 2'(1 << s);
-        table_ok(6, TBL_WRITE, 2, image.result_index[i], 0, {255'h0, item.member, 20'h0, item.route
-                 }, 3);
+        trie_result_put(image.result_index[i], item);
         model.trie_result_write(image.result_index[i], item, s);
       end
       foreach (image.entries[i]) begin
         trie_entry_t item = image.entries[i];
         item.member = 2'(1 << s);
-        table_ok(6, TBL_WRITE, 1, image.entry_index[i], 0, {
-                 284'h0, item.member, item.result, item.result_valid, item.child, item.child_valid},
-                 2);
+        trie_entry_put(image.entry_index[i], item);
         model.trie_entry_write(image.entry_index[i], item, s);
       end
       foreach (image.nodes[i]) begin
         trie_node_t item = image.nodes[i];
         item.member = 2'(1 << s);
-        table_ok(6, TBL_WRITE, 0, image.node_index[i], 0, {
-                 46'h0, item.member, item.base, item.bitmap}, 9);
+        trie_node_put(image.node_index[i], item);
         model.trie_node_write(image.node_index[i], item, s);
       end
-      table_ok(6, TBL_WRITE, 3, family, 0, {303'h0, image.root_valid, image.root}, 1);
+      trie_root_put(family, image.root_valid, image.root);
       if (!readback_failed) begin
         foreach (image.nodes[i]) begin
           trie_node_t item = model.nodes[image.node_index[i]];
@@ -1085,8 +927,7 @@ module wg_top_harness
     write_globals(p.globals, s);
 
     // ACL bank cleared by fills, then the rules
-    table_ok(0, TBL_FILL, 0, 0, NumRules, '0, 9);
-    table_ok(0, TBL_FILL, 1, 0, NumRules, '0, 1);
+    acl_clear(NumRules);
     for (int i = 0; i < NumRules; i++) begin
       model.view[s].acl_value[i]  = '0;
       model.view[s].acl_mask[i]   = '0;
@@ -1453,9 +1294,9 @@ module wg_top_harness
   task automatic bring_up();
     wait_open();
     align();
-    if (Scenario == ScenFlipSweep) step_time();
+    if (scenario == ScenFlipSweep) step_time();
     else align_time();
-    if (LogOn) log_start();
+    if (log_on) log_start();
   endtask
 
   task automatic run_until(longint stop_at);
@@ -1468,8 +1309,8 @@ module wg_top_harness
     traffic_on = 1;
     p = make_tables();
     program_policy(p, 1);
-    activate(act_time_at($urandom_range(15), ArmLead), 1);
-    run_until(cycle + longint'(TrafficCycles));
+    activate(act_time_at($urandom_range(15), arm_lead), 1);
+    run_until(cycle + longint'(traffic_cycles));
     drain_traffic();
     check_event_counters();
   endtask
@@ -1507,9 +1348,9 @@ module wg_top_harness
     p = make_tables();
     program_policy(p, 1);
     police_all_ports_setup(1);
-    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    activate(act_time_at($urandom_range(15), arm_lead), 1);
     police_all_ports_repair();
-    background_writes(cycle + longint'(TrafficCycles));
+    background_writes(cycle + longint'(traffic_cycles));
     drain_traffic();
     check_event_counters();
   endtask
@@ -1528,7 +1369,7 @@ module wg_top_harness
         tweak_policy(s);
       end
       // Boundary first, then every other phase
-      activate(act_time_at(n, ArmLead), s);
+      activate(act_time_at(n, arm_lead), s);
       $display("activation %0d: phase %0d, flip boundary %0d, epoch %0d", n, n, flip_at[$], s);
     end
     run_until(cycle + 2000);
@@ -1605,7 +1446,7 @@ module wg_top_harness
     traffic_on = 1;
     p = make_tables();
     program_policy(p, 1);
-    activate(act_time_at(0, ArmLead), 1);
+    activate(act_time_at(0, arm_lead), 1);
 
     // Items of the active view (1) live in the upper half of each pool
     node   = int'(model.view[1].root[0][15:0]);
@@ -1647,8 +1488,8 @@ module wg_top_harness
     // Locked shadow while armed
     p = make_tables();
     program_policy(p, 0);
-    wr(RegActLo, act_time_at(0, ArmLead) & 64'hFFFF_FFFF);
-    wr(RegActHi, act_time_at(0, ArmLead) >> 32);
+    wr(RegActLo, act_time_at(0, arm_lead) & 64'hFFFF_FFFF);
+    wr(RegActHi, act_time_at(0, arm_lead) >> 32);
     for (int k = 0; k < 9; k++) wr(RegExpCrc + 16'(4 * k), model.checksum(k, 0));
     wr(RegEpochCmd, 32'h1);
     do rd(RegEpochState, value, accept); while (value[2:0] inside {EPOCH_HELD, EPOCH_WALK});
@@ -1665,8 +1506,8 @@ module wg_top_harness
     if (value[2:0] != 3'd3) fail($sformatf("EPOCH_RESULT %h after DISARM", value));
 
     // The refused writes must not show in the next policy
-    activate(act_time_at(5, ArmLead), 0);
-    run_until(cycle + longint'(TrafficCycles));
+    activate(act_time_at(5, arm_lead), 0);
+    run_until(cycle + longint'(traffic_cycles));
     drain_traffic();
   endtask
 
@@ -1676,7 +1517,7 @@ module wg_top_harness
     traffic_on = 1;
     p = make_tables();
     program_policy(p, 1);
-    background_writes(cycle + longint'(TrafficCycles));
+    background_writes(cycle + longint'(traffic_cycles));
     drain_traffic();
   endtask
 
@@ -1689,7 +1530,7 @@ module wg_top_harness
     traffic_on = 1;
     p = make_tables();
     program_policy(p, 1);
-    activate(act_time_at(3, ArmLead), 1);
+    activate(act_time_at(3, arm_lead), 1);
     run_until(cycle + 3000 + $urandom_range(500));
 
     // Reset in mid-traffic, with a CAN record and a snoop beat held through it
@@ -1722,8 +1563,8 @@ module wg_top_harness
     if (value[1:0] != 2'b01) fail($sformatf("STATUS %h after reset", value));
     p = make_tables();
     program_policy(p, 1);
-    activate(act_time_at(9, ArmLead), 1);
-    run_until(cycle + longint'(TrafficCycles));
+    activate(act_time_at(9, arm_lead), 1);
+    run_until(cycle + longint'(traffic_cycles));
     drain_traffic();
     check_event_counters();
   endtask
@@ -1750,7 +1591,7 @@ module wg_top_harness
     burst(5);
     p = make_tables();
     program_policy(p, 1);
-    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    activate(act_time_at($urandom_range(15), arm_lead), 1);
     for (int n = 0; n < 6; n++) begin
       burst(3 + n % 3);
       run_until(cycle + $urandom_range(400));
@@ -1826,8 +1667,8 @@ module wg_top_harness
   int inject_column;
   int inject_bucket;
 
-  // The label table's bucket RAMs are reached only in the small build of this scenario
-  if (Scenario == ScenEcc && Build == BUILD_SMALL) begin : g_inject
+  // The label table's bucket RAMs are reached only in the small build
+  if (Build == BUILD_SMALL) begin : g_inject
     always @(negedge clk) begin
       if (inject_way >= 0) begin
         case (4 * inject_way + inject_column)
@@ -2028,7 +1869,7 @@ module wg_top_harness
     traffic_on = 1;
     p = make_tables();
     program_policy(p, 1);
-    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    activate(act_time_at($urandom_range(15), arm_lead), 1);
 
     // Shadow view 0 gets its own policy, then both views are searched
     p = make_tables();
@@ -2039,8 +1880,8 @@ module wg_top_harness
 
     // The flip after the timebase writes follows the new time
     timebase_checks();
-    activate(act_time_at($urandom_range(15), ArmLead), 0);
-    run_until(cycle + longint'(TrafficCycles));
+    activate(act_time_at($urandom_range(15), arm_lead), 0);
+    run_until(cycle + longint'(traffic_cycles));
     drain_traffic();
     check_event_counters();
   endtask
@@ -2051,11 +1892,11 @@ module wg_top_harness
     traffic_on = 1;
     p = make_tables();
     program_policy(p, 1);
-    activate(act_time_at($urandom_range(15), ArmLead), 1);
+    activate(act_time_at($urandom_range(15), arm_lead), 1);
     p = make_tables();
     program_policy(p, 0);
     ecc_check();
-    run_until(cycle + longint'(TrafficCycles));
+    run_until(cycle + longint'(traffic_cycles));
     drain_traffic();
     check_event_counters();
   endtask
@@ -2076,6 +1917,10 @@ module wg_top_harness
 
   initial begin
     string error;
+    if (scenario == ScenUnknown) begin
+      $display("TEST FAILED: no scenario of that name");
+      $fatal(1);
+    end
     awvalid = 0;
     wvalid  = 0;
     bready  = 0;
@@ -2093,7 +1938,7 @@ module wg_top_harness
       mac_next[p]  = $urandom_range(300);
       mac_order[p] = $urandom_range(200);
     end
-    for (int k = 0; k < NumCan; k++) can_next[k] = $urandom_range(CanGap);
+    for (int k = 0; k < NumCan; k++) can_next[k] = $urandom_range(can_gap);
 
     model = new(Build);
     load_frames(FrameFile, frames, error);
@@ -2102,7 +1947,7 @@ module wg_top_harness
       $fatal(1);
     end
     foreach (frames[i]) if (frames[i].minimum) minimum_list.push_back(i);
-    if (MinimumOnly && minimum_list.size() == 0) begin
+    if (minimum_only && minimum_list.size() == 0) begin
       $display("TEST FAILED: no minimum-size frame in %s", FrameFile);
       $fatal(1);
     end
@@ -2114,7 +1959,7 @@ module wg_top_harness
 
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
-    case (Scenario)
+    case (scenario)
       ScenE2e: scenario_e2e();
       ScenAllPorts: scenario_all_ports();
       ScenFlipSweep: scenario_flip_sweep();
@@ -2133,7 +1978,8 @@ module wg_top_harness
       ScenPolicerRmw: scenario_policer_rmw();
       ScenFrameEnd: scenario_frame_end();
       ScenEccRmw: scenario_ecc_rmw();
-      default: scenario_reset();
+      ScenReset: scenario_reset();
+      default: fail($sformatf("no scenario %0d", scenario));
     endcase
     log_final();
     police_final();

@@ -1,8 +1,1 @@
--f rtl/wg_rtl.f
-+incdir+dv/top
-dv/model/wg_ref_pkg.sv
-dv/model/wg_ref_log_pkg.sv
-dv/model/wg_ref_police_pkg.sv
-dv/top/wg_tb_pkg.sv
-dv/top/wg_top_harness.sv
-dv/unit/top_policer_accuracy/tb_top_policer_accuracy.sv
+-f dv/top/tb_top_small.f
