@@ -24,13 +24,7 @@ module tb_cex_arm_engine;
   localparam logic [15:0] RegWalkCrc = 16'h0180;
   localparam logic [15:0] RegTimeLow = 16'h0200;
   localparam logic [15:0] RegTimeHigh = 16'h0204;
-  localparam logic [15:0] RegCmdTable = 16'h0400;
   localparam logic [15:0] RegCmdOp = 16'h0404;
-  localparam logic [15:0] RegCmdGo = 16'h0418;
-  localparam logic [15:0] RegCmdStatus = 16'h041C;
-  localparam logic [15:0] RegCmdData = 16'h0440;
-  localparam logic [1:0] Okay = 2'b00;
-  localparam logic [1:0] Slverr = 2'b10;
   localparam logic [31:0] ArmCmd = 32'd1;
   localparam logic [31:0] DisarmCmd = 32'd2;
   localparam logic [2:0] OutcomeRejected = 3'd2;
@@ -45,16 +39,19 @@ module tb_cex_arm_engine;
   logic awvalid;
   logic awready;
   logic [31:0] wdata;
+  logic [3:0] wstrb;  // the host model's, the port itself is tied high
   logic wvalid;
   logic wready;
   logic [1:0] bresp;
   logic bvalid;
+  logic bready;  // the host model's, the port itself is tied high
   logic [15:0] araddr;
   logic arvalid;
   logic arready;
   logic [31:0] rdata;
   logic [1:0] rresp;
   logic rvalid;
+  logic rready;  // the host model's, the port itself is tied high
 
   wg_top #(
       .Build(Build)
@@ -114,8 +111,6 @@ module tb_cex_arm_engine;
   // A handshake is stamped with the number of the clock edge that completes it.
 
   longint unsigned cycle = 0;
-  logic [1:0] resp_queue[$];
-  longint unsigned resp_cycle[$];
   int unsigned errors = 0;
 
   initial begin
@@ -124,13 +119,9 @@ module tb_cex_arm_engine;
   end
 
   always @(posedge clk) begin
-    cycle++;
-    if (bvalid) begin
-      resp_queue.push_back(bresp);
-      resp_cycle.push_back(cycle);
-    end
-    if (cycle >= Watchdog) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+    cycle <= cycle + 1;
+    if (cycle + 1 >= Watchdog) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle + 1);
       $finish;
     end
   end
@@ -145,54 +136,7 @@ module tb_cex_arm_engine;
     $finish;
   endtask
 
-  // AXI4-LITE MASTER
-
-  task automatic issue_write(input logic [15:0] addr, input logic [31:0] data,
-                             output longint unsigned taken);
-    logic aw_hs;
-    logic w_hs;
-    awaddr  = addr;
-    awvalid = 1'b1;
-    wdata   = data;
-    wvalid  = 1'b1;
-    while (awvalid || wvalid) begin
-      aw_hs = awvalid && awready;
-      w_hs  = wvalid && wready;
-      @(negedge clk);
-      if (aw_hs) awvalid = 1'b0;
-      if (w_hs) wvalid = 1'b0;
-    end
-    taken = cycle;
-  endtask
-
-  task automatic wait_response(output logic [1:0] resp, output longint unsigned at);
-    while (resp_queue.size() == 0) @(negedge clk);
-    resp = resp_queue.pop_front();
-    at   = resp_cycle.pop_front();
-  endtask
-
-  task automatic write_ok(input logic [15:0] addr, input logic [31:0] data);
-    logic [1:0] resp;
-    longint unsigned at;
-    issue_write(addr, data, at);
-    wait_response(resp, at);
-    if (resp != Okay) fail($sformatf("write 0x%04h got response %0d", addr, resp));
-  endtask
-
-  task automatic axi_read(input logic [15:0] addr, output logic [31:0] data);
-    logic ar_hs;
-    araddr  = addr;
-    arvalid = 1'b1;
-    while (arvalid) begin
-      ar_hs = arready;
-      @(negedge clk);
-      if (ar_hs) arvalid = 1'b0;
-    end
-    while (!rvalid) @(negedge clk);
-    data = rdata;
-    if (rresp != Okay) fail($sformatf("read 0x%04h got response %0d", addr, rresp));
-    @(negedge clk);
-  endtask
+  `include "dv/top/wg_axil_host.svh"
 
   // CHECKSUMS
 
@@ -229,24 +173,24 @@ module tb_cex_arm_engine;
   // EPOCH HELPERS
 
   task automatic write_expected(logic [NumCrc-1:0][31:0] crc);
-    for (int k = 0; k < NumCrc; k++) write_ok(RegExpCrc + 16'(4 * k), crc[k]);
+    for (int k = 0; k < NumCrc; k++) wr(RegExpCrc + 16'(4 * k), crc[k]);
   endtask
 
   task automatic set_act_time(longint unsigned ahead);
     logic [31:0] low;
     logic [31:0] high;
     logic [63:0] target;
-    axi_read(RegTimeLow, low);
-    axi_read(RegTimeHigh, high);
+    read_ok(RegTimeLow, low);
+    read_ok(RegTimeHigh, high);
     target = {high, low} + ahead;
-    write_ok(RegActLow, target[31:0]);
-    write_ok(RegActHigh, target[63:32]);
+    wr(RegActLow, target[31:0]);
+    wr(RegActHigh, target[63:32]);
   endtask
 
   task automatic wait_verdict(output logic [31:0] state);
     longint unsigned start = cycle;
     do begin
-      axi_read(RegEpochState, state);
+      read_ok(RegEpochState, state);
     end while (state[2:0] inside {EPOCH_HELD, EPOCH_WALK} && cycle < start + WalkLimit);
     if (state[2:0] inside {EPOCH_HELD, EPOCH_WALK}) fatal("walk never ended");
   endtask
@@ -254,7 +198,7 @@ module tb_cex_arm_engine;
   task automatic check_walk_crc(string what, logic [NumCrc-1:0][31:0] crc);
     logic [31:0] word;
     for (int k = 0; k < NumCrc; k++) begin
-      axi_read(RegWalkCrc + 16'(4 * k), word);
+      read_ok(RegWalkCrc + 16'(4 * k), word);
       if (word != crc[k]) begin
         fail($sformatf("%s: WALK_CRC[%0d] 0x%08h, expected 0x%08h", what, k, word, crc[k]));
       end
@@ -262,11 +206,11 @@ module tb_cex_arm_engine;
   endtask
 
   task automatic set_label_cmd(tbl_op_e op, logic [31:0] address, logic [7:0] label);
-    write_ok(RegCmdTable, Ipv4Labels);
-    write_ok(RegCmdOp, 32'(op));
-    write_ok(RegCmdData, address);
-    for (int k = 1; k < CmdDataW / 32; k++) write_ok(RegCmdData + 16'(4 * k), '0);
-    write_ok(RegCmdData + 16'd16, 32'(label));
+    wr(RegCmdTable, Ipv4Labels);
+    wr(RegCmdOp, 32'(op));
+    wr(RegCmdData, address);
+    for (int k = 1; k < CmdDataW / 32; k++) wr(RegCmdData + 16'(4 * k), '0);
+    wr(RegCmdData + 16'd16, 32'(label));
   endtask
 
   // CMD_GO and the arm offered back to back; the arm must wait for the command's response.
@@ -278,17 +222,17 @@ module tb_cex_arm_engine;
     longint unsigned arm_taken;
     longint unsigned arm_done;
     logic [31:0] word;
-    issue_write(RegCmdGo, 32'd1, go_taken);
-    issue_write(RegEpochCmd, ArmCmd, arm_taken);
-    wait_response(go_resp, go_done);
-    wait_response(arm_resp, arm_done);
+    axil_post_write(RegCmdGo, 32'd1, go_taken);
+    axil_post_write(RegEpochCmd, ArmCmd, arm_taken);
+    axil_take_response(go_resp, go_done);
+    axil_take_response(arm_resp, arm_done);
     $display("%s: CMD_GO taken at %0d, answered at %0d, arm taken at %0d", what, go_taken, go_done,
              arm_taken);
-    if (go_resp != Okay || arm_resp != Okay) begin
+    if (go_resp != RespOkay || arm_resp != RespOkay) begin
       fail($sformatf("%s: responses %0d and %0d", what, go_resp, arm_resp));
     end
     if (arm_taken <= go_done) fail($sformatf("%s: arm taken before the command answered", what));
-    axi_read(RegCmdStatus, word);
+    read_ok(RegCmdStatus, word);
     if (word[6:4] != 3'(ST_OK) || !word[1] || word[0]) begin
       fail($sformatf("%s: CMD_STATUS 0x%08h", what, word));
     end
@@ -307,6 +251,7 @@ module tb_cex_arm_engine;
     logic [1:0] resp;
     longint unsigned taken;
 
+    host_stamp_offset = 1;
     awaddr  = '0;
     awvalid = 1'b0;
     wdata   = '0;
@@ -321,7 +266,7 @@ module tb_cex_arm_engine;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
-    axi_read(RegId, word);
+    read_ok(RegId, word);
     if (word != 32'h5747_4143) fatal("ID register");
 
     // Insert taken in the cycles before the arm, expected image holds it
@@ -332,22 +277,22 @@ module tb_cex_arm_engine;
 
     // Insert offered in WALK is refused and moves nothing
     set_label_cmd(TBL_INSERT, OtherAddress, Label);
-    axi_read(RegEpochState, word);
+    read_ok(RegEpochState, word);
     if (word[2:0] != 3'(EPOCH_WALK)) fail($sformatf("EPOCH_STATE 0x%08h, WALK expected", word));
-    issue_write(RegCmdGo, 32'd1, taken);
-    wait_response(resp, taken);
-    axi_read(RegCmdStatus, word);
-    if (resp != Slverr || word[6:4] != 3'(ST_LOCKED)) begin
+    axil_post_write(RegCmdGo, 32'd1, taken);
+    axil_take_response(resp, taken);
+    read_ok(RegCmdStatus, word);
+    if (resp != RespSlverr || word[6:4] != 3'(ST_LOCKED)) begin
       fail($sformatf("insert in WALK: response %0d, CMD_STATUS 0x%08h", resp, word));
     end
     wait_verdict(word);
     if (word[2:0] != 3'(EPOCH_ARMED)) begin
-      axi_read(RegEpochResult, word);
+      read_ok(RegEpochResult, word);
       fail($sformatf("insert: not armed, EPOCH_RESULT 0x%08h", word));
     end
     check_walk_crc("insert", with_entry);
-    write_ok(RegEpochCmd, DisarmCmd);
-    axi_read(RegEpochResult, word);
+    wr(RegEpochCmd, DisarmCmd);
+    read_ok(RegEpochResult, word);
     if (word[2:0] != OutcomeDisarmed) fail($sformatf("EPOCH_RESULT 0x%08h after disarm", word));
 
     // Delete taken just before the arm, expected image still holds the entry
@@ -355,7 +300,7 @@ module tb_cex_arm_engine;
     go_then_arm("delete");
     wait_verdict(word);
     if (word[2:0] != 3'(EPOCH_IDLE)) fail($sformatf("delete: EPOCH_STATE 0x%08h", word));
-    axi_read(RegEpochResult, word);
+    read_ok(RegEpochResult, word);
     if (word[2:0] != OutcomeRejected || word[6:4] != 3'(REJECT_CHECKSUM) ||
         word[24:16] != 9'(1 << Ipv4Labels)) begin
       fail($sformatf("delete: EPOCH_RESULT 0x%08h, expected a checksum reject of table 2", word));
@@ -367,7 +312,7 @@ module tb_cex_arm_engine;
     set_label_cmd(TBL_INSERT, Address, Label);
     go_then_arm("insert against empty");
     wait_verdict(word);
-    axi_read(RegEpochResult, word);
+    read_ok(RegEpochResult, word);
     if (word[2:0] != OutcomeRejected || word[24:16] != 9'(1 << Ipv4Labels)) begin
       fail($sformatf("insert against empty: EPOCH_RESULT 0x%08h", word));
     end

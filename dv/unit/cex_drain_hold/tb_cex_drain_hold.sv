@@ -35,7 +35,6 @@ module tb_cex_drain_hold;
   localparam logic [15:0] RegTestGo = 16'h0584;
   localparam logic [15:0] RegTestStatus = 16'h0588;
   localparam logic [15:0] RegTestResult = 16'h0590;
-  localparam logic [1:0] Okay = 2'b00;
   localparam logic [31:0] ArmCmd = 32'd1;
   localparam logic [2:0] OutcomeActivated = 3'd1;
 
@@ -51,16 +50,19 @@ module tb_cex_drain_hold;
   logic awvalid;
   logic awready;
   logic [31:0] wdata;
+  logic [3:0] wstrb;  // the host model's, the port itself is tied high
   logic wvalid;
   logic wready;
   logic [1:0] bresp;
   logic bvalid;
+  logic bready;  // the host model's, the port itself is tied high
   logic [15:0] araddr;
   logic arvalid;
   logic arready;
   logic [31:0] rdata;
   logic [1:0] rresp;
   logic rvalid;
+  logic rready;  // the host model's, the port itself is tied high
 
   wg_top #(
       .Build(Build)
@@ -120,8 +122,6 @@ module tb_cex_drain_hold;
   // A handshake is stamped with the number of the clock edge that completes it.
 
   longint unsigned cycle = 0;
-  logic [1:0] resp_queue[$];
-  longint unsigned resp_cycle[$];
   int unsigned errors = 0;
 
   initial begin
@@ -130,13 +130,9 @@ module tb_cex_drain_hold;
   end
 
   always @(posedge clk) begin
-    cycle++;
-    if (bvalid) begin
-      resp_queue.push_back(bresp);
-      resp_cycle.push_back(cycle);
-    end
-    if (cycle >= Watchdog) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+    cycle <= cycle + 1;
+    if (cycle + 1 >= Watchdog) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle + 1);
       $finish;
     end
   end
@@ -151,64 +147,7 @@ module tb_cex_drain_hold;
     $finish;
   endtask
 
-  // AXI4-LITE MASTER
-
-  task automatic issue_write(input logic [15:0] addr, input logic [31:0] data,
-                             output longint unsigned taken);
-    logic aw_hs;
-    logic w_hs;
-    awaddr  = addr;
-    awvalid = 1'b1;
-    wdata   = data;
-    wvalid  = 1'b1;
-    while (awvalid || wvalid) begin
-      aw_hs = awvalid && awready;
-      w_hs  = wvalid && wready;
-      @(negedge clk);
-      if (aw_hs) awvalid = 1'b0;
-      if (w_hs) wvalid = 1'b0;
-    end
-    taken = cycle;
-  endtask
-
-  task automatic wait_response(output logic [1:0] resp, output longint unsigned at);
-    while (resp_queue.size() == 0) @(negedge clk);
-    resp = resp_queue.pop_front();
-    at   = resp_cycle.pop_front();
-  endtask
-
-  task automatic write_ok(input logic [15:0] addr, input logic [31:0] data);
-    logic [1:0] resp;
-    longint unsigned at;
-    issue_write(addr, data, at);
-    wait_response(resp, at);
-    if (resp != Okay) fail($sformatf("write 0x%04h got response %0d", addr, resp));
-  endtask
-
-  // Returns the number of the edge that accepted the address, whose cycle the value belongs to
-  task automatic read_at(input logic [15:0] addr, output logic [31:0] data,
-                         output longint unsigned at);
-    logic ar_hs;
-    araddr  = addr;
-    arvalid = 1'b1;
-    while (arvalid) begin
-      ar_hs = arready;
-      @(negedge clk);
-      if (ar_hs) begin
-        arvalid = 1'b0;
-        at = cycle;
-      end
-    end
-    while (!rvalid) @(negedge clk);
-    data = rdata;
-    if (rresp != Okay) fail($sformatf("read 0x%04h got response %0d", addr, rresp));
-    @(negedge clk);
-  endtask
-
-  task automatic axi_read(input logic [15:0] addr, output logic [31:0] data);
-    longint unsigned at;
-    read_at(addr, data, at);
-  endtask
+  `include "dv/top/wg_axil_host.svh"
 
   // CHECKSUMS
 
@@ -237,7 +176,7 @@ module tb_cex_drain_hold;
   // EPOCH HELPERS
 
   task automatic write_expected(logic [NumCrc-1:0][31:0] crc);
-    for (int k = 0; k < NumCrc; k++) write_ok(RegExpCrc + 16'(4 * k), crc[k]);
+    for (int k = 0; k < NumCrc; k++) wr(RegExpCrc + 16'(4 * k), crc[k]);
   endtask
 
   // TEST LOOKUP
@@ -245,20 +184,20 @@ module tb_cex_drain_hold;
   task automatic test_go(output longint unsigned taken);
     logic [1:0] resp;
     longint unsigned at;
-    issue_write(RegTestGo, 32'd1, taken);
-    wait_response(resp, at);
-    if (resp != Okay) fail($sformatf("TEST_GO got response %0d", resp));
+    axil_post_write(RegTestGo, 32'd1, taken);
+    axil_take_response(resp, at);
+    if (resp != RespOkay) fail($sformatf("TEST_GO got response %0d", resp));
   endtask
 
   task automatic test_result(output desc_t result);
     logic [31:0] word;
     longint unsigned start = cycle;
     do begin
-      axi_read(RegTestStatus, word);
+      read_ok(RegTestStatus, word);
     end while (!word[1] && cycle < start + 1000);
     if (!word[1]) fatal("test lookup never done");
     for (int k = 0; k < 3; k++) begin
-      axi_read(RegTestResult + 16'(4 * k), word);
+      read_ok(RegTestResult + 16'(4 * k), word);
       result[32*k+:32] = (k == 2) ? 32'(word[7:0]) : word;
     end
   endtask
@@ -301,6 +240,7 @@ module tb_cex_drain_hold;
     desc_t result;
     int unsigned polls;
 
+    host_stamp_offset = 1;
     awaddr  = '0;
     awvalid = 1'b0;
     wdata   = '0;
@@ -312,25 +252,25 @@ module tb_cex_drain_hold;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
-    axi_read(RegId, word);
+    read_ok(RegId, word);
     if (word != 32'h5747_4143) fatal("ID register");
     write_expected(boot_crc);
-    write_ok(RegTestView, 32'd0);
+    wr(RegTestView, 32'd0);
 
     // Flip boundary placed in slot 2, so the test lookup of spare slot 1 is the last before it
-    read_at(RegTimeLow, low, time_at);
-    axi_read(RegTimeHigh, high);
-    read_at(RegCalPos, word, pos_at);
+    rd(RegTimeLow, low, time_at);
+    read_ok(RegTimeHigh, high);
+    rd(RegCalPos, word, pos_at);
     flip = pos_at - word[3:0];
     slot = word[7:4];
     flip += SlotCycles * ((FlipSlot + NumSlots - slot) % NumSlots);
     while (flip < pos_at + FlipLead) flip += SlotCycles * NumSlots;
     ahead = (flip - time_at) * 5 / 2 - 10;
-    write_ok(RegActLow, 32'({high, low} + ahead));
-    write_ok(RegActHigh, 32'(({high, low} + ahead) >> 32));
-    write_ok(RegEpochCmd, ArmCmd);
+    wr(RegActLow, 32'({high, low} + ahead));
+    wr(RegActHigh, 32'(({high, low} + ahead) >> 32));
+    wr(RegEpochCmd, ArmCmd);
     do begin
-      axi_read(RegEpochState, word);
+      read_ok(RegEpochState, word);
     end while (word[2:0] inside {EPOCH_HELD, EPOCH_WALK} && cycle < flip - 200);
     if (word[2:0] != 3'(EPOCH_ARMED)) fatal($sformatf("boot image not armed, state 0x%08h", word));
 
@@ -344,7 +284,7 @@ module tb_cex_drain_hold;
     // Flip seen, then the shadow write at once
     armed_at = 0;
     do begin
-      read_at(RegEpochState, word, at);
+      rd(RegEpochState, word, at);
       if (word[2:0] == 3'(EPOCH_ARMED)) armed_at = at;
     end while (word[2:0] == 3'(EPOCH_ARMED) && at < flip + SlotCycles);
     drain_at = at;
@@ -357,31 +297,31 @@ module tb_cex_drain_hold;
             flip
             ));
     end
-    issue_write(RegDefaultAction, NewAction, write_taken);
+    axil_post_write(RegDefaultAction, NewAction, write_taken);
     if (write_taken > flip + 8)
       fail($sformatf("shadow write taken late, at flip + %0d", write_taken - flip));
 
     // While the write waits: DRAIN, the old shadow word, and the test lookup ends
     done_at = 0;
     polls   = 0;
-    while (resp_queue.size() == 0 && cycle < flip + 200) begin
-      read_at(RegEpochState, word, at);
-      if (resp_queue.size() == 0 && at < flip + DrainCycles && word[2:0] != 3'(EPOCH_DRAIN)) begin
+    while (host_resp.size() == 0 && cycle < flip + 200) begin
+      rd(RegEpochState, word, at);
+      if (host_resp.size() == 0 && at < flip + DrainCycles && word[2:0] != 3'(EPOCH_DRAIN)) begin
         fail($sformatf("EPOCH_STATE 0x%08h at flip + %0d", word, at - flip));
       end
-      read_at(RegDefaultAction, word, at);
-      if (resp_queue.size() == 0 && word != '0) begin
+      rd(RegDefaultAction, word, at);
+      if (host_resp.size() == 0 && word != '0) begin
         fail($sformatf(
              "DEFAULT_ACTION 0x%08h at flip + %0d, before the write ended", word, at - flip));
       end
-      read_at(RegTestStatus, word, at);
+      rd(RegTestStatus, word, at);
       if (word[1] && done_at == 0) done_at = at;
       polls++;
     end
-    wait_response(resp, write_done);
+    axil_take_response(resp, write_done);
     $display("flip at %0d: write taken at +%0d, answered at +%0d", flip, write_taken - flip,
              write_done - flip);
-    if (resp != Okay) fail($sformatf("held write got response %0d", resp));
+    if (resp != RespOkay) fail($sformatf("held write got response %0d", resp));
     if (write_done < flip + DrainCycles + 1 || write_done > flip + DrainCycles + 3) begin
       fail($sformatf(
            "held write answered at flip + %0d, DRAIN ends at flip + %0d",
@@ -396,9 +336,9 @@ module tb_cex_drain_hold;
     // Last lookup of view 0 before the flip decided with the old default action
     test_result(result);
     check_action("lookup before the flip", result, 1'b0, '0);
-    axi_read(RegDefaultAction, word);
+    read_ok(RegDefaultAction, word);
     if (word != NewAction) fail($sformatf("DEFAULT_ACTION 0x%08h after DRAIN", word));
-    axi_read(RegEpochResult, word);
+    read_ok(RegEpochResult, word);
     if (word[2:0] != OutcomeActivated) fail($sformatf("EPOCH_RESULT 0x%08h", word));
 
     // The same lookup after DRAIN sees the write

@@ -24,12 +24,7 @@ module tb_cex_rearm;
   localparam logic [15:0] RegTimeLow = 16'h0200;
   localparam logic [15:0] RegTimeHigh = 16'h0204;
   localparam logic [15:0] RegDefaultAction = 16'h0300;
-  localparam logic [15:0] RegCmdTable = 16'h0400;
   localparam logic [15:0] RegCmdOp = 16'h0404;
-  localparam logic [15:0] RegCmdGo = 16'h0418;
-  localparam logic [15:0] RegCmdStatus = 16'h041C;
-  localparam logic [15:0] RegCmdData = 16'h0440;
-  localparam logic [1:0] Okay = 2'b00;
   localparam logic [31:0] ArmCmd = 32'd1;
   localparam logic [31:0] DisarmCmd = 32'd2;
   localparam logic [2:0] OutcomeRejected = 3'd2;
@@ -49,16 +44,19 @@ module tb_cex_rearm;
   logic awvalid;
   logic awready;
   logic [31:0] wdata;
+  logic [3:0] wstrb;  // the host model's, the port itself is tied high
   logic wvalid;
   logic wready;
   logic [1:0] bresp;
   logic bvalid;
+  logic bready;  // the host model's, the port itself is tied high
   logic [15:0] araddr;
   logic arvalid;
   logic arready;
   logic [31:0] rdata;
   logic [1:0] rresp;
   logic rvalid;
+  logic rready;  // the host model's, the port itself is tied high
 
   wg_top #(
       .Build(Build)
@@ -118,8 +116,6 @@ module tb_cex_rearm;
   // A handshake is stamped with the number of the clock edge that completes it.
 
   longint unsigned cycle = 0;
-  logic [1:0] resp_queue[$];
-  longint unsigned resp_cycle[$];
   int unsigned errors = 0;
 
   initial begin
@@ -128,13 +124,9 @@ module tb_cex_rearm;
   end
 
   always @(posedge clk) begin
-    cycle++;
-    if (bvalid) begin
-      resp_queue.push_back(bresp);
-      resp_cycle.push_back(cycle);
-    end
-    if (cycle >= Watchdog) begin
-      $display("TEST FAILED: watchdog after %0d cycles", cycle);
+    cycle <= cycle + 1;
+    if (cycle + 1 >= Watchdog) begin
+      $display("TEST FAILED: watchdog after %0d cycles", cycle + 1);
       $finish;
     end
   end
@@ -149,64 +141,7 @@ module tb_cex_rearm;
     $finish;
   endtask
 
-  // AXI4-LITE MASTER
-
-  task automatic issue_write(input logic [15:0] addr, input logic [31:0] data,
-                             output longint unsigned taken);
-    logic aw_hs;
-    logic w_hs;
-    awaddr  = addr;
-    awvalid = 1'b1;
-    wdata   = data;
-    wvalid  = 1'b1;
-    while (awvalid || wvalid) begin
-      aw_hs = awvalid && awready;
-      w_hs  = wvalid && wready;
-      @(negedge clk);
-      if (aw_hs) awvalid = 1'b0;
-      if (w_hs) wvalid = 1'b0;
-    end
-    taken = cycle;
-  endtask
-
-  task automatic wait_response(output logic [1:0] resp, output longint unsigned at);
-    while (resp_queue.size() == 0) @(negedge clk);
-    resp = resp_queue.pop_front();
-    at   = resp_cycle.pop_front();
-  endtask
-
-  task automatic write_ok(input logic [15:0] addr, input logic [31:0] data);
-    logic [1:0] resp;
-    longint unsigned at;
-    issue_write(addr, data, at);
-    wait_response(resp, at);
-    if (resp != Okay) fail($sformatf("write 0x%04h got response %0d", addr, resp));
-  endtask
-
-  // Returns the number of the edge that accepted the address, whose cycle the value belongs to
-  task automatic read_at(input logic [15:0] addr, output logic [31:0] data,
-                         output longint unsigned at);
-    logic ar_hs;
-    araddr  = addr;
-    arvalid = 1'b1;
-    while (arvalid) begin
-      ar_hs = arready;
-      @(negedge clk);
-      if (ar_hs) begin
-        arvalid = 1'b0;
-        at = cycle;
-      end
-    end
-    while (!rvalid) @(negedge clk);
-    data = rdata;
-    if (rresp != Okay) fail($sformatf("read 0x%04h got response %0d", addr, rresp));
-    @(negedge clk);
-  endtask
-
-  task automatic axi_read(input logic [15:0] addr, output logic [31:0] data);
-    longint unsigned at;
-    read_at(addr, data, at);
-  endtask
+  `include "dv/top/wg_axil_host.svh"
 
   // CHECKSUMS
 
@@ -243,24 +178,24 @@ module tb_cex_rearm;
   // EPOCH HELPERS
 
   task automatic write_expected(logic [NumCrc-1:0][31:0] crc);
-    for (int k = 0; k < NumCrc; k++) write_ok(RegExpCrc + 16'(4 * k), crc[k]);
+    for (int k = 0; k < NumCrc; k++) wr(RegExpCrc + 16'(4 * k), crc[k]);
   endtask
 
   task automatic set_act_time(longint unsigned ahead);
     logic [31:0] low;
     logic [31:0] high;
     logic [63:0] target;
-    axi_read(RegTimeLow, low);
-    axi_read(RegTimeHigh, high);
+    read_ok(RegTimeLow, low);
+    read_ok(RegTimeHigh, high);
     target = {high, low} + ahead;
-    write_ok(RegActLow, target[31:0]);
-    write_ok(RegActHigh, target[63:32]);
+    wr(RegActLow, target[31:0]);
+    wr(RegActHigh, target[63:32]);
   endtask
 
   task automatic wait_verdict(output logic [31:0] state);
     longint unsigned start = cycle;
     do begin
-      axi_read(RegEpochState, state);
+      read_ok(RegEpochState, state);
     end while (state[2:0] inside {EPOCH_HELD, EPOCH_WALK} && cycle < start + WalkLimit);
     if (state[2:0] inside {EPOCH_HELD, EPOCH_WALK}) fatal("walk never ended");
   endtask
@@ -268,7 +203,7 @@ module tb_cex_rearm;
   task automatic check_walk_crc(string what, logic [NumCrc-1:0][31:0] crc);
     logic [31:0] word;
     for (int k = 0; k < NumCrc; k++) begin
-      axi_read(RegWalkCrc + 16'(4 * k), word);
+      read_ok(RegWalkCrc + 16'(4 * k), word);
       if (word != crc[k]) begin
         fail($sformatf("%s: WALK_CRC[%0d] 0x%08h, expected 0x%08h", what, k, word, crc[k]));
       end
@@ -277,13 +212,13 @@ module tb_cex_rearm;
 
   task automatic label_cmd(tbl_op_e op, logic [31:0] address, logic [7:0] label);
     logic [31:0] word;
-    write_ok(RegCmdTable, Ipv4Labels);
-    write_ok(RegCmdOp, 32'(op));
-    write_ok(RegCmdData, address);
-    for (int k = 1; k < CmdDataW / 32; k++) write_ok(RegCmdData + 16'(4 * k), '0);
-    write_ok(RegCmdData + 16'd16, 32'(label));
-    write_ok(RegCmdGo, 32'd1);
-    axi_read(RegCmdStatus, word);
+    wr(RegCmdTable, Ipv4Labels);
+    wr(RegCmdOp, 32'(op));
+    wr(RegCmdData, address);
+    for (int k = 1; k < CmdDataW / 32; k++) wr(RegCmdData + 16'(4 * k), '0);
+    wr(RegCmdData + 16'd16, 32'(label));
+    wr(RegCmdGo, 32'd1);
+    read_ok(RegCmdStatus, word);
     if (word[6:4] != 3'(ST_OK)) fail($sformatf("%s: CMD_STATUS 0x%08h", op.name(), word));
   endtask
 
@@ -322,15 +257,15 @@ module tb_cex_rearm;
     logic [NumCrc-1:0][31:0] walked;
     string what;
     what = $sformatf("delay %0d, %s", delay, change.name());
-    write_ok(RegEpochCmd, ArmCmd);
+    wr(RegEpochCmd, ArmCmd);
     repeat (delay) @(negedge clk);
-    write_ok(RegEpochCmd, DisarmCmd);
-    axi_read(RegEpochResult, word);
+    wr(RegEpochCmd, DisarmCmd);
+    read_ok(RegEpochResult, word);
     if (word[2:0] != OutcomeDisarmed) fail($sformatf("%s: EPOCH_RESULT 0x%08h", what, word));
     walked = image_crc;
     case (change)
       NEW_ACTION: begin
-        write_ok(RegDefaultAction, SecondAction);
+        wr(RegDefaultAction, SecondAction);
         walked = image(SecondAction, -1);
       end
       DELETE_KEY: begin
@@ -339,15 +274,15 @@ module tb_cex_rearm;
       end
       default: ;
     endcase
-    write_ok(RegEpochCmd, ArmCmd);
+    wr(RegEpochCmd, ArmCmd);
     wait_verdict(word);
     if (change == KEEP) begin
       if (word[2:0] != 3'(EPOCH_ARMED)) begin
-        axi_read(RegEpochResult, word);
+        read_ok(RegEpochResult, word);
         fail($sformatf("%s: not armed, EPOCH_RESULT 0x%08h", what, word));
       end
     end else begin
-      axi_read(RegEpochResult, word);
+      read_ok(RegEpochResult, word);
       if (word[2:0] != OutcomeRejected || word[6:4] != 3'(REJECT_CHECKSUM) ||
           word[24:16] != 9'(1 << (change == NEW_ACTION ? Globals : Ipv4Labels))) begin
         fail($sformatf("%s: EPOCH_RESULT 0x%08h", what, word));
@@ -356,10 +291,10 @@ module tb_cex_rearm;
     check_walk_crc(what, walked);
 
     // Back to the expected image
-    axi_read(RegEpochState, word);
-    if (word[2:0] == 3'(EPOCH_ARMED)) write_ok(RegEpochCmd, DisarmCmd);
+    read_ok(RegEpochState, word);
+    if (word[2:0] == 3'(EPOCH_ARMED)) wr(RegEpochCmd, DisarmCmd);
     case (change)
-      NEW_ACTION: write_ok(RegDefaultAction, FirstAction);
+      NEW_ACTION: wr(RegDefaultAction, FirstAction);
       DELETE_KEY: label_cmd(TBL_INSERT, address[0], label[0]);
       default: ;
     endcase
@@ -369,18 +304,18 @@ module tb_cex_rearm;
   task automatic late_case();
     logic [31:0] word;
     set_act_time(64'd2_000);
-    write_ok(RegEpochCmd, ArmCmd);
+    wr(RegEpochCmd, ArmCmd);
     wait_verdict(word);
-    axi_read(RegEpochResult, word);
+    read_ok(RegEpochResult, word);
     if (word[2:0] != OutcomeRejected || word[6:4] != 3'(REJECT_LATE)) begin
       fail($sformatf("late: EPOCH_RESULT 0x%08h", word));
     end
     set_act_time(64'd10_000_000);
-    write_ok(RegEpochCmd, ArmCmd);
+    wr(RegEpochCmd, ArmCmd);
     wait_verdict(word);
     if (word[2:0] != 3'(EPOCH_ARMED)) fail($sformatf("after late: EPOCH_STATE 0x%08h", word));
     check_walk_crc("after late", image_crc);
-    write_ok(RegEpochCmd, DisarmCmd);
+    wr(RegEpochCmd, DisarmCmd);
   endtask
 
   // SEQUENCE
@@ -390,6 +325,7 @@ module tb_cex_rearm;
   initial begin
     logic [31:0] word;
 
+    host_stamp_offset = 1;
     awaddr  = '0;
     awvalid = 1'b0;
     wdata   = '0;
@@ -407,11 +343,11 @@ module tb_cex_rearm;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
-    axi_read(RegId, word);
+    read_ok(RegId, word);
     if (word != 32'h5747_4143) fatal("ID register");
 
     for (int i = 0; i < NumKeys; i++) label_cmd(TBL_INSERT, address[i], label[i]);
-    write_ok(RegDefaultAction, FirstAction);
+    wr(RegDefaultAction, FirstAction);
     write_expected(image_crc);
     set_act_time(64'd10_000_000);
 

@@ -1,2 +1,3 @@
 -f rtl/wg_rtl.f
+dv/model/wg_ref_pkg.sv
 dv/unit/top_smoke/tb_top_smoke.sv

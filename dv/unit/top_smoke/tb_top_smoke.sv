@@ -41,19 +41,6 @@ module tb_top_smoke;
   localparam logic [15:0] RegFlipHigh = 16'h0118;
   localparam logic [15:0] RegTimeLow = 16'h0200;
   localparam logic [15:0] RegTimeHigh = 16'h0204;
-  localparam logic [15:0] RegDefaultAction = 16'h0300;
-  localparam logic [15:0] RegDefaultEgress = 16'h0304;
-  localparam logic [15:0] RegDefaultInfo = 16'h0308;
-  localparam logic [15:0] RegSafeAction = 16'h030C;
-  localparam logic [15:0] RegMacLow = 16'h0318;
-  localparam logic [15:0] RegMacHigh = 16'h031C;
-  localparam logic [15:0] RegCmdTable = 16'h0400;
-  localparam logic [15:0] RegCmdOp = 16'h0404;
-  localparam logic [15:0] RegCmdTarget = 16'h0408;
-  localparam logic [15:0] RegCmdIndex = 16'h0410;
-  localparam logic [15:0] RegCmdGo = 16'h0418;
-  localparam logic [15:0] RegCmdStatus = 16'h041C;
-  localparam logic [15:0] RegCmdData = 16'h0440;
   localparam logic [15:0] RegTestReq = 16'h0500;
   localparam logic [15:0] RegTestView = 16'h0580;
   localparam logic [15:0] RegTestGo = 16'h0584;
@@ -61,9 +48,6 @@ module tb_top_smoke;
   localparam logic [15:0] RegTestResult = 16'h0590;
   localparam logic [15:0] RegIrqStatus = 16'h0600;
   localparam logic [15:0] RegUnmapped = 16'h0800;
-
-  localparam logic [1:0] Okay = 2'b00;
-  localparam logic [1:0] Slverr = 2'b10;
 
   // Policy of the test
   localparam logic [47:0] RouterMac = 48'h02_00_00_00_00_01;
@@ -107,12 +91,14 @@ module tb_top_smoke;
   logic wready;
   logic [1:0] bresp;
   logic bvalid;
+  logic bready;  // the host model's, the port itself is tied high
   logic [15:0] araddr;
   logic arvalid;
   logic arready;
   logic [31:0] rdata;
   logic [1:0] rresp;
   logic rvalid;
+  logic rready;  // the host model's, the port itself is tied high
   logic m_awvalid;
   logic m_wvalid;
   logic m_bready;
@@ -183,9 +169,9 @@ module tb_top_smoke;
     cycle = 0;
     forever begin
       @(posedge clk);
-      cycle++;
-      if (cycle >= Watchdog) begin
-        $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      cycle <= cycle + 1;
+      if (cycle + 1 >= Watchdog) begin
+        $display("TEST FAILED: watchdog after %0d cycles", cycle + 1);
         $finish;
       end
     end
@@ -204,99 +190,8 @@ module tb_top_smoke;
     $finish;
   endtask
 
-  // AXI4-LITE MASTER
-  // Signals change at the falling edge, so a handshake seen there is taken at the next rising
-  // edge, in cycle `cycle`.
-
-  task automatic axi_write(input logic [15:0] addr, input logic [31:0] data,
-                           output logic [1:0] resp);
-    logic aw_hs;
-    logic w_hs;
-    awaddr  = addr;
-    awvalid = 1'b1;
-    wdata   = data;
-    wstrb   = 4'hF;
-    wvalid  = 1'b1;
-    while (awvalid || wvalid) begin
-      aw_hs = awvalid && awready;
-      w_hs  = wvalid && wready;
-      @(negedge clk);
-      if (aw_hs) awvalid = 1'b0;
-      if (w_hs) wvalid = 1'b0;
-    end
-    while (!bvalid) @(negedge clk);
-    resp = bresp;
-    @(negedge clk);
-  endtask
-
-  task automatic axi_read(input logic [15:0] addr, output logic [31:0] data,
-                          output logic [1:0] resp);
-    logic ar_hs;
-    araddr  = addr;
-    arvalid = 1'b1;
-    while (arvalid) begin
-      ar_hs = arready;
-      @(negedge clk);
-      if (ar_hs) arvalid = 1'b0;
-    end
-    while (!rvalid) @(negedge clk);
-    data = rdata;
-    resp = rresp;
-    @(negedge clk);
-  endtask
-
-  task automatic write_ok(input logic [15:0] addr, input logic [31:0] data);
-    logic [1:0] resp;
-    axi_write(addr, data, resp);
-    if (resp != Okay) fail($sformatf("write 0x%04h got response %0d", addr, resp));
-  endtask
-
-  task automatic read_ok(input logic [15:0] addr, output logic [31:0] data);
-    logic [1:0] resp;
-    axi_read(addr, data, resp);
-    if (resp != Okay) fail($sformatf("read 0x%04h got response %0d", addr, resp));
-  endtask
-
-  task automatic expect_read(input logic [15:0] addr, input logic [31:0] expected);
-    logic [31:0] data;
-    read_ok(addr, data);
-    if (data !== expected) begin
-      fail($sformatf("read 0x%04h gave 0x%08h, expected 0x%08h", addr, data, expected));
-    end
-  endtask
-
-  // TABLE COMMANDS
-
-  task automatic table_cmd(input int unsigned table_id, input tbl_op_e op,
-                           input int unsigned target, input int unsigned index,
-                           input logic [CmdDataW-1:0] data, output logic [1:0] resp,
-                           output tbl_status_e status);
-    logic [31:0] word;
-    write_ok(RegCmdTable, table_id);
-    write_ok(RegCmdOp, 32'(op));
-    write_ok(RegCmdTarget, target);
-    write_ok(RegCmdIndex, index);
-    for (int k = 0; k < CmdDataW / 32; k++) begin
-      write_ok(RegCmdData + 16'(4 * k), data[32*k+:32]);
-    end
-    axi_write(RegCmdGo, 32'd1, resp);
-    read_ok(RegCmdStatus, word);
-    status = tbl_status_e'(word[6:4]);
-    if (word[1:0] != 2'b10) fail($sformatf("CMD_STATUS 0x%08h after a command", word));
-  endtask
-
-  task automatic table_cmd_ok(input int unsigned table_id, input tbl_op_e op,
-                              input int unsigned target, input int unsigned index,
-                              input logic [CmdDataW-1:0] data);
-    logic [1:0] resp;
-    tbl_status_e status;
-    table_cmd(table_id, op, target, index, data, resp, status);
-    if (resp != Okay || status != ST_OK) begin
-      fail($sformatf(
-           "table %0d op %0d index %0d: response %0d status %0d", table_id, op, index, resp, status
-           ));
-    end
-  endtask
+  `include "dv/top/wg_axil_host.svh"
+  `include "dv/top/wg_policy_setup.svh"
 
   // REFERENCE MODEL
   // The policy as the host wrote it, and the decision rules of the specification.
@@ -612,10 +507,10 @@ module tb_top_smoke;
     desc_t expected;
     int unsigned polls;
     for (int k = 0; k < 20; k++) begin
-      write_ok(RegTestReq + 16'(4 * k), 32'((640)'(req) >> (32 * k)));
+      wr(RegTestReq + 16'(4 * k), 32'((640)'(req) >> (32 * k)));
     end
-    write_ok(RegTestView, 32'(view));
-    write_ok(RegTestGo, 32'd1);
+    wr(RegTestView, 32'(view));
+    wr(RegTestGo, 32'd1);
     polls = 0;
     do begin
       read_ok(RegTestStatus, word);
@@ -624,14 +519,15 @@ module tb_top_smoke;
     if (word[1:0] != 2'b10) fail("test lookup did not finish");
     expected = model_decision(req, view);
     for (int k = 0; k < 3; k++) begin
-      expect_read(RegTestResult + 16'(4 * k), 32'(($bits(desc_t) + 24)'(expected) >> (32 * k)));
+      rd_expect(RegTestResult + 16'(4 * k), 32'(($bits(desc_t) + 24)'(expected) >> (32 * k)));
     end
   endtask
 
   // POLICY PROGRAMMING
 
   task automatic program_policy(input logic view);
-    logic [CmdDataW-1:0] data;
+    wg_ref_pkg::trie_node_t node;
+    wg_ref_pkg::trie_entry_t entry;
     route_res_t route;
     action_t action;
     acl_key_t value;
@@ -641,28 +537,17 @@ module tb_top_smoke;
     mac_label[{12'd0, MacA}] = 8'd5;
     mac_label[{12'd0, MacB}] = 8'd6;
     mac_label[{12'd0, MacC}] = 8'd7;
-    foreach (mac_label[key]) begin
-      data = '0;
-      data[127:0] = 128'(key);
-      data[128+:8] = mac_label[key];
-      table_cmd_ok(1, TBL_INSERT, 0, 0, data);
-    end
+    foreach (mac_label[key]) hash_insert(1, 128'(key), 64'(mac_label[key]));
 
     // FDB entry
     route = '{egress: 32'h0000_0004, tunnel: 8'd0, queue: 3'd1};
     fdb_route[{12'd0, MacB}] = route;
-    data = '0;
-    data[127:0] = 128'({12'd0, MacB});
-    data[128+:RouteResW] = route;
-    table_cmd_ok(4, TBL_INSERT, 0, 0, data);
+    hash_insert(4, 128'({12'd0, MacB}), 64'(route));
 
     // CAN route
     route = '{egress: 32'(1) << (CanPort + 1), tunnel: 8'd3, queue: 3'd5};
     can_route[{PortW'(CanPort), 1'b0, CanId}] = route;
-    data = '0;
-    data[127:0] = 128'({PortW'(CanPort), 1'b0, CanId});
-    data[128+:RouteResW] = route;
-    table_cmd_ok(5, TBL_INSERT, 0, 0, data);
+    hash_insert(5, 128'({PortW'(CanPort), 1'b0, CanId}), 64'(route));
 
     // Rule 0: routed UDP to port 53 from label 5
     value = '0;
@@ -699,37 +584,21 @@ module tb_top_smoke;
     rule_mask[1] = mask.bits;
     rule_action[1] = action;
 
-    foreach (rule_value[i]) begin
-      data = '0;
-      data[127:0] = rule_value[i];
-      data[255:128] = rule_mask[i];
-      data[256] = 1'b1;
-      table_cmd_ok(0, TBL_WRITE, 0, i, data);
-      data = '0;
-      data[31:0] = rule_action[i];
-      table_cmd_ok(0, TBL_WRITE, 1, i, data);
-    end
+    foreach (rule_value[i]) rule_put(i, rule_value[i], rule_mask[i], 1'b1, rule_action[i]);
 
     // Trie: 10.0.0.0/8 from the IPv4 root
     trie_prefix = 8'd10;
     trie_route = '{egress: 32'h0000_0002, tunnel: 8'd9, queue: 3'd0};
-    data = '0;
-    data[0] = 1'b1;
-    data[trie_prefix] = 1'b1;
-    data[272+int'(view)] = 1'b1;
-    table_cmd_ok(6, TBL_WRITE, 0, 0, data);
-    data = '0;
-    data[34+int'(view)] = 1'b1;
-    table_cmd_ok(6, TBL_WRITE, 1, 0, data);
-    data[17] = 1'b1;  // result 0
-    table_cmd_ok(6, TBL_WRITE, 1, 1, data);
-    data = '0;
-    data[RouteResW-1:0] = trie_route;
-    data[63+int'(view)] = 1'b1;
-    table_cmd_ok(6, TBL_WRITE, 2, 0, data);
-    data = '0;
-    data[16] = 1'b1;
-    table_cmd_ok(6, TBL_WRITE, 3, 0, data);
+    node = '{bitmap: '0, base: '0, member: 2'(1 << view)};
+    node.bitmap[0] = 1'b1;
+    node.bitmap[trie_prefix] = 1'b1;
+    trie_node_put(0, node);
+    entry = '{child_valid: 1'b0, child: '0, result_valid: 1'b0, result: '0, member: 2'(1 << view)};
+    trie_entry_put(0, entry);
+    entry.result_valid = 1'b1;  // result 0
+    trie_entry_put(1, entry);
+    trie_result_put(0, '{route: trie_route, member: 2'(1 << view)});
+    trie_root_put(0, 1'b1, 16'd0);
 
     // Globals
     model_globals[view] = '0;
@@ -737,13 +606,7 @@ module tb_top_smoke;
     model_globals[view].default_action.permit = 1'b1;
     model_globals[view].default_action.mirror = 1'b1;
     model_globals[view].default_route = '{egress: 32'h0000_0008, tunnel: 8'd0, queue: 3'd4};
-    write_ok(RegDefaultAction, model_globals[view].default_action);
-    write_ok(RegDefaultEgress, model_globals[view].default_route.egress);
-    write_ok(
-        RegDefaultInfo, {
-        21'd0, model_globals[view].default_route.queue, model_globals[view].default_route.tunnel});
-    write_ok(RegMacLow, RouterMac[31:0]);
-    write_ok(RegMacHigh, {16'd0, RouterMac[47:32]});
+    defaults_put(model_globals[view]);
     policy_view[view] = 1'b1;
   endtask
 
@@ -772,7 +635,7 @@ module tb_top_smoke;
       if (line.substr(0, 2) == "end") begin
         ended = 1'b1;
       end else if ($sscanf(line, "exp %s %d %h", set, slot, value) == 3 && slot < NumCrc) begin
-        write_ok(RegExpCrc + 16'(4 * slot), value);
+        wr(RegExpCrc + 16'(4 * slot), value);
         seen[slot] = 1'b1;
       end else begin
         fatal($sformatf("%s:%0d: unknown line %s", CrcFile, line_number, line));
@@ -810,6 +673,8 @@ module tb_top_smoke;
     logic [TimeW-1:0] act_time;
     logic [TimeW-1:0] flip_time;
     logic [CmdDataW-1:0] data;
+    logic [CmdDataW-1:0] rsp;
+    longint accept;
     int unsigned polls;
     longint unsigned limit;
 
@@ -867,21 +732,21 @@ module tb_top_smoke;
            ));
     end
     while (!rvalid) @(negedge clk);
-    if (rdata != 32'h5747_4143 || rresp != Okay) fail("ID read in the open cycle");
+    if (rdata != 32'h5747_4143 || rresp != RespOkay) fail("ID read in the open cycle");
     while (!bvalid) @(negedge clk);
-    if (bresp != Okay) fail("write in the open cycle refused");
+    if (bresp != RespOkay) fail("write in the open cycle refused");
     @(negedge clk);
     $display("open in cycle %0d, first accesses served", open_cycle);
-    expect_read(RegMaxFrame, 32'd2000);
-    expect_read(RegStatus, 32'h1);
+    rd_expect(RegMaxFrame, 32'd2000);
+    rd_expect(RegStatus, 32'h1);
 
     // Refused accesses
-    axi_write(RegUnmapped, 32'd1, resp);
-    if (resp != Slverr) fail("write to an unmapped address not refused");
-    axi_read(RegUnmapped, word, resp);
-    if (resp != Slverr || word != 0) fail("read of an unmapped address not refused");
-    axi_write(RegId, 32'd1, resp);
-    if (resp != Slverr) fail("write to a read-only register not refused");
+    axil_write(RegUnmapped, 32'd1, resp, accept);
+    if (resp != RespSlverr) fail("write to an unmapped address not refused");
+    axil_read(RegUnmapped, word, resp, accept);
+    if (resp != RespSlverr || word != 0) fail("read of an unmapped address not refused");
+    axil_write(RegId, 32'd1, resp, accept);
+    if (resp != RespSlverr) fail("write to a read-only register not refused");
 
     // Boot view: the frame is dropped with no_match and default_route
     send_frame(RoutedPort, routed_frame(), done);
@@ -900,9 +765,9 @@ module tb_top_smoke;
     read_ok(RegTimeLow, word);
     read_ok(RegTimeHigh, high);
     act_time = {high, word} + 64'd60000;
-    write_ok(RegActLow, act_time[31:0]);
-    write_ok(RegActHigh, act_time[63:32]);
-    write_ok(RegEpochCmd, 32'd1);
+    wr(RegActLow, act_time[31:0]);
+    wr(RegActHigh, act_time[63:32]);
+    wr(RegEpochCmd, 32'd1);
     polls = 0;
     do begin
       read_ok(RegEpochState, word);
@@ -911,11 +776,11 @@ module tb_top_smoke;
     if (word[2:0] != 3'(EPOCH_ARMED)) fail($sformatf("EPOCH_STATE 0x%08h after arm", word));
 
     // Locked shadow
-    axi_write(RegDefaultAction, 32'hFFFF_FFFF, resp);
-    if (resp != Slverr) fail("globals write while armed not refused");
-    expect_read(RegDefaultAction, model_globals[1].default_action);
-    table_cmd(0, TBL_WRITE, 1, 0, '0, resp, status);
-    if (resp != Slverr || status != ST_LOCKED) fail("table write while armed not refused");
+    axil_write(RegDefaultAction, 32'hFFFF_FFFF, resp, accept);
+    if (resp != RespSlverr) fail("globals write while armed not refused");
+    rd_expect(RegDefaultAction, model_globals[1].default_action);
+    table_cmd(0, TBL_WRITE, 1, 0, 0, 0, '0, CmdWords, resp, status, rsp);
+    if (resp != RespSlverr || status != ST_LOCKED) fail("table write while armed not refused");
 
     // Flip and drain
     polls = 0;
@@ -924,7 +789,7 @@ module tb_top_smoke;
       polls++;
     end while (word[2:0] != 3'(EPOCH_IDLE) && polls < 20000);
     if (word != 32'h10) fail($sformatf("EPOCH_STATE 0x%08h after the activation", word));
-    expect_read(RegEpochResult, 32'h1);
+    rd_expect(RegEpochResult, 32'h1);
     read_ok(RegFlipLow, word);
     read_ok(RegFlipHigh, high);
     flip_time = {high, word};
@@ -941,8 +806,8 @@ module tb_top_smoke;
     data[0] = 1'b1;
     data[272] = 1'b1;
     data[273] = 1'b1;
-    table_cmd(6, TBL_WRITE, 0, 0, data, resp, status);
-    if (resp != Slverr || status != ST_PROTECT) begin
+    table_cmd(6, TBL_WRITE, 0, 0, 0, 0, data, CmdWords, resp, status, rsp);
+    if (resp != RespSlverr || status != ST_PROTECT) begin
       fail($sformatf("active trie node write: response %0d status %0d", resp, status));
     end
 
@@ -968,17 +833,17 @@ module tb_top_smoke;
     join
 
     // SYNC copies the active view into the shadow view
-    write_ok(RegEpochCmd, 32'd3);
+    wr(RegEpochCmd, 32'd3);
     limit = cycle + SyncCycles;
     do begin
       repeat (100) @(negedge clk);
       read_ok(RegEpochState, word);
     end while (word[2:0] != 3'(EPOCH_IDLE) && cycle < limit);
     if (word[2:0] != 3'(EPOCH_IDLE)) fail($sformatf("SYNC not done after %0d cycles", SyncCycles));
-    expect_read(RegEpochResult, 32'h4);
+    rd_expect(RegEpochResult, 32'h4);
     model_globals[0] = model_globals[1];
     policy_view[0]   = 1'b1;
-    expect_read(RegDefaultAction, model_globals[0].default_action);
+    rd_expect(RegDefaultAction, model_globals[0].default_action);
     test_lookup(routed_req(RoutedPort), 1'b0);
     test_lookup(can_req(), 1'b0);
 

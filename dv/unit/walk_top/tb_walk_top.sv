@@ -28,16 +28,7 @@ module tb_walk_top;
   localparam logic [15:0] RegWalkCrc = 16'h0180;
   localparam logic [15:0] RegTimeLow = 16'h0200;
   localparam logic [15:0] RegTimeHigh = 16'h0204;
-  localparam logic [15:0] RegCmdTable = 16'h0400;
-  localparam logic [15:0] RegCmdOp = 16'h0404;
-  localparam logic [15:0] RegCmdTarget = 16'h0408;
-  localparam logic [15:0] RegCmdIndex = 16'h0410;
-  localparam logic [15:0] RegCmdGo = 16'h0418;
-  localparam logic [15:0] RegCmdStatus = 16'h041C;
-  localparam logic [15:0] RegCmdData = 16'h0440;
   localparam logic [15:0] RegIrqStatus = 16'h0600;
-  localparam logic [1:0] Okay = 2'b00;
-  localparam logic [1:0] Slverr = 2'b10;
   localparam logic [2:0] OutcomeActivated = 3'd1;
   localparam logic [2:0] OutcomeRejected = 3'd2;
 
@@ -50,16 +41,19 @@ module tb_walk_top;
   logic awvalid;
   logic awready;
   logic [31:0] wdata;
+  logic [3:0] wstrb;  // the host model's, the port itself is tied high
   logic wvalid;
   logic wready;
   logic [1:0] bresp;
   logic bvalid;
+  logic bready;  // the host model's, the port itself is tied high
   logic [15:0] araddr;
   logic arvalid;
   logic arready;
   logic [31:0] rdata;
   logic [1:0] rresp;
   logic rvalid;
+  logic rready;  // the host model's, the port itself is tied high
   logic [NumPorts-1:0] desc_valid;
   desc_t [NumPorts-1:0] desc;
   logic [NumIrq-1:0] irq;
@@ -129,9 +123,9 @@ module tb_walk_top;
     cycle = 0;
     forever begin
       @(posedge clk);
-      cycle++;
-      if (cycle >= Watchdog) begin
-        $display("TEST FAILED: watchdog after %0d cycles", cycle);
+      cycle <= cycle + 1;
+      if (cycle + 1 >= Watchdog) begin
+        $display("TEST FAILED: watchdog after %0d cycles", cycle + 1);
         $finish;
       end
     end
@@ -149,65 +143,7 @@ module tb_walk_top;
     $finish;
   endtask
 
-  // AXI4-LITE MASTER
-
-  task automatic axi_write(input logic [15:0] addr, input logic [31:0] data,
-                           output logic [1:0] resp);
-    logic aw_hs;
-    logic w_hs;
-    awaddr  = addr;
-    awvalid = 1'b1;
-    wdata   = data;
-    wvalid  = 1'b1;
-    while (awvalid || wvalid) begin
-      aw_hs = awvalid && awready;
-      w_hs  = wvalid && wready;
-      @(negedge clk);
-      if (aw_hs) awvalid = 1'b0;
-      if (w_hs) wvalid = 1'b0;
-    end
-    while (!bvalid) @(negedge clk);
-    resp = bresp;
-    @(negedge clk);
-  endtask
-
-  task automatic axi_read(input logic [15:0] addr, output logic [31:0] data);
-    logic ar_hs;
-    araddr  = addr;
-    arvalid = 1'b1;
-    while (arvalid) begin
-      ar_hs = arready;
-      @(negedge clk);
-      if (ar_hs) arvalid = 1'b0;
-    end
-    while (!rvalid) @(negedge clk);
-    data = rdata;
-    if (rresp != Okay) fail($sformatf("read 0x%04h got response %0d", addr, rresp));
-    @(negedge clk);
-  endtask
-
-  task automatic write_ok(input logic [15:0] addr, input logic [31:0] data);
-    logic [1:0] resp;
-    axi_write(addr, data, resp);
-    if (resp != Okay) fail($sformatf("write 0x%04h got response %0d", addr, resp));
-  endtask
-
-  task automatic table_cmd(input int unsigned table_id, input int unsigned op,
-                           input int unsigned target, input int unsigned index,
-                           input logic [CmdDataW-1:0] data, output logic [1:0] resp,
-                           output tbl_status_e status);
-    logic [31:0] word;
-    write_ok(RegCmdTable, table_id);
-    write_ok(RegCmdOp, op);
-    write_ok(RegCmdTarget, target);
-    write_ok(RegCmdIndex, index);
-    for (int k = 0; k < CmdDataW / 32; k++) begin
-      write_ok(RegCmdData + 16'(4 * k), data[32*k+:32]);
-    end
-    axi_write(RegCmdGo, 32'd1, resp);
-    axi_read(RegCmdStatus, word);
-    status = tbl_status_e'(word[6:4]);
-  endtask
+  `include "dv/top/wg_axil_host.svh"
 
   // CASE FILE
 
@@ -293,14 +229,14 @@ module tb_walk_top;
   task automatic time_now(output logic [TimeW-1:0] now);
     logic [31:0] low;
     logic [31:0] high;
-    axi_read(RegTimeLow, low);
-    axi_read(RegTimeHigh, high);
+    read_ok(RegTimeLow, low);
+    read_ok(RegTimeHigh, high);
     now = {high, low};
   endtask
 
   task automatic write_expected(string set);
     for (int k = 0; k < NumCrc; k++) begin
-      write_ok(RegExpCrc + 16'(4 * k), expected[set][k]);
+      wr(RegExpCrc + 16'(4 * k), expected[set][k]);
     end
   endtask
 
@@ -310,13 +246,13 @@ module tb_walk_top;
     logic [TimeW-1:0] now;
     longint unsigned start;
     time_now(now);
-    write_ok(RegActLow, 32'(now + ahead));
-    write_ok(RegActHigh, 32'((now + ahead) >> 32));
-    write_ok(RegIrqStatus, '1);
+    wr(RegActLow, 32'(now + ahead));
+    wr(RegActHigh, 32'((now + ahead) >> 32));
+    wr(RegIrqStatus, '1);
     start = cycle;
-    write_ok(RegEpochCmd, 32'd1);
+    wr(RegEpochCmd, 32'd1);
     do begin
-      axi_read(RegEpochState, state);
+      read_ok(RegEpochState, state);
     end while (state[2:0] inside {EPOCH_HELD, EPOCH_WALK} && cycle < start + WalkCycles);
     walk_cycles = cycle - start;
   endtask
@@ -324,18 +260,18 @@ module tb_walk_top;
   task automatic expect_reject(string what, reject_e reason, logic [NumCrc-1:0] mask,
                                logic epoch);
     logic [31:0] word;
-    axi_read(RegEpochState, word);
+    read_ok(RegEpochState, word);
     if (word != {27'd0, epoch, 1'b0, 3'(EPOCH_IDLE)}) begin
       fail($sformatf("%s: EPOCH_STATE 0x%08h after the reject", what, word));
     end
-    axi_read(RegEpochResult, word);
+    read_ok(RegEpochResult, word);
     // An uncorrectable word may also change its table's checksum
     if (reason == REJECT_UE) word[16] = 1'b0;
     if (word[2:0] != OutcomeRejected || word[6:4] != 3'(reason) || word[24:16] != mask) begin
       fail($sformatf(
            "%s: EPOCH_RESULT 0x%08h, expected reason %0d mask 0x%03h", what, word, reason, mask));
     end
-    axi_read(RegIrqStatus, word);
+    read_ok(RegIrqStatus, word);
     if (!word[IRQ_ARM_REJECT]) fail($sformatf("%s: no IRQ_ARM_REJECT", what));
   endtask
 
@@ -353,6 +289,8 @@ module tb_walk_top;
     logic [31:0] word;
     logic [1:0] resp;
     tbl_status_e status;
+    logic [CmdDataW-1:0] rsp;
+    longint accept;
     longint unsigned walk_cycles;
 
     awaddr = '0;
@@ -366,19 +304,19 @@ module tb_walk_top;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
-    axi_read(RegId, word);
+    read_ok(RegId, word);
     if (word != 32'h5747_4143) fatal("ID register");
 
     // Shadow image over the host port
     foreach (cmds[i]) begin
-      table_cmd(cmds[i].table_id, cmds[i].op, cmds[i].target, cmds[i].index, cmds[i].data, resp,
-                status);
-      if (resp != Okay || status != ST_OK) begin
+      table_cmd(cmds[i].table_id, tbl_op_e'(cmds[i].op), cmds[i].target, cmds[i].index, 0, 0,
+                cmds[i].data, CmdWords, resp, status, rsp);
+      if (resp != RespOkay || status != ST_OK) begin
         fail($sformatf("command %0d (table %0d op %0d index %0d): response %0d status %0d", i,
                        cmds[i].table_id, cmds[i].op, cmds[i].index, resp, status));
       end
     end
-    foreach (glob_addr[i]) write_ok(glob_addr[i], glob_value[i]);
+    foreach (glob_addr[i]) wr(glob_addr[i], glob_value[i]);
 
     // Results of two keys swapped against the expected image
     write_expected("swapped");
@@ -408,25 +346,26 @@ module tb_walk_top;
     arm(64'd150_000, word, walk_cycles);
     $display("match: armed after %0d cycles", walk_cycles);
     if (word[2:0] != 3'(EPOCH_ARMED)) begin
-      axi_read(RegEpochResult, word);
+      read_ok(RegEpochResult, word);
       fatal($sformatf("matching image not armed, EPOCH_RESULT 0x%08h", word));
     end
     for (int k = 0; k < NumCrc; k++) begin
-      axi_read(RegWalkCrc + 16'(4 * k), word);
+      read_ok(RegWalkCrc + 16'(4 * k), word);
       if (word != expected["match"][k]) begin
         fail($sformatf("WALK_CRC[%0d] 0x%08h, zlib gives 0x%08h", k, word, expected["match"][k]));
       end
     end
-    axi_write(RegExpCrc, 32'd0, resp);
-    if (resp != Slverr) fail("EXP_CRC write while armed not refused");
-    table_cmd(2, 4, 0, 0, {192'd0, 128'h0000_0001_0000_0009}, resp, status);
-    if (resp != Slverr || status != ST_LOCKED) fail("insert while armed not refused");
+    axil_write(RegExpCrc, 32'd0, resp, accept);
+    if (resp != RespSlverr) fail("EXP_CRC write while armed not refused");
+    table_cmd(2, TBL_INSERT, 0, 0, 0, 0, {192'd0, 128'h0000_0001_0000_0009}, CmdWords, resp, status,
+              rsp);
+    if (resp != RespSlverr || status != ST_LOCKED) fail("insert while armed not refused");
     do begin
       repeat (200) @(negedge clk);
-      axi_read(RegEpochState, word);
+      read_ok(RegEpochState, word);
     end while (word[2:0] != 3'(EPOCH_IDLE));
     if (word != 32'h10) fail($sformatf("EPOCH_STATE 0x%08h after the activation", word));
-    axi_read(RegEpochResult, word);
+    read_ok(RegEpochResult, word);
     if (word != 32'(OutcomeActivated)) fail($sformatf("EPOCH_RESULT 0x%08h after the flip", word));
 
     if (errors == 0) begin
