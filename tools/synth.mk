@@ -4,6 +4,10 @@ ASAP7_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
 SYNTH_THREADS ?= 2
 SYNTH_EFFORT ?= medium
 SYNTH_GOAL ?= balanced
+# Share of the clock period that synthesis builds for. The rest is kept for
+# placement, clock tree and repair: 400 ps at 2.5 ns, and 50 ps more because
+# the estimate's worst path lands a few picoseconds either side of the aim.
+SYNTH_AIM ?= 0.82
 SYNTH_DIR ?= $(BUILD_DIR)/synth
 SYNTH_SCRIPT := tools/synth.tcl
 SYNTH_SDC := syn/wg_top.sdc
@@ -37,7 +41,8 @@ SYNTH_SDC_wg_secded_dec := syn/wg_secded_dec.sdc
 
 # RUNS
 # One folder a run. A row of the table adds the margin that gatesyn reports
-# for a build aimed at speed (FLOW-041), or its note on a missed clock.
+# for a build aimed at speed (FLOW-041), or its note on a missed clock. The
+# estimate's slack est_ps counts from the aim and spare_ps from the period.
 
 define synth_run
 	@command -v gatesyn >/dev/null || { echo "synth: gatesyn not found"; exit 1; }
@@ -46,7 +51,7 @@ define synth_run
 	@echo "synth $1: $(@D)"
 	@start=$$(date +%s); \
 	if gatesyn $(SYNTH_SCRIPT) -platform $(ASAP7_PLATFORM) -top $2 -out $(@D) \
-	     -sdc $3 -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) -goal $(SYNTH_GOAL) \
+	     -sdc $3 -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) -goal $(SYNTH_GOAL) -aim $(SYNTH_AIM) \
 	     $(addprefix -param ,$4) -f $(RTL_LIST) $5 > $(@D)/synth.log 2>&1; then \
 	  echo "wall_seconds $$(( $$(date +%s) - start ))" > $(@D)/run_time.txt; \
 	else \
@@ -64,14 +69,14 @@ $(SYNTH_DIR)/top/summary.tsv: $(SYNTH_DEPS)
 # TABLES
 
 synth_table = { \
-	printf '%-20s %7s %8s %9s %8s %9s %6s %10s %6s  %s\n' unit period est_ps sta_ps speed_ps cells macros area_um2 wall_s worst_path; \
+	printf '%-20s %7s %8s %8s %9s %8s %9s %6s %10s %6s  %s\n' unit period est_ps spare_ps sta_ps speed_ps cells macros area_um2 wall_s worst_path; \
 	for run in $1; do \
 	  dir=$(SYNTH_DIR)/$$run; \
 	  speed=$$(sed -nE 's/.*FLOW-041.* some ([0-9.-]+) ps to spare.*/\1/p' $$dir/synth.log | head -n 1); \
 	  grep -q 'FLOW-042' $$dir/synth.log && speed=missed; \
 	  tail -n 1 $$dir/summary.tsv | awk -F'\t' -v unit=$$(basename $$run) -v speed="$${speed:--}" \
 	    -v wall="$$(awk '{print $$2}' $$dir/run_time.txt)" \
-	    '{ printf "%-20s %7.0f %8.1f %9.1f %8s %9d %6d %10.1f %6s  %s -> %s\n", unit, $$2, $$3, $$4, speed, $$7, $$8, $$9, wall, $$5, $$6 }'; \
+	    '{ printf "%-20s %7.0f %8.1f %8.1f %9.1f %8s %9d %6d %10.1f %6s  %s -> %s\n", unit, $$2, $$3, $$12, $$4, speed, $$7, $$8, $$9, wall, $$5, $$6 }'; \
 	done; } | tee $2
 
 synth-units: $(foreach unit,$(SYNTH_UNITS),$(SYNTH_DIR)/units/$(unit)/summary.tsv)

@@ -1,7 +1,7 @@
 proc usage {message} {
   puts stderr "synth.tcl: $message"
   puts stderr "usage: gatesyn tools/synth.tcl -platform DIR -top T -out DIR -sdc FILE\
-    \[-param NAME=VALUE\].. \[-define NAME\].. \[-f LIST\].. \[-threads N\] \[-effort E\] \[-goal G\] \[FILE..\]"
+    \[-param NAME=VALUE\].. \[-define NAME\].. \[-f LIST\].. \[-threads N\] \[-effort E\] \[-goal G\] \[-aim SHARE\] \[FILE..\]"
   exit 2
 }
 
@@ -18,6 +18,7 @@ set sources {}
 set threads 2
 set effort medium
 set goal balanced
+set aim 1
 
 for {set i 0} {$i < [llength $argv]} {incr i} {
   set word [lindex $argv $i]
@@ -32,6 +33,7 @@ for {set i 0} {$i < [llength $argv]} {incr i} {
     -threads  { set threads [lindex $argv [incr i]] }
     -effort   { set effort [lindex $argv [incr i]] }
     -goal     { set goal [lindex $argv [incr i]] }
+    -aim      { set aim [lindex $argv [incr i]] }
     default {
       if {[string match -* $word]} { usage "unknown option $word" }
       lappend sources $word
@@ -105,6 +107,14 @@ read_rtl {*}$read_options {*}$files
 
 read_sdc $sdc_file
 
+# AIM
+# Synthesis trades every picosecond it is given for area, so with the whole
+# period as its aim the estimate shows little spare time whatever the logic
+# depth. An aim below 1 builds for that share of the period and keeps the rest
+# free for placement and repair. The estimate's slack then counts from it.
+
+set_layout_estimate -figures [list aim $aim]
+
 # SYNTHESIS
 
 set start [clock milliseconds]
@@ -126,14 +136,19 @@ report_memories > $out_dir/memories.txt
 # One row a run for the make fragment's table. The estimate's slack is the
 # one synthesis aims at (wires, clock tree and port buffers of the layout),
 # and the timing of the netlist takes ideal clocks and wires by fan-out.
+# The estimate counts its slack from the aim, so the time that the aim keeps
+# free is added back for the slack at the full period.
 
 set period ""
+set unused ""
 set estimate_slack ""
 set estimate_from ""
 set estimate_to ""
 set channel [open $out_dir/estimate.txt r]
 foreach line [split [read $channel] "\n"] {
-  if {$period eq ""} { regexp {^Module \S+: period ([0-9.]+)} $line -> period }
+  if {$period eq ""} {
+    regexp {^Module \S+: period ([0-9.]+), of which the aim leaves ([0-9.]+) unused} $line -> period unused
+  }
   if {[regexp {^Path from (\S+) to (\S+): .* slack (\S+)$} $line -> from to path_slack]} {
     if {$estimate_slack eq "" || $path_slack < $estimate_slack} {
       set estimate_slack $path_slack
@@ -143,6 +158,11 @@ foreach line [split [read $channel] "\n"] {
   }
 }
 close $channel
+if {$period eq "" || $estimate_slack eq ""} {
+  puts stderr "synth.tcl: no period or path in $out_dir/estimate.txt"
+  exit 1
+}
+set period_slack [format %.3f [expr {$estimate_slack + $unused}]]
 
 set cells [get_cells *]
 set macro_count 0
@@ -153,7 +173,7 @@ foreach cell $cells {
 }
 
 set channel [open $out_dir/summary.tsv w]
-puts $channel [join {top period estimate_slack netlist_slack from to cells macros area synth_seconds} "\t"]
+puts $channel [join {top period estimate_slack netlist_slack from to cells macros area synth_seconds aim_unused period_slack} "\t"]
 puts $channel [join [list $top $period $estimate_slack [format %.1f [worst_slack -max]] $estimate_from $estimate_to \
-  [llength $cells] $macro_count [format %.1f $area] [format %.1f $seconds]] "\t"]
+  [llength $cells] $macro_count [format %.1f $area] [format %.1f $seconds] $unused $period_slack] "\t"]
 close $channel
