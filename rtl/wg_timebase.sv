@@ -44,6 +44,7 @@ module wg_timebase
   logic [SliceW-1:0] incr_frac_q;
   logic [SliceW-1:0] incr_ns_q;
   logic [SliceW-1:0] incr_ns_low_q;
+  logic [SliceW-1:0] adjust_low_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -53,6 +54,7 @@ module wg_timebase
       incr_frac_q    <= '0;
       incr_ns_q      <= '0;
       incr_ns_low_q  <= '0;
+      adjust_low_q   <= '0;
     end else begin
       request_frac_q.step <= step_valid_i;
       request_frac_q.adjust <= adjust_valid_i && !step_valid_i;
@@ -63,6 +65,7 @@ module wg_timebase
       incr_frac_q <= incr_i[SliceW-1:0];
       incr_ns_q <= incr_i[TimeW-1:SliceW];
       incr_ns_low_q <= incr_ns_q;
+      adjust_low_q <= request_frac_q.adjust ? request_frac_q.adjust_ns : '0;
     end
   end
 
@@ -76,15 +79,13 @@ module wg_timebase
   logic [SliceW:0] frac_sum;
   logic [SliceW+CarryW-1:0] low_sum;
   logic [SliceW-1:0] high_sum;
-  logic [SliceW-1:0] adjust_low;
   logic [SliceW-1:0] adjust_high;
 
-  assign adjust_low = request_low_q.adjust ? request_low_q.adjust_ns : '0;
   assign adjust_high = (request_high_q.adjust && request_high_q.adjust_ns[SliceW-1]) ? '1 : '0;
 
   assign frac_sum = {1'b0, frac_q} + {1'b0, incr_frac_q};
   assign low_sum = (SliceW + CarryW)'(low_q) + (SliceW + CarryW)'(incr_ns_low_q) +
-      (SliceW + CarryW)'(adjust_low) + (SliceW + CarryW)'(frac_carry_q);
+      (SliceW + CarryW)'(adjust_low_q) + (SliceW + CarryW)'(frac_carry_q);
   assign high_sum = high_q + adjust_high + SliceW'(low_carry_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
