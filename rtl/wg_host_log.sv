@@ -112,7 +112,8 @@ module wg_host_log
   assign run_o = enable_q || outstanding_i != '0;
 
   // DROP COUNTER
-  // The drops of one cycle are summed first, so the 32-bit add starts from a register.
+  // The drops of one cycle are summed first, so the 32-bit add starts from a register. A clear
+  // selects the new drops after the add, because the write decode arrives late from the bus.
 
   logic [AddW-1:0] drop_sum;
   logic [AddW-1:0] drop_sum_q;
@@ -128,7 +129,7 @@ module wg_host_log
   end
 
   assign ovf_clear = wr_valid_i && wr_addr_i == AddrLogOvf;
-  assign ovf_sum   = (ovf_clear ? '0 : {1'b0, ovf_q}) + (CountW + 1)'(drop_sum_q);
+  assign ovf_sum   = {1'b0, ovf_q} + (CountW + 1)'(drop_sum_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -136,7 +137,11 @@ module wg_host_log
       ovf_q <= '0;
     end else begin
       drop_sum_q <= drop_sum;
-      ovf_q <= ovf_sum[CountW] ? '1 : ovf_sum[CountW-1:0];
+      if (ovf_clear) begin
+        ovf_q <= CountW'(drop_sum_q);
+      end else begin
+        ovf_q <= ovf_sum[CountW] ? '1 : ovf_sum[CountW-1:0];
+      end
     end
   end
 
