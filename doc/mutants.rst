@@ -85,6 +85,15 @@ Survivors
   that every read response is owed to an accepted read address, and the
   mutant fails it.
 
+* M39 is equivalent. It changes only the reset value of ``walk_drop_q``,
+  which the checksum walk reads in the capture step of a walk read. eqy
+  proves every other partition of ``wg_policer_maint`` equal, at the small
+  build, and fails only the flag's own, whose next-state function differs
+  in reset. The proof ``formal/policer_walk_drop.sby`` (``make formal``)
+  shows that the capture step of a walk read is never reached before a walk
+  start, and a walk start loads the flag, so its reset value is never read.
+  Its cover task reaches that step after a walk start.
+
 Removed rows
 ------------
 
@@ -367,7 +376,7 @@ Table
      - ``age_d = (age_q != '1) ? age_q + 32'd1 : age_q;``
      - ``age_d = (age_q == '1) ? age_q + 32'd1 : age_q;``
      - ``frame_end``
-     - not run
+     - killed
    * - M32
      - ``wg_frame_end.sv``
      - 412
@@ -375,7 +384,7 @@ Table
      - ``cnt_valid_q <= cnt_req != '0;``
      - ``cnt_valid_q <= cnt_req == '0;``
      - ``frame_end``
-     - not run
+     - killed
    * - M33
      - ``wg_log_master.sv``
      - 160
@@ -383,7 +392,7 @@ Table
      - ``alloc_ptr_q <= alloc_ptr_q + 1'b1;``
      - ``alloc_ptr_q <= alloc_ptr_q + 1'b0;``
      - ``log_master``
-     - not run
+     - killed
    * - M34
      - ``wg_log_rec.sv``
      - 154
@@ -391,7 +400,7 @@ Table
      - ``if (src_load[FirstUe+t]) begin``
      - ``if (src_load[FirstUe-t]) begin``
      - ``log_rec``
-     - not run
+     - killed
    * - M35
      - ``wg_policer.sv``
      - 260
@@ -399,7 +408,7 @@ Table
      - ``assign st_wdata = init_we ? init_wdata : pipe_wdata;``
      - ``assign st_wdata = init_we ? pipe_wdata : init_wdata;``
      - ``policer``
-     - not run
+     - killed
    * - M36
      - ``wg_policer.sv``
      - 375
@@ -407,7 +416,7 @@ Table
      - ``ecc_uncorr_o <= pipe_uncorr || maint_uncorr;``
      - ``ecc_uncorr_o <= pipe_uncorr && maint_uncorr;``
      - ``policer``
-     - not run
+     - killed
    * - M37
      - ``wg_policer_maint.sv``
      - 250
@@ -415,7 +424,7 @@ Table
      - ``end else if (cmd_q.op == TBL_REPAIR) begin``
      - ``end else if (cmd_q.op != TBL_REPAIR) begin``
      - ``policer``
-     - not run
+     - killed
    * - M38
      - ``wg_policer_maint.sv``
      - 445
@@ -423,7 +432,7 @@ Table
      - ``assign host_valid_o = state_q == SEQ_STATE;``
      - ``assign host_valid_o = state_q != SEQ_STATE;``
      - ``policer``
-     - not run
+     - killed
    * - M39
      - ``wg_policer_maint.sv``
      - 458
@@ -431,7 +440,7 @@ Table
      - ``walk_drop_q <= 1'b0;``
      - ``walk_drop_q <= 1'b1;``
      - ``policer``
-     - not run
+     - equivalent
    * - M40
      - ``wg_policer_pipe.sv``
      - 279
@@ -439,4 +448,4 @@ Table
      - ``assign burst_wide = {{(SumW - BurstW) {1'b0}}, burst_q[Apply]};``
      - ``assign burst_wide = {{(SumW - BurstW) {1'b1}}, burst_q[Apply]};``
      - ``policer``
-     - not run
+     - killed
