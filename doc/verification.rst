@@ -19,8 +19,9 @@ the simulator and for Verilator, which will measure coverage.
 
 Every test lives in ``dv/unit/<test>`` with its file list. A test that draws
 random numbers has a ``seeds`` file (seeds 1, 2 and 3, or 1 and 2 for the
-simulation runs of the proof harnesses), and the others run on seed 1.
-``make test`` runs them all.
+simulation runs of the proof harnesses), and the others run on seed 1. The
+top module is ``tb_<test>`` unless a file ``top`` names another, and a file
+``plusargs`` gives the test's run-time settings. ``make test`` runs them all.
 
 Unit tests
 ----------
@@ -235,6 +236,58 @@ against the enable register, and every read of ``IRQ_STATUS`` or
 ``IRQ_PENDING`` against ``irq_o`` of the same cycle. ``top_smoke``,
 ``walk_top`` and the three counterexample tests below have testbenches of
 their own.
+
+Every harness test runs one of two testbenches, ``tb_top_small`` and
+``tb_top_large`` in ``dv/top``, which differ only in the build. The test's
+folder names the testbench in ``top``, reads the file list
+``dv/top/tb_top_<build>.f`` from its ``files.f``, and selects the scenario
+and its traffic with the plusargs in ``plusargs``. The tests of one build
+therefore share one compiled model, and under Verilator the runner builds
+each model once per run. The settings are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - plusarg
+     - default
+     - meaning
+   * - ``+scenario=``
+     - ``e2e``
+     - scenario by its name in ``wg_tb_pkg`` (``all_ports``, ``log_ue``,
+       ``reset_corner``) or by number; an unknown name fails the test
+   * - ``+traffic_cycles=``
+     - 60000
+     - cycles of traffic in the scenario's main phase
+   * - ``+can_gap=``
+     - 18800
+     - cycles between two records of a CAN port, plus 0 to 63
+   * - ``+eth_ports=``
+     - ``ffffffff``
+     - Ethernet ports that send, a hexadecimal mask
+   * - ``+can_ports=``
+     - ``ffffffff``
+     - CAN ports that send, a hexadecimal mask
+   * - ``+minimum_only=``
+     - 0
+     - 1 sends minimum-size frames only
+   * - ``+watchdog=``
+     - 400000
+     - cycle limit of the run
+   * - ``+log_on=``
+     - 0
+     - 1 logs every scenario into a ring that is never read
+   * - ``+arm_lead=``
+     - 42000
+     - cycles from an arm to its activation time
+
+The harness and the directed tests drive the host port through one host
+model, ``dv/top/wg_axil_host.svh``, with writes, reads, expected reads,
+table commands and posted writes whose responses queue in order. Policies
+are written through the tasks of ``dv/top/wg_policy_setup.svh`` (globals,
+ACL rules and fills, hashed inserts and deletes, trie words), which the
+harness pairs with its model updates. The counterexample tests number a
+cycle by its closing edge, as their windows around the flip assume, and set
+``host_stamp_offset`` so that the host model stamps accepts the same way.
 
 The harness also follows every Ethernet frame from its header to its frame
 end with the open-header flag of its port, so it knows which frame each
@@ -471,7 +524,7 @@ Other cases are checked as follows, or are planned:
   tokens.
 * The policer unit itself is checked by ``policer`` and the two accuracy
   tests ``policer_accuracy_plus`` and ``policer_accuracy_minus``.
-* With the harness parameter ``LogOn`` a scenario logs into a ring of 65536
+* With ``+log_on=1`` a scenario logs into a ring of 65536
   records that it never reads, and the end-of-test balance applies. Most
   harness tests set it. ``top_policer_shared`` does not, because its final
   log check would run past its watchdog, nor does ``top_regs``, which reads
@@ -712,7 +765,7 @@ These runs were made on the current tree with eight cores.
        The whole run took 423 s on 8 cores
 
 The log and interrupt tests were added after that run. ``top_log``,
-``top_irq`` and ``top_log_ue`` and every harness test with ``LogOn`` were
+``top_irq`` and ``top_log_ue`` and every harness test with ``+log_on=1`` were
 run with the test runner that ``make test`` calls, one test at a time on
 seeds 1 to 3 and on two shared cores, but not in a CI run. All passed except
 ``top_log_ue``, which is listed in the known issues.
