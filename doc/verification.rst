@@ -795,3 +795,23 @@ and ``top_all_ports_act_small`` were run one at a time through the test
 runner on their three seeds after the policer and trie work was merged, and
 all passed. The small-build ones also passed seeds 4 to 7 in the simulator
 on the tree before that merge. They were not part of the ``ci`` run above.
+
+After the harness settings became plusargs, seed 1 of every top-level test
+was run through the test runner with two jobs on two shared cores. Every
+harness test printed exactly the lines it printed before the change.
+``top_smoke``, ``walk_top`` and the counterexample tests start each host
+access one falling edge later and printed shifted cycles, with the same
+relations between them. All passed except ``top_ecc_rmw``, which fails on
+seed 1 with records of uncorrectable words that its scenario does not
+predict, exactly as it did on the main line before the change.
+
+We measured the top-level part of ``vtest`` with the runner call of
+``make vtest-top``, split in two, on two cores shared with other work (load
+about 24). The five directed testbenches built in 805 s together (114 s to
+218 s each), and their seven runs passed in 94 s. The shared model of the
+large build took 33 minutes to translate and gave 259 MB of C++, 205 MB of
+it in one file, because Verilator inlines every task at each call and the
+model now holds every scenario. Its compilation did not finish in the time
+we had, and the small build's model was not built. Marking the tasks not to
+be inlined is refused by Verilator, because they use the harness's
+variables. ``vtest`` therefore cannot join CI as it stands.
