@@ -32,6 +32,10 @@ package wg_tb_pkg;
   localparam int unsigned ScenRepair = 35;
   localparam int unsigned ScenCuckooFlip = 36;
 
+  // Wrong trie entry at the walk, requests that meet
+  localparam int unsigned ScenWalkEntry = 40;
+  localparam int unsigned ScenMeet = 41;
+
   // FRAMES
 
   class Frame;

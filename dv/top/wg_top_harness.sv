@@ -2062,6 +2062,7 @@ module wg_top_harness
 
   `include "dv/top/wg_scen_corner.svh"
   `include "wg_scen_police.svh"
+  `include "dv/top/wg_scen_meet.svh"
 
   // First open cycle after the last reset
   always @(posedge clk) begin
@@ -2133,6 +2134,7 @@ module wg_top_harness
       ScenPolicerRmw: scenario_policer_rmw();
       ScenFrameEnd: scenario_frame_end();
       ScenEccRmw: scenario_ecc_rmw();
+      ScenWalkEntry, ScenMeet: scenario_meet_dispatch();
       default: scenario_reset();
     endcase
     log_final();

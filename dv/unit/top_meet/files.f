@@ -1,0 +1,8 @@
+-f rtl/wg_rtl.f
++incdir+dv/top
+dv/model/wg_ref_pkg.sv
+dv/model/wg_ref_log_pkg.sv
+dv/model/wg_ref_police_pkg.sv
+dv/top/wg_tb_pkg.sv
+dv/top/wg_top_harness.sv
+dv/unit/top_meet/tb_top_meet.sv
