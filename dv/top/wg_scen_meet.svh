@@ -309,16 +309,277 @@
     irq_enable('0);
   endtask
 
+
+  // The walk takes the same number of cycles from an arm at one place of the calendar round
+  // when no traffic, scrub or command shares the tables. Its last WALK cycle is found with
+  // single reads, one for each arm. An ACT_TIME equal to the time of the first ARMED cycle
+  // makes the late compare true first in that last WALK cycle, where the walk ends.
+  task automatic meet_arm(input longint unsigned act, output longint accept);
+    bit s = !epoch_at(cycle);
+    longint target;
+    wr(RegActLo, act[31:0]);
+    wr(RegActHi, act[63:32]);
+    for (int k = 0; k < 9; k++) wr(RegExpCrc + 16'(4 * k), model.checksum(k, s));
+    target = round_start_after(cycle + 100) + 7;
+    write_at(target, RegEpochCmd, 32'h1, accept);
+    if (accept != target) fail($sformatf("ARM accepted in %0d, offered for %0d", accept, target));
+  endtask
+
+  task automatic meet_poll_walk(output longint last_walk, output longint first_out,
+                                output bit [2:0] state);
+    bit epoch;
+    longint accept;
+    longint guard = cycle + 100000;
+    last_walk = -1;
+    forever begin
+      read_state(state, epoch, accept);
+      if (state inside {EPOCH_HELD, EPOCH_WALK}) last_walk = accept;
+      else break;
+      if (cycle > guard) begin
+        fail("walk never ended");
+        break;
+      end
+    end
+    first_out = accept;
+  endtask
+
+  task automatic meet_disarm();
+    bit [31:0] value;
+    longint accept;
+    wr(RegEpochCmd, 32'h2);
+    rd(RegEpochResult, value, accept);
+    if (value[2:0] != 3'd3) fail($sformatf("EPOCH_RESULT %h after DISARM", value));
+  endtask
+
+  // State in one cycle of the walk of an arm with a distant activation time
+  task automatic meet_probe(input longint offset, output bit armed);
+    bit [31:0] value;
+    longint arm;
+    longint accept;
+    longint last_walk;
+    longint first_out;
+    bit [2:0] state;
+    meet_arm(act_time_at(0, 80000), arm);
+    read_at(arm + offset, RegEpochState, value, accept);
+    if (accept != arm + offset) fail($sformatf("probe read accepted in %0d, offered for %0d",
+                                               accept, arm + offset));
+    armed = value[2:0] == EPOCH_ARMED;
+    if (!armed && !(value[2:0] inside {EPOCH_HELD, EPOCH_WALK}))
+      fail($sformatf("EPOCH_STATE %h during the walk", value));
+    meet_poll_walk(last_walk, first_out, state);
+    if (state != EPOCH_ARMED) fail($sformatf("probe arm ended in state %0d", state));
+    meet_disarm();
+  endtask
+
+  task automatic meet_late_arm();
+    bit [31:0] value;
+    longint accept;
+    longint arm;
+    longint last_walk;
+    longint first_out;
+    bit [2:0] state;
+    bit armed;
+    longint walk = -1;
+
+    drain_traffic();
+    wr(RegCtrl, 32'h0);
+    run_until(cycle + 200);
+
+    // Coarse, then cycle by cycle
+    meet_arm(act_time_at(0, 80000), arm);
+    meet_poll_walk(last_walk, first_out, state);
+    if (state != EPOCH_ARMED) fail($sformatf("arm ended in state %0d", state));
+    meet_disarm();
+    for (longint offset = last_walk - arm + 1; offset < first_out - arm && walk < 0; offset++) begin
+      meet_probe(offset, armed);
+      if (armed) walk = offset;
+    end
+    if (walk < 0) walk = first_out - arm;
+    meet_probe(walk, armed);
+    if (!armed) fail($sformatf("walk of %0d cycles not repeated", walk));
+    meet_probe(walk - 1, armed);
+    if (armed) fail($sformatf("walk of %0d cycles repeated shorter", walk));
+    $display("an idle walk reads ARMED %0d cycles after the arm", walk);
+
+    // Activation time from one cycle before to one cycle after the walk's end
+    for (int k = -1; k <= 1; k++) begin
+      longint unsigned act;
+      longint target = round_start_after(cycle + 100) + 7;
+      bit s = !epoch_at(cycle);
+      act = time_at(target + walk + k);
+      wr(AddrIrqStatus, 32'(1 << IrqArmReject));
+      meet_arm(act, arm);
+      if (arm != target) continue;
+      meet_poll_walk(last_walk, first_out, state);
+      if (k <= 0) begin
+        if (state != EPOCH_IDLE) fail($sformatf(
+              "arm with the late compare %0d cycles from the walk's end ended in state %0d",
+              k, state));
+        rd(RegEpochResult, value, accept);
+        if (value != {25'h0, 3'd1, 1'b0, 3'd2}) begin
+          fail($sformatf("EPOCH_RESULT %h with the late compare %0d cycles from the walk's end",
+                         value, k));
+        end
+        rd(AddrIrqStatus, value, accept);
+        if (!value[IrqArmReject]) fail("IRQ_ARM_REJECT not raised by a late reject");
+        if (k == 0) meet_hit("late compare and the end of a walk");
+        if (state == EPOCH_ARMED) meet_disarm();
+      end else begin
+        longint boundary = next_boundary(arm + walk);
+        bit epoch;
+        while (time_at(boundary) < act) boundary += SlotCycles;
+        flip_at.push_back(boundary);
+        flip_epoch.push_back(s);
+        run_until(boundary + DrainCycles + 8);
+        read_state(state, epoch, accept);
+        rd(RegEpochResult, value, accept);
+        if (state != EPOCH_IDLE || epoch != s || value[2:0] != 3'd1) begin
+          fail($sformatf("arm whose time comes after the walk: state %0d epoch %0d result %h",
+                         state, epoch, value));
+        end
+        rd(RegFlipLo, value, accept);
+        if (value != time_at(boundary) & 64'hFFFF_FFFF)
+          fail($sformatf("FLIP_TIME_LO %0d, expected %0d", value, time_at(boundary)));
+      end
+    end
+    wr(AddrIrqStatus, 32'(1 << IrqArmReject));
+    wr(RegCtrl, 32'h1);
+    traffic_on = 1;
+  endtask
+
+  // Port 0 sends one fast frame that hits rule 0, and a TBL_WRITE of counter 0 is started
+  // at an offset from its frame end. The counter must end as if the write came before the
+  // update or after it. The sweep is coarse first, then cycle by cycle where the order
+  // changes, so the cycle in which they meet lies inside it.
+  longint meet_fe_cycle = -1;
+  always @(posedge clk) begin
+    if (port_open && eth_fe_valid[0] === 1'b1) meet_fe_cycle <= cycle;
+  end
+
+  int meet_frame;
+  longint meet_fe_distance;
+
+  task automatic meet_counter_trial(input bit with_write, input longint offset, output int order);
+    bit [63:0] packets = 64'(1000 + $urandom_range(100000));
+    bit [63:0] bytes = 64'($urandom());
+    longint unsigned model_packets = rule_cnt.packets[0];
+    longint unsigned model_bytes = rule_cnt.bytes[0];
+    longint start = round_start_after(cycle + 200) + 3;
+    longint go;
+    bit [128:0] value;
+    bit [128:0] write_first;
+    bit [31:0] status;
+    tbl_status_e read_status;
+    longint accept;
+    longint guard;
+
+    order = -1;
+    if (with_write) begin
+      bit [319:0] image = {191'h0, 1'b0, bytes, packets};
+      wr_cached(RegCmdTable, 32'd8);
+      wr_cached(RegCmdTable + 4, 32'(TBL_WRITE));
+      wr_cached(RegCmdTable + 8, 32'h0);
+      wr_cached(RegCmdTable + 12, 32'h0);
+      wr_cached(RegCmdTable + 16, 32'h0);
+      for (int w = 0; w < 5; w++) wr_cached(RegCmdData + 16'(4 * w), image[32*w+:32]);
+    end
+    meet_fe_cycle = -1;
+    fork
+      start_frame(0, meet_frame, start, 1);
+      if (with_write) write_at(start + meet_fe_distance + offset, RegCmdGo, 32'h1, go);
+    join
+    if (with_write) begin
+      rd(RegCmdStatus, status, accept);
+      if (status[6:4] != ST_OK) fail($sformatf("counter write: CMD_STATUS %h", status));
+    end
+    wait_quiet();
+    guard = cycle + 20000;
+    while (pend[0].size() > 0 && cycle < guard) @(posedge clk);
+    run_until(cycle + 300);
+    if (meet_fe_cycle < 0) fail("no frame end on port 0");
+    if (!with_write) begin
+      meet_fe_distance = meet_fe_cycle - start;
+      return;
+    end
+    if (rule_cnt.packets[0] != model_packets + 1) begin
+      fail("the frame on port 0 did not count at rule 0");
+      return;
+    end
+    if (meet_fe_cycle - start != meet_fe_distance) fail("frame end moved against the calendar");
+    read_counter(0, value, read_status);
+    write_first = {1'b0, bytes + 64'(rule_cnt.bytes[0] - model_bytes), packets + 64'd1};
+    if (read_status == ST_OK && value == {1'b0, bytes, packets}) order = 0;
+    else if (read_status == ST_OK && value == write_first) order = 1;
+    else begin
+      fail($sformatf(
+           "counter 0 written %0d packets %0d bytes %0d cycles from the frame end: read %0d %0d %0d status %0d",
+           packets, bytes, go - meet_fe_cycle, value[63:0], value[127:64], value[128],
+           read_status));
+    end
+    rule_cnt.packets[0] = value[63:0];
+    rule_cnt.bytes[0] = value[127:64];
+  endtask
+
+  task automatic meet_counter_write();
+    int order;
+    int last = -1;
+    longint low = -1000;
+    longint high = -1000;
+    meet_frame = frame_of_size(64, 100);
+    if (meet_frame < 0) begin
+      fail("no minimum frame for the counter row");
+      return;
+    end
+    meet_counter_trial(0, 0, order);
+    $display("port 0 frame end %0d cycles after its start", meet_fe_distance);
+    for (longint offset = -16; offset <= 400 && high == -1000; offset += 16) begin
+      meet_counter_trial(1, offset, order);
+      if (last == 1 && order == 0) begin
+        low  = offset - 16;
+        high = offset;
+      end
+      if (order >= 0) last = order;
+    end
+    if (high == -1000) begin
+      fail("counter writes swept over 400 cycles never changed order with the update");
+      return;
+    end
+    last = -1;
+    for (longint offset = low; offset <= high; offset++) begin
+      meet_counter_trial(1, offset, order);
+      if (last == 1 && order == 0) begin
+        meet_hit("counter update and a counter write");
+        $display("counter write from %0d cycles after the frame end comes after the update",
+                 offset);
+      end
+      if (order >= 0) last = order;
+    end
+  endtask
+
+  function automatic action_t meet_permit();
+    action_t action = '0;
+    action.permit = 1;
+    return action;
+  endfunction
+
   task automatic scenario_meet();
-    string required[$] = '{"orphan count and its clear", "IRQ_CMD_DONE and its W1C"};
+    string required[$] = '{
+        "orphan count and its clear",
+        "IRQ_CMD_DONE and its W1C",
+        "counter update and a counter write",
+        "late compare and the end of a walk"
+    };
     Policy p;
     bring_up();
     traffic_on = 1;
     p = make_tables();
     program_policy(p, 1);
+    police_rule(0, 0, meet_permit(), 1);
     activate(act_time_at($urandom_range(15), ArmLead), 1);
     meet_orphan_clear();
     meet_irq_clear();
+    meet_counter_write();
+    meet_late_arm();
     run_until(cycle + longint'(TrafficCycles));
     drain_traffic();
     check_event_counters();
