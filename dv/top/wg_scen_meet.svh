@@ -390,6 +390,8 @@
     meet_poll_walk(last_walk, first_out, state);
     if (state != EPOCH_ARMED) fail($sformatf("arm ended in state %0d", state));
     meet_disarm();
+    $display("walk of the first arm ends between %0d and %0d cycles after it", last_walk - arm,
+             first_out - arm);
     for (longint offset = last_walk - arm + 1; offset < first_out - arm && walk < 0; offset++) begin
       meet_probe(offset, armed);
       if (armed) walk = offset;
@@ -411,6 +413,8 @@
       meet_arm(act, arm);
       if (arm != target) continue;
       meet_poll_walk(last_walk, first_out, state);
+      $display("arm in cycle %0d for the time of cycle %0d: state %0d read in cycle %0d", arm,
+               arm + walk + k, state, first_out);
       if (k <= 0) begin
         if (state != EPOCH_IDLE) fail($sformatf(
               "arm with the late compare %0d cycles from the walk's end ended in state %0d",
@@ -556,9 +560,112 @@
     end
   endtask
 
-  function automatic action_t meet_permit();
+  // A ring of 8 with the tail at 5 holds four writes to slots 0-3 with their responses held
+  // and one record in the FIFO. The responses are released so that the first comes in cycle
+  // b, and the take of the FIFO record follows in b + 1, where the ring is full under tail 5
+  // and has room under tail 6. LOG_TAIL = 6 accepted in cycle w applies from w + 1, so the
+  // record is written to slot 4 when w <= b and dropped when w > b.
+  longint meet_b_first = -1;
+  bit meet_b_watch = 0;
+  always @(posedge clk) begin
+    if (meet_b_watch && meet_b_first < 0 && m_bvalid === 1'b1 && m_bready === 1'b1)
+      meet_b_first <= cycle;
+  end
+
+  task automatic meet_log_stop();
+    bit [31:0] value;
+    longint accept;
+    longint guard = cycle + 5000;
+    log_ctrl(0);
+    do begin
+      read_log_status(value);
+      if (cycle > guard) begin
+        fail($sformatf("log never stopped: LOG_STATUS %h", value));
+        return;
+      end
+    end while (value[0] || value[12:8] != 0);
+  endtask
+
+  task automatic meet_log_tail();
+    bit [31:0] value;
+    longint accept;
+    drain_traffic();
+    log_quiet();
+    for (int shift = -1; shift <= 1; shift++) begin
+      for (int round = 0; round < 2; round++) begin
+        bit [31:0] ovf_before;
+        bit [31:0] ovf_after;
+        bit [31:0] head;
+        longint release_cycle;
+        longint tail_accept;
+        bit written;
+        meet_log_stop();
+        log_setup(random_base(), 8);
+        log_tail(5);
+        log_ctrl(1);
+        mem_b_stall = 0;
+        mem_hold_b  = 1;
+        for (int n = 0; n < 5; n++) begin
+          start_frame(0, meet_frame, cycle + 20, 1);
+          wait_quiet();
+        end
+        while (pend[0].size() > 0) @(posedge clk);
+        run_until(cycle + 200);
+        read_log_status(value);
+        if (value[7:4] != 4 || value[12:8] != 1) begin
+          fail($sformatf("LOG_STATUS %h with the responses held, expected 4 writes and 1 record",
+                         value));
+          mem_hold_b = 0;
+          continue;
+        end
+        rd(AddrLogOvf, ovf_before, accept);
+        release_cycle = cycle + 40;
+        ring.tail = 6;
+        meet_b_first = -1;
+        meet_b_watch = 1;
+        fork
+          begin
+            @(negedge clk);
+            while (cycle < release_cycle - 1) @(negedge clk);
+            mem_hold_b = 0;
+          end
+          write_at(release_cycle + shift, AddrLogTail, 32'd6, tail_accept);
+        join
+        run_until(cycle + 80);
+        meet_b_watch = 0;
+        if (meet_b_first != release_cycle) begin
+          fail($sformatf("first log response in cycle %0d, released for %0d", meet_b_first,
+                         release_cycle));
+        end
+        written = tail_accept <= meet_b_first;
+        rd(AddrLogOvf, ovf_after, accept);
+        rd(AddrLogHead, head, accept);
+        if (written && (!memory.exists(ring.address(4)) || ovf_after != ovf_before || head != 5))
+        begin
+          fail($sformatf(
+               "LOG_TAIL written in cycle %0d, first response in %0d: slot 4 %s, LOG_OVF %0d to %0d, LOG_HEAD %0d, expected the record in slot 4",
+               tail_accept, meet_b_first, memory.exists(ring.address(4)) ? "written" : "empty",
+               ovf_before, ovf_after, head));
+        end
+        if (!written && (memory.exists(ring.address(4)) || ovf_after != ovf_before + 1 ||
+                         head != 4)) begin
+          fail($sformatf(
+               "LOG_TAIL written in cycle %0d, first response in %0d: slot 4 %s, LOG_OVF %0d to %0d, LOG_HEAD %0d, expected the record dropped",
+               tail_accept, meet_b_first, memory.exists(ring.address(4)) ? "written" : "empty",
+               ovf_before, ovf_after, head));
+        end
+        if (tail_accept == meet_b_first) meet_hit("LOG_TAIL write and a head advance");
+      end
+    end
+    mem_b_stall = 30;
+    meet_log_stop();
+    log_start();
+    traffic_on = 1;
+  endtask
+
+  function automatic action_t meet_deny_log();
     action_t action = '0;
-    action.permit = 1;
+    action.log = 1;
     return action;
   endfunction
 
@@ -567,18 +674,20 @@
         "orphan count and its clear",
         "IRQ_CMD_DONE and its W1C",
         "counter update and a counter write",
-        "late compare and the end of a walk"
+        "late compare and the end of a walk",
+        "LOG_TAIL write and a head advance"
     };
     Policy p;
     bring_up();
     traffic_on = 1;
     p = make_tables();
     program_policy(p, 1);
-    police_rule(0, 0, meet_permit(), 1);
+    police_rule(0, 0, meet_deny_log(), 1);
     activate(act_time_at($urandom_range(15), ArmLead), 1);
     meet_orphan_clear();
     meet_irq_clear();
     meet_counter_write();
+    meet_log_tail();
     meet_late_arm();
     run_until(cycle + longint'(TrafficCycles));
     drain_traffic();

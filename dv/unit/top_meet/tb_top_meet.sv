@@ -11,7 +11,7 @@ module tb_top_meet;
       .EthPorts(32'hE),
       .CanPorts(32'hFF),
       .MinimumOnly(0),
-      .Watchdog(900000),
+      .Watchdog(1500000),
       .LogOn(1),
       .ArmLead(42000)
   ) u_harness ();
