@@ -205,7 +205,10 @@ planned name is the one used in ``verification.rst``.
        entries, results and roots equals zlib's over the specification's
        serialization) and ``walk_tables`` (one wrong result index in a
        shadow entry gives zlib's checksum of the wrong image, not the
-       expected one)
+       expected one) and ``top_walk_entry`` (a wrong child pointer or
+       result index written into a shadow entry through the host port
+       rejects the arm on the trie's checksum and keeps the old epoch
+       under traffic; the restored entry flips)
    * - L5
      - A missing frame end on a port that then went quiet kept its
        reservation forever. A policer shared with other ports lost that

@@ -444,6 +444,33 @@ first.
        (reservations back to 0 once they end), in a rule counter word
        (zeroed, flagged ``invalid`` and then counted), and in a policer
        configuration word of the active view (safe decisions)
+   * - ``top_walk_entry``
+     - small
+     - a policy with trie routes active, the next one programmed into the
+       shadow and one of its trie entries written with a wrong child
+       pointer or result index; the arm with ``EXP_CRC`` from the model's
+       correct image is rejected with reason checksum, mask 0x040,
+       ``IRQ_ARM_REJECT`` and ``WALK_CRC[6]`` equal to the model's checksum
+       of the wrong image, and the old epoch stays past the activation
+       time while traffic and test lookups follow the old view; the entry
+       is restored and the next arm flips to the new view
+   * - ``top_meet``
+     - small
+     - rows of the table of requests that meet, each through the ports
+       and with its coincidence counted (the test fails if one is never
+       hit): an orphan frame end on a quiet port against a clear of
+       ``FE_ORPHAN[0]`` swept over seven offsets (the counter reads 1 when
+       the clear takes effect with the count); a test lookup's
+       ``IRQ_CMD_DONE`` against its W1C swept over six offsets on
+       ``irq_o``; a ``TBL_WRITE`` of rule counter 0 swept against the
+       count of a frame that hits rule 0, first every 16 cycles, then
+       cycle by cycle where the order changes (the counter equals one of
+       the two orders); ``LOG_TAIL`` written one cycle before, in and after
+       the cycle of a held log response, with the record taken in the next
+       cycle written or dropped by the tail of that cycle; an idle walk
+       timed cycle by cycle with scrub off, then ``ACT_TIME`` set to the
+       time of the cycle before, of and after the first ARMED cycle
+       (rejected as late, rejected as late, activated)
    * - ``walk_top``
      - small
      - arms through the host port with two label results swapped, one ACL
@@ -457,8 +484,17 @@ Other cases are checked as follows, or are planned:
 * A late arm is checked in ``epoch_ctrl`` and ``walk_top``, a walk over
   swapped label results in ``walk_top``, and the trie checksum in
   ``walk_tables`` and ``walk_top``. A walk with one wrong trie entry is
-  checked in ``walk_tables``, whose case file also holds the expected
-  checksums of that image for a top-level arm.
+  checked in ``walk_tables``, and through the host port in
+  ``top_walk_entry``.
+* ``top_meet`` reads "in one cycle" at the registers. A write accepted in
+  cycle ``w`` takes effect in ``w + 1``, and an event takes effect in the
+  first cycle in which a read or ``irq_o`` shows it, measured by the test
+  without the clear. The two meet when both take effect in one cycle. For
+  ``FE_ORPHAN`` this is also the clear accepted in the cycle of the frame
+  end, because the count shows one cycle later. The rule-counter row has no
+  visible update cycle, so the sweep only shows that it crossed the cycle
+  where the order changes. The late compare is timed on an idle walk with
+  scrub off, whose length repeats to the cycle.
 * Host test lookups are checked in ``top_host``, ``top_smoke`` and
   ``cex_drain_hold``. SLVERR is checked in ``top_protect`` and
   ``top_smoke``.
