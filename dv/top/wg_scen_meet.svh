@@ -38,7 +38,7 @@
         found.push_back(i);
     end
     if (found.size() == 0) return -1;
-    return found[$urandom_range(found.size() - 1)];
+    return found[$urandom_range(found.size()-1)];
   endfunction
 
   task automatic walk_entry_reject(bit shadow, bit [31:0] wrong_crc);
@@ -73,8 +73,8 @@
     want = {7'h0, 9'h040, 9'h0, 3'd2, 1'b0, 3'd2};
     rd(RegEpochResult, value, accept);
     if (value != want) begin
-      fail($sformatf("EPOCH_RESULT %h after an arm over a wrong trie entry, expected %h", value,
-                     want));
+      fail($sformatf(
+           "EPOCH_RESULT %h after an arm over a wrong trie entry, expected %h", value, want));
     end
     for (int k = 0; k < 9; k++) begin
       bit [31:0] expected = (k == 6) ? wrong_crc : model.checksum(k, shadow);
@@ -121,7 +121,7 @@
       fail("the shadow trie holds no entry with a result or a child");
       return;
     end
-    good  = model.entries[index];
+    good = model.entries[index];
     wrong = good;
     use_child = good.child_valid && (!good.result_valid || $urandom_range(1));
     if (use_child) wrong.child = 16'((int'(good.child) + 1 + $urandom_range(3)) % Cfg.trie_nodes);
@@ -130,7 +130,8 @@
     model.entries[index] = wrong;
     wrong_crc = model.checksum(6, shadow);
     model.entries[index] = good;
-    if (wrong_crc == model.checksum(6, shadow)) fail("the wrong entry leaves the checksum as it is");
+    if (wrong_crc == model.checksum(6, shadow))
+      fail("the wrong entry leaves the checksum as it is");
     table_ok(6, TBL_WRITE, 1, index, 0, entry_image(wrong), 2);
     check_trie_item(1, index, entry_image(wrong), "wrong entry read back");
     $display("entry %0d: %s %0d written as %0d", index, use_child ? "child" : "result",
@@ -201,7 +202,11 @@
         if (value != want) begin
           fail($sformatf(
                "FE_ORPHAN[0] = %0d for an orphan in cycle %0d and a clear accepted in cycle %0d, expected %0d",
-               value, fe_cycle, clear_cycle, want));
+               value,
+               fe_cycle,
+               clear_cycle,
+               want
+               ));
         end
         if (clear_cycle + 1 == fe_cycle + lag) meet_hit("orphan count and its clear");
         if (clear_cycle == fe_cycle) meet_hit("orphan frame end and a clear accepted then");
@@ -268,8 +273,11 @@
         return;
       end
       if (distance >= 0 && meet_first_high - go != distance) begin
-        fail($sformatf("test lookups at one calendar place end %0d and %0d cycles after TEST_GO",
-                       distance, meet_first_high - go));
+        fail($sformatf(
+             "test lookups at one calendar place end %0d and %0d cycles after TEST_GO",
+             distance,
+             meet_first_high - go
+             ));
       end
       distance = meet_first_high - go;
     end
@@ -290,15 +298,22 @@
         if (meet_first_high != set_cycle) begin
           fail($sformatf(
                "IRQ_CMD_DONE first seen in cycle %0d, expected %0d, with a W1C accepted in %0d",
-               meet_first_high, set_cycle, clear_cycle));
+               meet_first_high,
+               set_cycle,
+               clear_cycle
+               ));
         end
         if (clear_cycle + 1 <= set_cycle && irq[IrqCmdDone] !== 1'b1) begin
-          fail($sformatf("IRQ_CMD_DONE cleared by a W1C accepted in %0d, set in %0d", clear_cycle,
-                         set_cycle));
+          fail($sformatf(
+               "IRQ_CMD_DONE cleared by a W1C accepted in %0d, set in %0d", clear_cycle, set_cycle
+               ));
         end
         if (clear_cycle + 1 > set_cycle && irq[IrqCmdDone] !== 1'b0) begin
-          fail($sformatf("IRQ_CMD_DONE kept by a W1C accepted in %0d after it was set in %0d",
-                         clear_cycle, set_cycle));
+          fail($sformatf(
+               "IRQ_CMD_DONE kept by a W1C accepted in %0d after it was set in %0d",
+               clear_cycle,
+               set_cycle
+               ));
         end
         if (clear_cycle + 1 == set_cycle) meet_hit("IRQ_CMD_DONE and its W1C");
         meet_watch_from = -1;
@@ -361,8 +376,8 @@
     bit [2:0] state;
     meet_arm(act_time_at(0, 80000), arm);
     read_at(arm + offset, RegEpochState, value, accept);
-    if (accept != arm + offset) fail($sformatf("probe read accepted in %0d, offered for %0d",
-                                               accept, arm + offset));
+    if (accept != arm + offset)
+      fail($sformatf("probe read accepted in %0d, offered for %0d", accept, arm + offset));
     armed = value[2:0] == EPOCH_ARMED;
     if (!armed && !(value[2:0] inside {EPOCH_HELD, EPOCH_WALK}))
       fail($sformatf("EPOCH_STATE %h during the walk", value));
@@ -416,13 +431,16 @@
       $display("arm in cycle %0d for the time of cycle %0d: state %0d read in cycle %0d", arm,
                arm + walk + k, state, first_out);
       if (k <= 0) begin
-        if (state != EPOCH_IDLE) fail($sformatf(
-              "arm with the late compare %0d cycles from the walk's end ended in state %0d",
-              k, state));
+        if (state != EPOCH_IDLE)
+          fail($sformatf(
+               "arm with the late compare %0d cycles from the walk's end ended in state %0d",
+               k,
+               state
+               ));
         rd(RegEpochResult, value, accept);
         if (value != {25'h0, 3'd1, 1'b0, 3'd2}) begin
-          fail($sformatf("EPOCH_RESULT %h with the late compare %0d cycles from the walk's end",
-                         value, k));
+          fail($sformatf(
+               "EPOCH_RESULT %h with the late compare %0d cycles from the walk's end", value, k));
         end
         rd(AddrIrqStatus, value, accept);
         if (!value[IrqArmReject]) fail("IRQ_ARM_REJECT not raised by a late reject");
@@ -438,8 +456,12 @@
         read_state(state, epoch, accept);
         rd(RegEpochResult, value, accept);
         if (state != EPOCH_IDLE || epoch != s || value[2:0] != 3'd1) begin
-          fail($sformatf("arm whose time comes after the walk: state %0d epoch %0d result %h",
-                         state, epoch, value));
+          fail($sformatf(
+               "arm whose time comes after the walk: state %0d epoch %0d result %h",
+               state,
+               epoch,
+               value
+               ));
         end
         rd(RegFlipLo, value, accept);
         if (value != time_at(boundary) & 64'hFFFF_FFFF)
@@ -517,11 +539,17 @@
     else begin
       fail($sformatf(
            "counter 0 written %0d packets %0d bytes %0d cycles from the frame end: read %0d %0d %0d status %0d",
-           packets, bytes, go - meet_fe_cycle, value[63:0], value[127:64], value[128],
-           read_status));
+           packets,
+           bytes,
+           go - meet_fe_cycle,
+           value[63:0],
+           value[127:64],
+           value[128],
+           read_status
+           ));
     end
     rule_cnt.packets[0] = value[63:0];
-    rule_cnt.bytes[0] = value[127:64];
+    rule_cnt.bytes[0]   = value[127:64];
   endtask
 
   task automatic meet_counter_write();
@@ -613,8 +641,8 @@
         run_until(cycle + 200);
         read_log_status(value);
         if (value[7:4] != 4 || value[12:8] != 1) begin
-          fail($sformatf("LOG_STATUS %h with the responses held, expected 4 writes and 1 record",
-                         value));
+          fail($sformatf(
+               "LOG_STATUS %h with the responses held, expected 4 writes and 1 record", value));
           mem_hold_b = 0;
           continue;
         end
@@ -634,25 +662,41 @@
         run_until(cycle + 80);
         meet_b_watch = 0;
         if (meet_b_first != release_cycle) begin
-          fail($sformatf("first log response in cycle %0d, released for %0d", meet_b_first,
-                         release_cycle));
+          fail($sformatf(
+               "first log response in cycle %0d, released for %0d", meet_b_first, release_cycle));
         end
         written = tail_accept <= meet_b_first;
         rd(AddrLogOvf, ovf_after, accept);
         rd(AddrLogHead, head, accept);
-        if (written && (!memory.exists(ring.address(4)) || ovf_after != ovf_before || head != 5))
-        begin
+        if (written && (!memory.exists(
+                ring.address(4)
+            ) || ovf_after != ovf_before || head != 5)) begin
           fail($sformatf(
                "LOG_TAIL written in cycle %0d, first response in %0d: slot 4 %s, LOG_OVF %0d to %0d, LOG_HEAD %0d, expected the record in slot 4",
-               tail_accept, meet_b_first, memory.exists(ring.address(4)) ? "written" : "empty",
-               ovf_before, ovf_after, head));
+               tail_accept,
+               meet_b_first,
+               memory.exists(
+                   ring.address(4)
+               ) ? "written" : "empty",
+               ovf_before,
+               ovf_after,
+               head
+               ));
         end
-        if (!written && (memory.exists(ring.address(4)) || ovf_after != ovf_before + 1 ||
-                         head != 4)) begin
+        if (!written && (memory.exists(
+                ring.address(4)
+            ) || ovf_after != ovf_before + 1 || head != 4)) begin
           fail($sformatf(
                "LOG_TAIL written in cycle %0d, first response in %0d: slot 4 %s, LOG_OVF %0d to %0d, LOG_HEAD %0d, expected the record dropped",
-               tail_accept, meet_b_first, memory.exists(ring.address(4)) ? "written" : "empty",
-               ovf_before, ovf_after, head));
+               tail_accept,
+               meet_b_first,
+               memory.exists(
+                   ring.address(4)
+               ) ? "written" : "empty",
+               ovf_before,
+               ovf_after,
+               head
+               ));
         end
         if (tail_accept == meet_b_first) meet_hit("LOG_TAIL write and a head advance");
       end
