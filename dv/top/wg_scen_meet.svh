@@ -476,7 +476,8 @@
   // Port 0 sends one fast frame that hits rule 0, and a TBL_WRITE of counter 0 is started
   // at an offset from its frame end. The counter must end as if the write came before the
   // update or after it. The sweep is coarse first, then cycle by cycle where the order
-  // changes, so the cycle in which they meet lies inside it.
+  // changes, so the cycle in which they meet lies inside it. The update's own cycle cannot
+  // be seen at the ports, so a hit only means that the sweep crossed that change.
   longint meet_fe_cycle = -1;
   always @(posedge clk) begin
     if (port_open && eth_fe_valid[0] === 1'b1) meet_fe_cycle <= cycle;
