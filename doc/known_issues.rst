@@ -4,7 +4,9 @@ Known issues
 Features not built yet
 ----------------------
 
-None are known.
+None are known. The later work named in the requirements (per-stream
+filtering and gating, SOME/IP matching, CAN XL tunnels, flow sampling and
+MACsec-aware classification) is outside this block so far.
 
 Failing tests
 -------------
@@ -25,26 +27,52 @@ Verification not run yet
    * - item
      - reason
    * - line and branch coverage
-     - it is measured once every unit runs at the top level
-   * - the log through ``wg_top``
-     - ``log_rec`` and ``log_master`` check the units against the log
-       rules, and the existing top-level tests keep ``ENABLE`` at 0. No
-       top-level test writes the ring yet
-   * - the formal build of the frame-end unit and the rule counters
-     - they are linted and elaborated in the large and small builds only,
-       like the other units, and have no proof yet
+     - every unit now runs at the top level, so the coverage target can be
+       measured under Verilator. It has not been run, and the test plan's
+       cover points are not yet collected in one report
    * - formal proofs at the top level
      - the proofs cover the calendar, the release line, the epoch
-       controller and the ACL scan as units. That every decision belongs
-       to exactly one epoch and that host writes never alter the active
-       epoch are not proved on the whole formal build yet. The ACL proof
-       takes about 9 minutes, so it runs with ``make formal-slow`` outside
-       CI, and its cover of a hit among several matching rules is
-       undecided
+       controller, the ACL scan and one lemma of the policer walk as units.
+       That every decision belongs to exactly one epoch and that host writes
+       never alter the active epoch are not proved on the whole formal
+       build. The ACL proof takes about 9 minutes, so it runs with
+       ``make formal-slow`` outside CI, and its cover of a hit among several
+       matching rules is undecided. The frame-end unit, the rule counters,
+       the policers and the log have no proof of their own
    * - layout, routed-netlist equivalence and the netlist test from X
-     - they belong to a release, which also needs the missing features.
-       ``make synth`` was run and met 2.5 ns by its estimate before
-       placement only
+     - ``make pnr`` has not been run. Synthesis of the large build was
+       timed by its estimate before placement only (``make synth``)
+
+Weaknesses of the tests
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - reason
+   * - many policer checks are accepted either way
+     - the specification lets a check and a charge of one policer less than
+       64 cycles apart apply in either order. Where the two orders give
+       different admissions the model accepts either. This holds for about a
+       third of the checks in ``top_policer_accuracy`` and for most checks on
+       busy policers in some ``top_all_ports`` seeds
+   * - the policer sweep cannot be steered from the ports
+     - ``top_policer_rmw`` meets the sweep only by chance. The unit test
+       ``policer`` meets it on purpose
+   * - rates and trims through ``wg_top``
+     - ``top_policer_accuracy`` runs 10, 500 and 1,000 Mb/s at +100 ppm for
+       the full 1 ms. The other rates and the -100 ppm trim run for the full
+       window in the policer's own tests only
+   * - records of uncorrectable words
+     - ``top_log_ue`` checks them by cause, table and time and accepts any
+       number of them. Their target and index bytes are checked in
+       ``log_rec`` only
+   * - fault injection by hierarchical name
+     - the top-level ECC tests flip RAM bits by the instance names of the
+       small build, so a renamed instance makes them fail, not pass
+   * - the arm-walk length is measured by polling ``EPOCH_STATE``
+     - each figure can be a dozen cycles over the true length
 
 Design notes
 ------------
@@ -54,22 +82,11 @@ Design notes
 
    * - item
      - reason
-   * - the register file ``wg_host_regs`` is past the team's split point
-       of about 600 lines of logic
-     - its register groups were added to it last. A split like that of
-       the table sequencers is planned
    * - the log builder holds a 64-bit time for each of its 61 sources in
        the large build, about 3,900 flops
      - the time of the event cycle is exact for every cause this way. A
        shared time table indexed by event cycle would be smaller and is
        the fallback if area is short
-   * - three paths had little slack in synthesis: the safe descriptor from
-       the epoch register through the release line to ``desc_o`` (about
-       1,600 loads), the host write decode from the AXI4-Lite inputs, and
-       the 26-way key-queue select of the calendar
-     - all met 2.5 ns before placement (``make synth-units``). They are
-       the first to check after placement, and registering the output of
-       each is the planned fix if one fails
    * - the frame-end unit keeps one spill register per port for the sends
        of a record whose release entry is taken again before the policer
        or the counters took them
@@ -81,7 +98,27 @@ Design notes
      - a decision later than three reuses of its entry would match a newer
        frame. Lookups are late by at most two calendar rounds, far less
        than that
+   * - policer tokens are not saturated near -2^63
+     - a frame is admitted only while the tokens are positive, and the
+       frames admitted but not yet charged (at most four a port) can take at
+       most 26 x 4 x 65,535 bytes, far less than the 2^31 bytes of the
+       token range
+   * - an uncorrectable stash entry makes every lookup of its table answer
+       ``ue``
+     - every lookup reads the whole stash, so the safe action applies to
+       every frame that uses the table until the entry is repaired and
+       activated
+   * - an insert that hands over to the kick engine and fails does not
+       report the uncorrectable words of its first read
+     - scrub reports them on its next pass
    * - SYNC and the write pass of a trie fill handle one word at a time,
        about 3 cycles a word, so a SYNC of the large trie takes about
        130,000 cycles
      - the specification sets no limit. A row-wide copy would be faster
+   * - synthesis is aimed at 2.05 ns of the 2.5 ns clock
+     - the synthesis step trades every spare picosecond for area, so its
+       estimate always ends close to the period it is given. Aiming at
+       2.05 ns keeps about 450 ps for placement, the clock tree and repair.
+       The thinnest logic is the SECDED check after the 273-bit trie node
+       read and the 257-bit ACL lane read, the 32-bit fraction add of the
+       timebase and the read decode of the host registers
