@@ -100,8 +100,8 @@ Design notes
        than that
    * - policer tokens are not saturated near -2^63
      - a frame is admitted only while the tokens are positive, and the
-       frames admitted but not yet charged (at most four a port) can take at
-       most 26 x 4 x 65,535 bytes, far less than the 2^31 bytes of the
+       frames admitted but not yet charged (at most five a port) can take at
+       most 26 x 5 x 65,535 bytes, far less than the 2^31 bytes of the
        token range
    * - an uncorrectable stash entry makes every lookup of its table answer
        ``ue``
