@@ -87,7 +87,7 @@ These and other open points are listed in
 | decisions under minimum-size frames on all 26 ports, policers active | 9,720 of 9,720 headers (5,560 1G, 3,480 2.5G, 680 CAN) | 100% | `make test` (top_all_ports, seed 1) |
 | policy flip | 16 activation times across a slot, and on a boundary, mid-slot and at phase 15 under full traffic, each at the first boundary at or after the time | never early, at most 16 cycles late | `make test` (top_flip_sweep, top_all_ports_act, top_step), `make formal` (epoch_flip) |
 | policer accuracy, 1 ms window, 1 to 1,000 Mb/s, increment trimmed by +100 and -100 ppm | worst 1,393 bytes over at 1 Mb/s with 1,518-byte frames, within one maximum frame; -36 bytes (-0.03%) at 1,000 Mb/s with 64-byte frames | within 0.1% of rate x time + burst, or one maximum frame | `make test` (policer_accuracy_plus, policer_accuracy_minus) |
-| policer accuracy through `wg_top`, 1 ms, +100 ppm | 10, 500 and 1,000 Mb/s each within one frame of the traffic (worst 430 bytes over at 10 Mb/s, -174 bytes at 500 Mb/s) | as above | `make test` (top_policer_accuracy) |
+| policer accuracy through `wg_top`, 1 ms, +100 ppm | 10, 500 and 1,000 Mb/s each within one frame of the traffic (worst 430 bytes over at 10 Mb/s and -174 bytes at 500 Mb/s over seeds 1 to 3) | as above | `make test` (top_policer_accuracy) |
 | arm walk under minimum-size frames, scrub and host writes | longest 45,018 cycles (large) and 10,938 cycles (small); the specified ACT_TIME lead is 250 us and 60 us | none | `make test` (top_all_ports_act, top_all_ports_act_small) |
 | synthesis, large build, slow corner | 518,227 cells and 427 macros, estimated slack +480 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
 | mutants | 40 rows: 35 killed, 3 proved equivalent, 2 waived | every row killed, equivalent or waived (at most two) | `make mutants` |
