@@ -34,6 +34,7 @@ LINT_TOPS := \
   wg_rule_counters \
   wg_log_rec \
   wg_log_master \
+  wg_host_pkg \
   wg_host_log \
   wg_host_regs \
   wg_top

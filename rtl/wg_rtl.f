@@ -49,11 +49,16 @@ rtl/wg_frame_end.sv
 rtl/wg_rule_counters.sv
 rtl/wg_log_rec.sv
 rtl/wg_log_master.sv
+rtl/wg_host_pkg.sv
 rtl/wg_host_cmd.sv
 rtl/wg_host_counters.sv
 rtl/wg_host_globals.sv
 rtl/wg_host_test.sv
 rtl/wg_host_walk.sv
 rtl/wg_host_log.sv
+rtl/wg_host_write_channel.sv
+rtl/wg_host_write_decode.sv
+rtl/wg_host_control.sv
+rtl/wg_host_read.sv
 rtl/wg_host_regs.sv
 rtl/wg_top.sv
