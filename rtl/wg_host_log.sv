@@ -116,6 +116,7 @@ module wg_host_log
 
   logic [AddW-1:0] drop_sum;
   logic [AddW-1:0] drop_sum_q;
+  logic [CountW:0] ovf_count;
   logic [CountW:0] ovf_sum;
   logic [CountW-1:0] ovf_q;
   logic ovf_clear;
@@ -127,8 +128,10 @@ module wg_host_log
     end
   end
 
+  // Select the clear after the add, so the write decode does not reach the carry chain
   assign ovf_clear = wr_valid_i && wr_addr_i == AddrLogOvf;
-  assign ovf_sum   = (ovf_clear ? '0 : {1'b0, ovf_q}) + (CountW + 1)'(drop_sum_q);
+  assign ovf_count = {1'b0, ovf_q} + (CountW + 1)'(drop_sum_q);
+  assign ovf_sum   = ovf_clear ? (CountW + 1)'(drop_sum_q) : ovf_count;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
