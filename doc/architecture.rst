@@ -564,9 +564,19 @@ Host port
    * - module
      - role
    * - ``wg_host_regs``
-     - AXI4-Lite slave, address decode, access types and SLVERR rules,
-       tear-free 64-bit access, epoch, timebase and control registers,
-       write hold in DRAIN
+     - AXI4-Lite slave, connects the parts below and gathers the interrupt
+       causes
+   * - ``wg_host_write_channel``
+     - takes ``AW`` and ``W`` independently, holds a write in DRAIN, and
+       gives the write response
+   * - ``wg_host_write_decode``
+     - access types and SLVERR rules for the response, and the write
+       enables of every register group
+   * - ``wg_host_control``
+     - epoch, timebase and control registers, the epoch outcome, the flip
+       time and the CAN index
+   * - ``wg_host_read``
+     - read channel and read multiplexer, tear-free 64-bit reads
    * - ``wg_host_cmd``
      - ``CMD_*`` registers, one table command at a time, the lock check,
        and the SYNC fan-out to every table
@@ -582,6 +592,18 @@ Host port
      - ``LOG_*`` registers, ``LOG_OVF`` and the three log interrupts
    * - ``wg_irq``
      - interrupt status, enable and the level lines
+
+The address map and the access type of every address are in
+``wg_host_pkg``, which the write decode and the read multiplexer share.
+
+The write enables do not wait for the full access decode. Each enable
+checks the strobes, the address of its own registers and only the rules
+that can refuse a write there (the lock and DRAIN for shadow registers, the
+epoch state for ARM and SYNC, the ring rules for the log). The write address
+thus reaches a register file through one compare, which keeps the path from
+``s_axil_awaddr_i`` into ``TEST_REQ`` and the other register files short.
+The full decode only sets the response, and assertions in
+``wg_host_write_decode`` compare every enable with it.
 
 Every interrupt cause has a source of its own, and none is merged with
 another:

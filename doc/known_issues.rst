@@ -59,10 +59,6 @@ Design notes
 
    * - item
      - reason
-   * - the register file ``wg_host_regs`` is past the team's split point
-       of about 600 lines of logic
-     - its register groups were added to it last. A split like that of
-       the table sequencers is planned
    * - the log builder holds a 64-bit time for each of its 61 sources in
        the large build, about 3,900 flops
      - the time of the event cycle is exact for every cause this way. A

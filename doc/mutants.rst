@@ -241,40 +241,40 @@ Table
      - ``hash_table``
      - killed
    * - M16
-     - ``wg_host_regs.sv``
-     - 357
+     - ``wg_host_write_channel.sv``
+     - 70
      - control
      - ``assign w_take = s_axil_wvalid_i && s_axil_wready_o;``
      - ``assign w_take = s_axil_wvalid_i || s_axil_wready_o;``
      - ``top_smoke``
      - killed
    * - M17
-     - ``wg_host_regs.sv``
-     - 360
+     - ``wg_host_write_channel.sv``
+     - 73
      - data
      - ``assign wr_data = w_held_q ? w_data_q : s_axil_wdata_i;``
      - ``assign wr_data = w_held_q ? s_axil_wdata_i : w_data_q;``
      - ``top_smoke``
      - killed
    * - M18
-     - ``wg_host_regs.sv``
-     - 378
+     - ``wg_host_write_decode.sv``
+     - 82
      - data
      - ``wr_error = wr_data[1:0] inside {EPOCH_CMD_ARM, EPOCH_CMD_SYNC} && epoch_state_i != EPOCH_IDLE;``
      - ``wr_error = wr_data[1:0] inside {EPOCH_CMD_ARM, EPOCH_CMD_SYNC} && epoch_state_i == EPOCH_IDLE;``
      - ``top_smoke``
      - killed
    * - M19
-     - ``wg_host_regs.sv``
-     - 718
+     - ``wg_host_read.sv``
+     - 114
      - data
      - ``AddrEpochState: rd_local = {27'd0, epoch_i, 1'b0, epoch_state_i};``
      - ``AddrEpochState: rd_local = {27'd0, epoch_i, 1'b1, epoch_state_i};``
      - ``top_smoke``
      - killed
    * - M20
-     - ``wg_host_regs.sv``
-     - 758
+     - ``wg_host_read.sv``
+     - 170
      - data
      - ``rvalid_q <= 1'b0;``
      - ``rvalid_q <= 1'b1;``
