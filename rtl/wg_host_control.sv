@@ -6,7 +6,10 @@ module wg_host_control
     parameter build_e Build = BUILD_LARGE
 ) (
     input logic clk_i,
+    // Assertions sample the reset as their disable condition
+    /* verilator lint_off SYNCASYNCNET */
     input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
     // Register writes
     input logic        plain_wr_i,
@@ -45,6 +48,8 @@ module wg_host_control
     output logic [ TimeW-1:0]       timer_cmp_o,
     output logic [NumIrq-1:0]       irq_enable_o
 );
+
+  `include "wg_assert.svh"
 
   localparam build_cfg_t Cfg = build_cfg(Build);
   localparam int unsigned NumCan = Cfg.num_can;
@@ -192,5 +197,10 @@ module wg_host_control
   assign step_next_o = {wr_data_i, step_low_q};
   assign timer_cmp_o = timer_cmp_q;
   assign irq_enable_o = irq_enable_q;
+
+  // ASSERTIONS
+
+  `WG_ASSERT(shadow_write_plain, shadow_wr_i |-> plain_wr_i)
+  `WG_ASSERT(can_idx_in_round, 32'(can_idx_q) < NumCan)
 
 endmodule

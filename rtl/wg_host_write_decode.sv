@@ -96,10 +96,9 @@ module wg_host_write_decode
   assign wr_error_o = wr_error;
 
   // WRITE ENABLES
-  // The enables leave the full access decode above to the response. Each one checks only the
-  // rules that can refuse a write to its own registers, which the assertions below compare
-  // with the full decode, so the address input reaches the register files through a short
-  // compare.
+  // The enables skip the full access decode, which only sets the response. Each checks just
+  // the rules that can refuse a write to its own registers, so the write address reaches the
+  // register files through one compare.
 
   logic wr_full;
   logic wr_plain;
