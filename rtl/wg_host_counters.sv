@@ -66,26 +66,26 @@ module wg_host_counters
     ecc_uncorr_i, ecc_corr_i, fe_missing_i, fe_orphan_i, lost_i, overrun_i, keyq_ovf_i
   };
 
-  // Counter index of an address, or NumCounters when none
-  function automatic int unsigned counter_of(logic [15:0] addr);
-    int unsigned found;
-    found = NumCounters;
+  // Address of a counter
+  function automatic logic [15:0] counter_addr(int unsigned k);
+    logic [15:0] addr;
+    addr = '0;
     for (int unsigned g = 0; g < NumGroups; g++) begin
-      if (addr >= GroupBase[g] && addr < GroupBase[g] + 16'(4 * GroupSize[g]) &&
-          addr[1:0] == 2'b00) begin
-        found = GroupFirst[g] + ((32'(addr) - 32'(GroupBase[g])) >> 2);
+      if (k >= GroupFirst[g] && k < GroupFirst[g] + GroupSize[g]) begin
+        addr = GroupBase[g] + 16'(4 * (k - GroupFirst[g]));
       end
     end
-    return found;
+    return addr;
   endfunction
 
-  int unsigned wr_index;
-  int unsigned rd_index;
-  assign wr_index = counter_of(wr_addr_i);
-  assign rd_index = counter_of(rd_addr_i);
+  // Each counter compares the address with its own, so no index is computed on the way
+  logic [NumCounters-1:0] rd_hit;
 
   for (genvar k = 0; k < NumCounters; k++) begin : gen_counter
-    assign clear[k] = wr_valid_i && wr_index == k;
+    localparam logic [15:0] Addr = counter_addr(k);
+
+    assign clear[k]  = wr_valid_i && wr_addr_i == Addr;
+    assign rd_hit[k] = rd_addr_i == Addr;
 
     // An event in the cycle of a clear leaves the count at one
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -104,10 +104,13 @@ module wg_host_counters
   always_comb begin
     rd_data_o = '0;
     for (int unsigned k = 0; k < NumCounters; k++) begin
-      if (rd_index == k) begin
+      if (rd_hit[k]) begin
         rd_data_o = count_q[k];
       end
     end
   end
+
+  `WG_ASSERT(one_counter_read, $onehot0(rd_hit))
+  `WG_ASSERT(one_counter_cleared, $onehot0(clear))
 
 endmodule
