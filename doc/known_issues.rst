@@ -64,11 +64,10 @@ Design notes
      - the time of the event cycle is exact for every cause this way. A
        shared time table indexed by event cycle would be smaller and is
        the fallback if area is short
-   * - three paths had little slack in synthesis: the safe descriptor from
+   * - two paths had little slack in synthesis: the safe descriptor from
        the epoch register through the release line to ``desc_o`` (about
-       1,600 loads), the host write decode from the AXI4-Lite inputs, and
-       the 26-way key-queue select of the calendar
-     - all met 2.5 ns before placement (``make synth-units``). They are
+       1,600 loads) and the 26-way key-queue select of the calendar
+     - both met 2.5 ns before placement (``make synth-units``). They are
        the first to check after placement, and registering the output of
        each is the planned fix if one fails
    * - the frame-end unit keeps one spill register per port for the sends
