@@ -218,7 +218,21 @@ queue-manager model. That model checks the content and cycle of every
 descriptor against the reference model under the epoch active at the
 header's dispatch boundary, and fails on a header without a descriptor. At
 the end, most scenarios read ``KEYQ_OVF``, ``OVERRUN`` and ``LOST`` of every
-port and compare them with the counts the harness expects. ``top_smoke``,
+port and compare them with the counts the harness expects. The memory model
+is an AXI4 slave for the log ring. It takes addresses and data with random
+backpressure, answers after a random latency, can answer SLVERR to a chosen
+write and fails on a protocol fault of the master (a ``valid`` or payload
+changed before ``ready``, a burst other than two 16-byte INCR beats with
+every ``wstrb`` set, ``wlast`` misplaced, more than four writes outstanding,
+activity while the ports are closed). Whenever a scenario enables the log,
+the harness predicts one record per logged decision, overrun and lost header
+from the descriptors it checks, with the time of the event cycle, and
+compares every record answered OKAY with the prediction and its ring slot
+with the model's head. At the end of each phase and of the test it waits
+until the log is idle and requires every predicted record to be written or
+counted in ``LOG_OVF``. Every interrupt line is checked in every cycle
+against the enable register, and every read of ``IRQ_STATUS`` or
+``IRQ_PENDING`` against ``irq_o`` of the same cycle. ``top_smoke``,
 ``walk_top`` and the three counterexample tests below have testbenches of
 their own.
 
@@ -365,6 +379,34 @@ first.
        held in DRAIN and performed after it while frames that carry the
        moved keys are looked up in the active view; the chain is read back
        from the buckets and every key is looked up in both views
+   * - ``top_log``
+     - small
+     - minimum-size frames on every port with deny-with-log rules and
+       random backpressure; every record's content, time and ring slot;
+       ring wrap with software freeing the ring; overrun and lost records
+       from bursts on one port and on every Ethernet port at once; ring
+       full and FIFO full with exact ``LOG_OVF`` and its clear; a DECERR,
+       and a SLVERR with four writes outstanding, each with ``ENABLE``,
+       ``BUSERR``, the dropped writes and resume;
+       ``ENABLE`` cleared and set in mid-traffic; reset with four writes
+       outstanding, then a snoop beat, a CAN record and an AXI4-Lite read
+       taken in the open cycle, ``bready`` high from the open cycle and the
+       log registers at their reset values
+   * - ``top_irq``
+     - small
+     - each of the ten causes raised by its own source (timer compare, a
+       table read, a flip, a bad checksum, a burst, overrun and lost
+       records, a full ring of two, SLVERR, a single-bit and a double-bit
+       flip found by scrub) with only its own line enabled; masked, enabled
+       again, kept against a clear of the other bits, cleared by W1C, and
+       kept set by a clear that meets its level condition (``IRQ_TIMER``,
+       ``IRQ_LOG_PEND``)
+   * - ``top_log_ue``
+     - small
+     - a single-bit and a double-bit error in MAC label words found by
+       scrub: no record for the corrected word, at least one record of
+       cause 6 with table id 1 for the uncorrectable one (target and index
+       not checked)
    * - ``top_policer_accuracy``
      - small
      - 1 ms (400,000 cycles) of traffic with ``INCR`` trimmed by +100 ppm
@@ -423,15 +465,26 @@ Other cases are checked as follows, or are planned:
 * Steps and adjusts while armed are also checked at unit level in
   ``epoch_ctrl``, lookups during every move in ``hash_cuckoo``, and
   uncorrectable rows around the winner in ``acl_scan``.
-* ``top_log`` is planned for records of every cause through ``wg_top``
-  with the memory model backpressuring the ring, and ``top_irq`` for every
-  interrupt cause on its own line.
 * The background sweep of the policers cannot be steered from the ports, so
   ``top_policer_rmw`` meets it only by chance. The model does not depend on
   the sweep, because refills at any times in between add up to the same
   tokens.
 * The policer unit itself is checked by ``policer`` and the two accuracy
   tests ``policer_accuracy_plus`` and ``policer_accuracy_minus``.
+* With the harness parameter ``LogOn`` a scenario logs into a ring of 65536
+  records that it never reads, and the end-of-test balance applies. Most
+  harness tests set it. ``top_policer_shared`` does not, because its final
+  log check would run past its watchdog, nor does ``top_regs``, which reads
+  the log registers at their reset values. ``top_ecc_winner`` and
+  ``top_repair`` do not either, because their uncorrectable ACL words make
+  records of words found by scrub, which the harness does not predict, and
+  ``top_all_ports_act`` has not been run with it. ``top_reset`` logs only
+  until its reset.
+  Safe and policer-exceed records are predicted from the descriptors the
+  harness's model gives, and ``top_ecc_rmw`` and the policer tests write
+  them.
+* Records of uncorrectable words are checked in ``top_log_ue`` only by
+  cause, table and time, and any number of them is accepted.
 
 Protocol model counterexamples
 ------------------------------
@@ -555,10 +608,12 @@ yet, so the list below is the plan.
   and counter word;
 * full log FIFO, full ring, an error response with several writes
   outstanding, four writes outstanding, AW and W each stalled (the
-  ``WG_COVER`` points of ``wg_log_master``);
+  ``WG_COVER`` points of ``wg_log_master``), ring wrap, ``ENABLE`` cleared
+  with records queued, a reset with writes outstanding;
 * an event meeting a pending event of its source, events of several ports
   in one cycle (``wg_log_rec``);
-* every interrupt cause raised on its own line;
+* each record cause written through ``wg_top``;
+* every interrupt cause raised on its own line, masked and cleared;
 * W1C against a set, counter clear against an event, read and write of one
   register in one cycle, access in the open cycle, reset in mid-frame;
 * every parse flag, zero, one and two tags, zero to three IPv6 extension
@@ -655,6 +710,12 @@ These runs were made on the current tree with eight cores.
        7 s, each with its cover task), 87 test runs passed and none failed,
        and the 30 mutant rows passed (26 killed, 2 equivalent, 2 waived).
        The whole run took 423 s on 8 cores
+
+The log and interrupt tests were added after that run. ``top_log``,
+``top_irq`` and ``top_log_ue`` and every harness test with ``LogOn`` were
+run with the test runner that ``make test`` calls, one test at a time on
+seeds 1 to 3 and on two shared cores, but not in a CI run. All passed except
+``top_log_ue``, which is listed in the known issues.
 
 ``make model`` passed outside CI (epoch model 147,776 states, hash-move
 model 2,821,320 states, each switch of the hash-move model with its

@@ -112,11 +112,11 @@ module wg_host_log
   assign run_o = enable_q || outstanding_i != '0;
 
   // DROP COUNTER
-  // The drops of one cycle are summed first, so the 32-bit add starts from a register.
+  // The drops of one cycle are summed first, so the 32-bit add starts from a register. A clear
+  // selects the new drops after the add, because the write decode arrives late from the bus.
 
   logic [AddW-1:0] drop_sum;
   logic [AddW-1:0] drop_sum_q;
-  logic [CountW:0] ovf_count;
   logic [CountW:0] ovf_sum;
   logic [CountW-1:0] ovf_q;
   logic ovf_clear;
@@ -128,10 +128,8 @@ module wg_host_log
     end
   end
 
-  // Select the clear after the add, so the write decode does not reach the carry chain
   assign ovf_clear = wr_valid_i && wr_addr_i == AddrLogOvf;
-  assign ovf_count = {1'b0, ovf_q} + (CountW + 1)'(drop_sum_q);
-  assign ovf_sum   = ovf_clear ? (CountW + 1)'(drop_sum_q) : ovf_count;
+  assign ovf_sum   = {1'b0, ovf_q} + (CountW + 1)'(drop_sum_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -139,7 +137,11 @@ module wg_host_log
       ovf_q <= '0;
     end else begin
       drop_sum_q <= drop_sum;
-      ovf_q <= ovf_sum[CountW] ? '1 : ovf_sum[CountW-1:0];
+      if (ovf_clear) begin
+        ovf_q <= CountW'(drop_sum_q);
+      end else begin
+        ovf_q <= ovf_sum[CountW] ? '1 : ovf_sum[CountW-1:0];
+      end
     end
   end
 
