@@ -169,10 +169,10 @@ module wg_acl_best
 
   // ASSERTIONS
 
-  `WG_ASSERT(a_rows_in_order, valid_i && !first_i |-> $past(valid_i) && (row_i == $past(row_i)
+  `WG_ASSERT(RowsInOrder_A, valid_i && !first_i |-> $past(valid_i) && (row_i == $past(row_i)
                               + 1'b1))
-  `WG_ASSERT(a_first_is_row_zero, valid_i && first_i |-> row_i == '0)
-  `WG_ASSERT(a_bank_steady, valid_i && !first_i |-> bank_i == $past(bank_i))
-  `WG_ASSERT(a_safe_needs_hit, done_o && safe_o |-> hit_o)
+  `WG_ASSERT(FirstIsRowZero_A, valid_i && first_i |-> row_i == '0)
+  `WG_ASSERT(BankSteady_A, valid_i && !first_i |-> bank_i == $past(bank_i))
+  `WG_ASSERT(SafeNeedsHit_A, done_o && safe_o |-> hit_o)
 
 endmodule

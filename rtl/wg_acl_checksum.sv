@@ -187,7 +187,7 @@ module wg_acl_checksum
 
   // ASSERTIONS
 
-  `WG_ASSERT(a_reads_shadow, issue_o |-> bank_q != epoch_i)
-  `WG_ASSERT(a_reads_granted, issue_o |-> granted_i)
+  `WG_ASSERT(ReadsShadow_A, issue_o |-> bank_q != epoch_i)
+  `WG_ASSERT(ReadsGranted_A, issue_o |-> granted_i)
 
 endmodule

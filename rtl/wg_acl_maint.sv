@@ -607,20 +607,20 @@ module wg_acl_maint
 
   // ASSERTIONS
 
-  `WG_ASSERT(a_cmd_held, cmd_pending_q |-> !cmd_ready_o)
-  `WG_ASSERT(a_rsp_once, rsp_fire |-> cmd_pending_q)
-  `WG_ASSERT(a_rsp_clears, rsp_fire |=> !cmd_pending_q)
-  `WG_ASSERT(a_lane_free, |lane_req_o |-> !lane_busy_i)
-  `WG_ASSERT(a_action_free, |action_req_o |-> !action_busy_i)
-  `WG_ASSERT(a_one_lane, $onehot0(lane_req_o))
-  `WG_ASSERT(a_one_action, $onehot0(action_req_o))
-  `WG_ASSERT(a_host_writes_shadow,
+  `WG_ASSERT(CmdHeld_A, cmd_pending_q |-> !cmd_ready_o)
+  `WG_ASSERT(RspOnce_A, rsp_fire |-> cmd_pending_q)
+  `WG_ASSERT(RspClears_A, rsp_fire |=> !cmd_pending_q)
+  `WG_ASSERT(LaneFree_A, |lane_req_o |-> !lane_busy_i)
+  `WG_ASSERT(ActionFree_A, |action_req_o |-> !action_busy_i)
+  `WG_ASSERT(OneLane_A, $onehot0(lane_req_o))
+  `WG_ASSERT(OneAction_A, $onehot0(action_req_o))
+  `WG_ASSERT(HostWritesShadow_A,
              issue_write && (op_q == OP_WRITE || op_q == OP_SYNC) |-> write_bank != epoch_i)
-  `WG_ASSERT(a_ops_after_init, state_q == SEQ_INIT |-> !cmd_pending_q)
-  `WG_ASSERT(a_flags_exclusive, !(ecc_corr_o && ecc_uncorr_o))
-  `WG_ASSERT(a_walk_reads_only, walk_issue |-> !access)
-  `WG_ASSERT(a_one_ue_source, !(seq_ue && walk_evt))
-  `WG_ASSERT(a_scrub_enabled,
+  `WG_ASSERT(OpsAfterInit_A, state_q == SEQ_INIT |-> !cmd_pending_q)
+  `WG_ASSERT(FlagsExclusive_A, !(ecc_corr_o && ecc_uncorr_o))
+  `WG_ASSERT(WalkReadsOnly_A, walk_issue |-> !access)
+  `WG_ASSERT(OneUeSource_A, !(seq_ue && walk_evt))
+  `WG_ASSERT(ScrubEnabled_A,
              state_q == SEQ_IDLE && !scrub_en_i |=> !(state_q == SEQ_READ && op_q == OP_SCRUB))
 
 endmodule

@@ -334,14 +334,14 @@ module wg_acl_scan
     $error("scan pipeline longer than AclLat");
   end
 
-  `WG_ASSERT(a_start_spacing, start_i |=> !start_i [* SlotCycles - 1])
-  `WG_ASSERT(a_result_latency, start_i |-> ##AclLat res_valid_o)
+  `WG_ASSERT(StartSpacing_A, start_i |=> !start_i [* SlotCycles - 1])
+  `WG_ASSERT(ResultLatency_A, start_i |-> ##AclLat res_valid_o)
   // The check spans the whole latency on purpose.
   // verilator lint_off TICKCOUNT
-  `WG_ASSERT(a_result_expected, res_valid_o |-> $past(start_i, AclLat))
+  `WG_ASSERT(ResultExpected_A, res_valid_o |-> $past(start_i, AclLat))
   // verilator lint_on TICKCOUNT
-  `WG_ASSERT(a_no_maint_during_scan, scan_q |-> maint_lane_req == '0)
-  `WG_ASSERT(a_no_maint_action_clash, best_done |-> maint_action_req == '0)
-  `WG_ASSERT(a_forced_hit_safe, res_valid_o && res_o.safe |-> res_o.hit)
+  `WG_ASSERT(NoMaintDuringScan_A, scan_q |-> maint_lane_req == '0)
+  `WG_ASSERT(NoMaintActionClash_A, best_done |-> maint_action_req == '0)
+  `WG_ASSERT(ForcedHitSafe_A, res_valid_o && res_o.safe |-> res_o.hit)
 
 endmodule

@@ -90,11 +90,11 @@ module wg_can_keygen
 
   // ASSERTIONS
 
-  `WG_ASSERT(a_closed_no_record, !(|(rec_valid_i & rec_ready_o) && !open_i))
+  `WG_ASSERT(ClosedNoRecord_A, !(|(rec_valid_i & rec_ready_o) && !open_i))
   for (genvar i = 0; i < NumCan; i++) begin : gen_check
-    `WG_ASSERT(a_req_after_done, hdr_done_o[i] && alloc_ok_i[i] |-> ##CanKeyLat req_valid_o[i])
-    `WG_ASSERT(a_req_from_done, req_valid_o[i] |-> $past(hdr_done_o[i] && alloc_ok_i[i], CanKeyLat))
+    `WG_ASSERT(ReqAfterDone_A, hdr_done_o[i] && alloc_ok_i[i] |-> ##CanKeyLat req_valid_o[i])
+    `WG_ASSERT(ReqFromDone_A, req_valid_o[i] |-> $past(hdr_done_o[i] && alloc_ok_i[i], CanKeyLat))
   end
-  `WG_ASSERT(a_ready_open, rec_ready_o == {NumCan{open_i}})
+  `WG_ASSERT(ReadyOpen_A, rec_ready_o == {NumCan{open_i}})
 
 endmodule

@@ -178,7 +178,7 @@ module wg_crc_walk #(
     end
   end
 
-  `WG_ASSERT(a_length_known, valid_i |-> 32'(length_i) < NumLengths)
-  `WG_ASSERT(a_no_item_with_clear, clear_i |-> !valid_i)
+  `WG_ASSERT(LengthKnown_A, valid_i |-> 32'(length_i) < NumLengths)
+  `WG_ASSERT(NoItemWithClear_A, clear_i |-> !valid_i)
 
 endmodule

@@ -86,8 +86,8 @@ module wg_ecc_ram #(
 
   // ASSERTIONS
 
-  `WG_ASSERT(a_addr_in_range, req_i |-> (32'(addr_i) < Depth))
-  `WG_ASSERT(a_flags_exclusive, !(single_o && double_o))
-  `WG_ASSERT(a_flags_with_read, (single_o || double_o) |-> valid_q)
+  `WG_ASSERT(AddrInRange_A, req_i |-> (32'(addr_i) < Depth))
+  `WG_ASSERT(FlagsExclusive_A, !(single_o && double_o))
+  `WG_ASSERT(FlagsWithRead_A, (single_o || double_o) |-> valid_q)
 
 endmodule

@@ -208,11 +208,11 @@ module wg_epoch_ctrl
 
   // ASSERTIONS
 
-  `WG_ASSERT(flip_only_before_boundary, (epoch_d != epoch_q) |-> phase_i == PhaseBeforeBoundary)
-  `WG_ASSERT(flip_only_when_armed, (epoch_d != epoch_q) |-> state_q == EPOCH_ARMED && time_reached)
-  `WG_ASSERT(flip_never_early, (epoch_d != epoch_q) |-> time_next_i >= act_time_i)
-  `WG_ASSERT(walk_done_only_walking, walk_done_i |-> state_q inside {EPOCH_WALK, EPOCH_IDLE})
-  `WG_ASSERT(sync_done_only_syncing, sync_done_i |-> state_q == EPOCH_SYNC)
-  `WG_ASSERT(commands_one_hot, $onehot0({arm_i, disarm_i, sync_i}))
+  `WG_ASSERT(FlipOnlyBeforeBoundary_A, (epoch_d != epoch_q) |-> phase_i == PhaseBeforeBoundary)
+  `WG_ASSERT(FlipOnlyWhenArmed_A, (epoch_d != epoch_q) |-> state_q == EPOCH_ARMED && time_reached)
+  `WG_ASSERT(FlipNeverEarly_A, (epoch_d != epoch_q) |-> time_next_i >= act_time_i)
+  `WG_ASSERT(WalkDoneOnlyWalking_A, walk_done_i |-> state_q inside {EPOCH_WALK, EPOCH_IDLE})
+  `WG_ASSERT(SyncDoneOnlySyncing_A, sync_done_i |-> state_q == EPOCH_SYNC)
+  `WG_ASSERT(CommandsOneHot_A, $onehot0({arm_i, disarm_i, sync_i}))
 
 endmodule

@@ -285,11 +285,11 @@ module wg_eth_parser
 
   // ASSERTIONS
 
-  `WG_ASSERT(a_closed_no_beat, !(s_tvalid_i && s_tready_o && !open_i))
-  `WG_ASSERT(a_keep_full, accept && !s_tlast_i |-> s_tkeep_i == '1)
-  `WG_ASSERT(a_keep_contiguous,
+  `WG_ASSERT(ClosedNoBeat_A, !(s_tvalid_i && s_tready_o && !open_i))
+  `WG_ASSERT(KeepFull_A, accept && !s_tlast_i |-> s_tkeep_i == '1)
+  `WG_ASSERT(KeepContiguous_A,
              accept && s_tlast_i |-> s_tkeep_i[0] && ((s_tkeep_i & (s_tkeep_i + 8'd1)) == '0))
-  `WG_ASSERT(a_req_after_done, hdr_done_o && alloc_ok_i |-> ##ParserLat req_valid_o)
-  `WG_ASSERT(a_req_from_done, req_valid_o |-> $past(hdr_done_o && alloc_ok_i, ParserLat))
+  `WG_ASSERT(ReqAfterDone_A, hdr_done_o && alloc_ok_i |-> ##ParserLat req_valid_o)
+  `WG_ASSERT(ReqFromDone_A, req_valid_o |-> $past(hdr_done_o && alloc_ok_i, ParserLat))
 
 endmodule

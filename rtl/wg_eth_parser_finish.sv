@@ -506,10 +506,10 @@ module wg_eth_parser_finish
 
   // ASSERTIONS
 
-  `WG_ASSERT(a_valid_after, valid_i |-> ##Stages req_valid_o)
-  `WG_ASSERT(a_valid_from, req_valid_o |-> $past(valid_i, Stages))
-  `WG_ASSERT(a_req_port, req_valid_o |-> req_o.port == PortW'(Port))
-  `WG_ASSERT(a_hint_saturates,
+  `WG_ASSERT(ValidAfter_A, valid_i |-> ##Stages req_valid_o)
+  `WG_ASSERT(ValidFrom_A, req_valid_o |-> $past(valid_i, Stages))
+  `WG_ASSERT(ReqPort_A, req_valid_o |-> req_o.port == PortW'(Port))
+  `WG_ASSERT(HintSaturates_A,
              (valid_q[2] && !s4_d.length_exact && s3_q.ip_hint[16]) |-> s4_d.length_hint == '1)
 
 endmodule

@@ -67,10 +67,10 @@ module wg_fifo #(
 
   // ASSERTIONS
 
-  `WG_ASSERT(a_level_in_range, level_q <= LevelW'(Depth))
-  `WG_ASSERT(a_no_push_when_full, push |-> (level_q != LevelW'(Depth)))
-  `WG_ASSERT(a_no_pop_when_empty, pop |-> (level_q != '0))
-  `WG_ASSERT(a_push_held, (push_valid_i && !push_ready_o) |=> push_valid_i && $stable(push_data_i))
-  `WG_ASSERT(a_pop_stable, (pop_valid_o && !pop_ready_i) |=> pop_valid_o && $stable(pop_data_o))
+  `WG_ASSERT(LevelInRange_A, level_q <= LevelW'(Depth))
+  `WG_ASSERT(NoPushWhenFull_A, push |-> (level_q != LevelW'(Depth)))
+  `WG_ASSERT(NoPopWhenEmpty_A, pop |-> (level_q != '0))
+  `WG_ASSERT(PushHeld_A, (push_valid_i && !push_ready_o) |=> push_valid_i && $stable(push_data_i))
+  `WG_ASSERT(PopStable_A, (pop_valid_o && !pop_ready_i) |=> pop_valid_o && $stable(pop_data_o))
 
 endmodule

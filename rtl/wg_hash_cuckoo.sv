@@ -443,19 +443,19 @@ module wg_hash_cuckoo #(
 
   // ASSERTIONS
 
-  `WG_ASSERT(start_when_idle_a, start_i |-> state_q == CKO_IDLE)
-  `WG_ASSERT(done_pulse_a, done_o |=> !done_o)
-  `WG_ASSERT(ram_only_on_grant_a, |ram_req_o |-> grant_i)
-  `WG_ASSERT(kicks_bounded_a, kicks_q <= KickW'(MaxKicks))
-  `WG_ASSERT(victim_off_path_a,
+  `WG_ASSERT(StartWhenIdle_A, start_i |-> state_q == CKO_IDLE)
+  `WG_ASSERT(DonePulse_A, done_o |=> !done_o)
+  `WG_ASSERT(RamOnlyOnGrant_A, |ram_req_o |-> grant_i)
+  `WG_ASSERT(KicksBounded_A, kicks_q <= KickW'(MaxKicks))
+  `WG_ASSERT(VictimOffPath_A,
              (state_q == CKO_STEP) && pick_victim_q |-> !on_path_q[victim_slot_q])
-  `WG_ASSERT(moves_cross_ways_a, (state_q == CKO_MOVE_READ) |-> source_q.way != target_q.way)
+  `WG_ASSERT(MovesCrossWays_A, (state_q == CKO_MOVE_READ) |-> source_q.way != target_q.way)
   // The slot a move fills was free when read, or freed by the move before
-  `WG_ASSERT(move_into_free_slot_a, (state_q == CKO_MOVE_CHECK) |-> target_free_q || target_ue_q)
-  `WG_ASSERT(move_to_alternate_a,
+  `WG_ASSERT(MoveIntoFreeSlot_A, (state_q == CKO_MOVE_CHECK) |-> target_free_q || target_ue_q)
+  `WG_ASSERT(MoveToAlternate_A,
              (state_q == CKO_MOVE_WRITE) |-> victim_index[target_q.way] == target_q.bucket)
-  `WG_ASSERT(move_one_place_a, write_grant || clear_grant |-> $countones(ram_entry_we_o) == 1)
-  `WG_ASSERT(clear_after_write_a, clear_grant |-> $past(state_q)
+  `WG_ASSERT(MoveOnePlace_A, write_grant || clear_grant |-> $countones(ram_entry_we_o) == 1)
+  `WG_ASSERT(ClearAfterWrite_A, clear_grant |-> $past(state_q)
                                   inside {CKO_MOVE_WRITE, CKO_MOVE_CLEAR})
 
 endmodule

@@ -224,12 +224,12 @@ module wg_hash_lookup #(
     end
   end
 
-  `WG_ASSERT(two_copies_at_most_a, valid4_q |-> $countones({ram_match4, stash_hit4}) <= 2)
-  `WG_ASSERT(copies_agree_a, valid4_q |-> &ram_agree4)
-  `WG_ASSERT(stash_only_alone_a, valid4_q && stash_hit4 |-> !(|ram_match4))
-  `WG_ASSERT(one_stash_match_a, valid4_q |-> $onehot0(stash_match4))
-  `WG_ASSERT(stash_flags_with_lookup_a, stash_single_o || stash_double_o |-> valid4_q)
-  `WG_ASSERT(exact_latency_a, lkp_valid_i |-> ##(HashLat) res_valid_o)
-  `WG_ASSERT(result_has_lookup_a, res_valid_o |-> $past(lkp_valid_i, HashLat))
+  `WG_ASSERT(TwoCopiesAtMost_A, valid4_q |-> $countones({ram_match4, stash_hit4}) <= 2)
+  `WG_ASSERT(CopiesAgree_A, valid4_q |-> &ram_agree4)
+  `WG_ASSERT(StashOnlyAlone_A, valid4_q && stash_hit4 |-> !(|ram_match4))
+  `WG_ASSERT(OneStashMatch_A, valid4_q |-> $onehot0(stash_match4))
+  `WG_ASSERT(StashFlagsWithLookup_A, stash_single_o || stash_double_o |-> valid4_q)
+  `WG_ASSERT(ExactLatency_A, lkp_valid_i |-> ##(HashLat) res_valid_o)
+  `WG_ASSERT(ResultHasLookup_A, res_valid_o |-> $past(lkp_valid_i, HashLat))
 
 endmodule

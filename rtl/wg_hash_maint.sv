@@ -725,12 +725,12 @@ module wg_hash_maint #(
     end
   end
 
-  `WG_ASSERT(ready_after_init_a, cmd_ready_o |-> init_done_o)
-  `WG_ASSERT(one_command_a, accept |-> !cmd_open_q)
-  `WG_ASSERT(response_has_command_a, rsp_valid_o |-> cmd_open_q)
-  `WG_ASSERT(response_pulse_a, rsp_valid_o |=> !rsp_valid_o)
-  `WG_ASSERT(ram_only_on_grant_a, |ram_req_o |-> grant_i)
-  `WG_ASSERT(ue_report_drained_a, state_q inside {MNT_IDLE, MNT_DECIDE} |-> !ue_busy)
+  `WG_ASSERT(ReadyAfterInit_A, cmd_ready_o |-> init_done_o)
+  `WG_ASSERT(OneCommand_A, accept |-> !cmd_open_q)
+  `WG_ASSERT(ResponseHasCommand_A, rsp_valid_o |-> cmd_open_q)
+  `WG_ASSERT(ResponsePulse_A, rsp_valid_o |=> !rsp_valid_o)
+  `WG_ASSERT(RamOnlyOnGrant_A, |ram_req_o |-> grant_i)
+  `WG_ASSERT(UeReportDrained_A, state_q inside {MNT_IDLE, MNT_DECIDE} |-> !ue_busy)
   // Host writes and sync leave the active bit of every entry as it was, or
   // leave the entry poisoned for the active view
   logic [NumCand-1:0] active_kept;
@@ -745,13 +745,13 @@ module wg_hash_maint #(
     end
   end
 
-  `WG_ASSERT(active_mark_kept_a, write_grant && (job_q != JOB_SCRUB) |-> &active_mark_kept)
+  `WG_ASSERT(ActiveMarkKept_A, write_grant && (job_q != JOB_SCRUB) |-> &active_mark_kept)
 
-  `WG_ASSERT(active_bits_kept_a, write_grant && (job_q != JOB_SCRUB) |-> &active_kept)
-  `WG_ASSERT(cuckoo_once_a, cuckoo_start |-> job_q == JOB_HASHED && op_q == TBL_INSERT)
-  `WG_ASSERT(cuckoo_port_a, |cuckoo_req |-> state_q == MNT_CUCKOO)
-  `WG_ASSERT(walk_reads_only_a, job_q == JOB_WALK |-> !ram_we_o)
-  `WG_ASSERT(scrub_enabled_a,
+  `WG_ASSERT(ActiveBitsKept_A, write_grant && (job_q != JOB_SCRUB) |-> &active_kept)
+  `WG_ASSERT(CuckooOnce_A, cuckoo_start |-> job_q == JOB_HASHED && op_q == TBL_INSERT)
+  `WG_ASSERT(CuckooPort_A, |cuckoo_req |-> state_q == MNT_CUCKOO)
+  `WG_ASSERT(WalkReadsOnly_A, job_q == JOB_WALK |-> !ram_we_o)
+  `WG_ASSERT(ScrubEnabled_A,
              state_q == MNT_IDLE && !scrub_en_i |=> !(state_q == MNT_READ && job_q == JOB_SCRUB))
 
 endmodule

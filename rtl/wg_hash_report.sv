@@ -81,6 +81,6 @@ module wg_hash_report #(
 
   // ASSERTIONS
 
-  `WG_ASSERT(load_when_drained_a, load_i |-> !busy_o)
+  `WG_ASSERT(LoadWhenDrained_A, load_i |-> !busy_o)
 
 endmodule

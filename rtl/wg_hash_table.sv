@@ -198,7 +198,7 @@ module wg_hash_table #(
 
   // ASSERTIONS
 
-  `WG_ASSERT(maint_yields_to_lookup_a, lkp_ram_req |-> !(|mnt_ram_req))
-  `WG_ASSERT(no_lookup_before_init_a, lkp_valid_i |-> init_done_o)
+  `WG_ASSERT(MaintYieldsToLookup_A, lkp_ram_req |-> !(|mnt_ram_req))
+  `WG_ASSERT(NoLookupBeforeInit_A, lkp_valid_i |-> init_done_o)
 
 endmodule

@@ -289,11 +289,11 @@ module wg_host_cmd
 
   // ASSERTIONS
 
-  `WG_ASSERT(go_only_when_free, go_i |-> !go_wait_o)
-  `WG_ASSERT(one_table_at_a_time, $onehot0(cmd_valid_o) || state_q == CMD_SYNC)
-  `WG_ASSERT(valid_held_until_ready,
+  `WG_ASSERT(GoOnlyWhenFree_A, go_i |-> !go_wait_o)
+  `WG_ASSERT(OneTableAtATime_A, $onehot0(cmd_valid_o) || state_q == CMD_SYNC)
+  `WG_ASSERT(ValidHeldUntilReady_A,
              (state_q == CMD_ISSUE) && !(|(cmd_valid_o & cmd_ready_i)) |=> state_q == CMD_ISSUE)
-  `WG_ASSERT(no_stray_response, (rsp_valid_i != '0) |-> state_q inside {CMD_WAIT, CMD_SYNC})
-  `WG_ASSERT(sync_only_when_idle, sync_start_i |-> state_q == CMD_IDLE)
+  `WG_ASSERT(NoStrayResponse_A, (rsp_valid_i != '0) |-> state_q inside {CMD_WAIT, CMD_SYNC})
+  `WG_ASSERT(SyncOnlyWhenIdle_A, sync_start_i |-> state_q == CMD_IDLE)
 
 endmodule

@@ -200,7 +200,7 @@ module wg_host_control
 
   // ASSERTIONS
 
-  `WG_ASSERT(shadow_write_plain, shadow_wr_i |-> plain_wr_i)
-  `WG_ASSERT(can_idx_in_round, 32'(can_idx_q) < NumCan)
+  `WG_ASSERT(ShadowWritePlain_A, shadow_wr_i |-> plain_wr_i)
+  `WG_ASSERT(CanIdxInRound_A, 32'(can_idx_q) < NumCan)
 
 endmodule

@@ -98,7 +98,7 @@ module wg_host_counters
       end
     end
 
-    `WG_ASSERT(saturates, count_q[k] == '1 && !clear[k] |=> count_q[k] == '1)
+    `WG_ASSERT(Saturates_A, count_q[k] == '1 && !clear[k] |=> count_q[k] == '1)
   end
 
   always_comb begin
@@ -110,7 +110,7 @@ module wg_host_counters
     end
   end
 
-  `WG_ASSERT(one_counter_read, $onehot0(rd_hit))
-  `WG_ASSERT(one_counter_cleared, $onehot0(clear))
+  `WG_ASSERT(OneCounterRead_A, $onehot0(rd_hit))
+  `WG_ASSERT(OneCounterCleared_A, $onehot0(clear))
 
 endmodule

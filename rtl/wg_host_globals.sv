@@ -145,7 +145,7 @@ module wg_host_globals
 
   // ASSERTIONS
 
-  `WG_ASSERT(active_bank_stable, $stable(epoch_i) |-> $stable(active))
-  `WG_ASSERT(no_write_with_copy, copy_i |-> !wr_valid_i)
+  `WG_ASSERT(ActiveBankStable_A, $stable(epoch_i) |-> $stable(active))
+  `WG_ASSERT(NoWriteWithCopy_A, copy_i |-> !wr_valid_i)
 
 endmodule

@@ -192,11 +192,11 @@ module wg_host_read
     end
   end
 
-  `WG_ASSERT(read_response_owed, s_axil_rvalid_o |-> read_owed_q)
+  `WG_ASSERT(ReadResponseOwed_A, s_axil_rvalid_o |-> read_owed_q)
 `endif
 
-  `WG_ASSERT(closed_until_open, !open_i |-> !s_axil_arready_o)
-  `WG_ASSERT(rvalid_held, s_axil_rvalid_o && !s_axil_rready_i |=> s_axil_rvalid_o && $stable
+  `WG_ASSERT(ClosedUntilOpen_A, !open_i |-> !s_axil_arready_o)
+  `WG_ASSERT(RvalidHeld_A, s_axil_rvalid_o && !s_axil_rready_i |=> s_axil_rvalid_o && $stable
                           (s_axil_rdata_o))
 
 endmodule

@@ -131,8 +131,8 @@ module wg_host_test
 
   // ASSERTIONS
 
-  `WG_ASSERT(go_only_when_free, go_i |-> !busy_q)
-  `WG_ASSERT(take_only_when_offered, test_take_i |-> waiting_take_q)
-  `WG_ASSERT(result_only_when_running, result_valid_i |-> busy_q && !waiting_take_q)
+  `WG_ASSERT(GoOnlyWhenFree_A, go_i |-> !busy_q)
+  `WG_ASSERT(TakeOnlyWhenOffered_A, test_take_i |-> waiting_take_q)
+  `WG_ASSERT(ResultOnlyWhenRunning_A, result_valid_i |-> busy_q && !waiting_take_q)
 
 endmodule

@@ -104,7 +104,7 @@ module wg_host_walk
 
   // ASSERTIONS
 
-  `WG_ASSERT(a_start_walking, walk_start_i |-> walking_i)
-  `WG_ASSERT(a_one_result, result_q |=> !result_q)
+  `WG_ASSERT(StartWalking_A, walk_start_i |-> walking_i)
+  `WG_ASSERT(OneResult_A, result_q |=> !result_q)
 
 endmodule

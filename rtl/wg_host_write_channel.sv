@@ -135,10 +135,10 @@ module wg_host_write_channel
 
   // ASSERTIONS
 
-  `WG_ASSERT(closed_until_open, !open_i |-> !s_axil_awready_o && !s_axil_wready_o)
-  `WG_ASSERT(bvalid_held, s_axil_bvalid_o && !s_axil_bready_i |=> s_axil_bvalid_o && $stable
+  `WG_ASSERT(ClosedUntilOpen_A, !open_i |-> !s_axil_awready_o && !s_axil_wready_o)
+  `WG_ASSERT(BvalidHeld_A, s_axil_bvalid_o && !s_axil_bready_i |=> s_axil_bvalid_o && $stable
                           (s_axil_bresp_o))
-  `WG_ASSERT(go_only_on_request, cmd_go_i |-> wr_request && !wr_wait_i && !wr_error_i)
-  `WG_ASSERT(held_write_waits, wr_state_q == WR_HOLD |-> aw_held_q && w_held_q)
+  `WG_ASSERT(GoOnlyOnRequest_A, cmd_go_i |-> wr_request && !wr_wait_i && !wr_error_i)
+  `WG_ASSERT(HeldWriteWaits_A, wr_state_q == WR_HOLD |-> aw_held_q && w_held_q)
 
 endmodule

@@ -136,30 +136,30 @@ module wg_host_write_decode
   assign log_addr = wr_addr_i inside {AddrLogBaseLow, AddrLogBaseHigh, AddrLogSize, AddrLogTail,
       AddrLogCtrl, AddrLogOvf};
 
-  `WG_ASSERT(plain_covers_apply, wr_apply |-> wr_plain)
+  `WG_ASSERT(PlainCoversApply_A, wr_apply |-> wr_plain)
   `WG_ASSERT(
-      plain_exact,
+      PlainExact_A,
       wr_plain && !wr_info.shadow && !log_addr && wr_info.access inside {ACC_RW, ACC_WC} |-> wr_apply)
-  `WG_ASSERT(shadow_exact, wr_info.shadow |-> shadow_wr_o == wr_apply)
+  `WG_ASSERT(ShadowExact_A, wr_info.shadow |-> shadow_wr_o == wr_apply)
   `WG_ASSERT(
-      globals_exact,
+      GlobalsExact_A,
       globals_wr_o == (wr_apply && wr_info.shadow && wr_addr_i >= AddrGlobals && wr_addr_i < AddrGlobalsEnd))
-  `WG_ASSERT(counter_exact, wr_info.access == ACC_WC |-> counter_wr_o == wr_apply)
-  `WG_ASSERT(log_exact, log_addr |-> log_wr_o == wr_apply)
-  `WG_ASSERT(cmd_go_exact, cmd_go_o == (wr_apply && wr_addr_i == AddrCmdGo))
-  `WG_ASSERT(test_go_exact, test_go_o == (wr_apply && wr_addr_i == AddrTestGo))
-  `WG_ASSERT(arm_exact,
+  `WG_ASSERT(CounterExact_A, wr_info.access == ACC_WC |-> counter_wr_o == wr_apply)
+  `WG_ASSERT(LogExact_A, log_addr |-> log_wr_o == wr_apply)
+  `WG_ASSERT(CmdGoExact_A, cmd_go_o == (wr_apply && wr_addr_i == AddrCmdGo))
+  `WG_ASSERT(TestGoExact_A, test_go_o == (wr_apply && wr_addr_i == AddrTestGo))
+  `WG_ASSERT(ArmExact_A,
              arm_o == (wr_apply && wr_addr_i == AddrEpochCmd && wr_data_i[1:0] == EPOCH_CMD_ARM))
   `WG_ASSERT(
-      disarm_exact,
+      DisarmExact_A,
       disarm_o == (wr_apply && wr_addr_i == AddrEpochCmd && wr_data_i[1:0] == EPOCH_CMD_DISARM))
-  `WG_ASSERT(sync_exact,
+  `WG_ASSERT(SyncExact_A,
              sync_o == (wr_apply && wr_addr_i == AddrEpochCmd && wr_data_i[1:0] == EPOCH_CMD_SYNC))
-  `WG_ASSERT(adjust_exact, adjust_valid_o == (wr_apply && wr_addr_i == AddrAdjust))
-  `WG_ASSERT(step_exact, step_valid_o == (wr_apply && wr_addr_i == AddrStepHigh))
-  `WG_ASSERT(irq_clear_exact, irq_clear_o == (wr_apply && wr_addr_i == AddrIrqStatus))
-  `WG_ASSERT(no_shadow_write_locked, wr_apply && wr_info.shadow |-> !lock_i && !hold_i)
-  `WG_ASSERT(arm_only_idle, arm_o |-> epoch_state_i == EPOCH_IDLE)
-  `WG_ASSERT(one_epoch_command, $onehot0({arm_o, disarm_o, sync_o}))
+  `WG_ASSERT(AdjustExact_A, adjust_valid_o == (wr_apply && wr_addr_i == AddrAdjust))
+  `WG_ASSERT(StepExact_A, step_valid_o == (wr_apply && wr_addr_i == AddrStepHigh))
+  `WG_ASSERT(IrqClearExact_A, irq_clear_o == (wr_apply && wr_addr_i == AddrIrqStatus))
+  `WG_ASSERT(NoShadowWriteLocked_A, wr_apply && wr_info.shadow |-> !lock_i && !hold_i)
+  `WG_ASSERT(ArmOnlyIdle_A, arm_o |-> epoch_state_i == EPOCH_IDLE)
+  `WG_ASSERT(OneEpochCommand_A, $onehot0({arm_o, disarm_o, sync_o}))
 
 endmodule

@@ -41,7 +41,7 @@ module wg_irq
 
   // ASSERTIONS
 
-  `WG_ASSERT(a_irq_has_status, (irq_o & ~status_o) == '0)
-  `WG_ASSERT(a_set_sticks, (set_i != '0) |=> ((status_o & $past(set_i)) == $past(set_i)))
+  `WG_ASSERT(IrqHasStatus_A, (irq_o & ~status_o) == '0)
+  `WG_ASSERT(SetSticks_A, (set_i != '0) |=> ((status_o & $past(set_i)) == $past(set_i)))
 
 endmodule

@@ -360,20 +360,20 @@ module wg_lookup_ctl
 
   // ASSERTIONS
 
-  `WG_ASSERT(dispatch_at_boundary, disp_valid_i |-> phase_i == '0)
-  `WG_ASSERT(src_result_on_time, (phase_i == PhaseSrcRes && ctx_q[0].valid && !is_can(dst_req.kind
+  `WG_ASSERT(DispatchAtBoundary_A, disp_valid_i |-> phase_i == '0)
+  `WG_ASSERT(SrcResultOnTime_A, (phase_i == PhaseSrcRes && ctx_q[0].valid && !is_can(dst_req.kind
                                  )) |-> macl_res_valid_i)
   `WG_ASSERT(
-      dst_route_on_time,
+      DstRouteOnTime_A,
       (phase_i == PhaseDstRes && ctx_q[0].valid && ctx_q[0].route_sel == ROUTE_FDB) |-> fdb_res_valid_i)
-  `WG_ASSERT(ipv4_result_on_time,
+  `WG_ASSERT(Ipv4ResultOnTime_A,
              (phase_i == PhaseDstRes && ctx_q[0].valid && dst_is_v4) |-> v4l_res_valid_i)
-  `WG_ASSERT(ipv6_result_on_time,
+  `WG_ASSERT(Ipv6ResultOnTime_A,
              (phase_i == PhaseDstRes && ctx_q[0].valid && dst_is_v6) |-> v6l_res_valid_i)
   `WG_ASSERT(
-      can_route_on_time,
+      CanRouteOnTime_A,
       (phase_i == PhaseDstRes && ctx_q[0].valid && ctx_q[0].route_sel == ROUTE_CAN) |-> canrt_res_valid_i)
-  `WG_ASSERT(acl_result_on_time,
+  `WG_ASSERT(AclResultOnTime_A,
              (phase_i == PhaseAclRes && ctx_q[SlotsBeforeAcl].valid) |-> acl_res_valid_i)
 
 endmodule

@@ -380,21 +380,21 @@ module wg_policer
 
   // ASSERTIONS
 
-  `WG_ASSERT(a_check_after_init, chk_valid_i |-> init_done_o)
-  `WG_ASSERT(a_check_per_slot, chk_valid_i |-> !chk_pend_q && chk_line_q == '0)
-  `WG_ASSERT(a_check_result_latency, chk_valid_i |-> ##(OfsPolResult-OfsPolCheck) res_valid_o)
+  `WG_ASSERT(CheckAfterInit_A, chk_valid_i |-> init_done_o)
+  `WG_ASSERT(CheckPerSlot_A, chk_valid_i |-> !chk_pend_q && chk_line_q == '0)
+  `WG_ASSERT(CheckResultLatency_A, chk_valid_i |-> ##(OfsPolResult-OfsPolCheck) res_valid_o)
   // The check spans the whole latency on purpose.
   // verilator lint_off TICKCOUNT
-  `WG_ASSERT(a_result_only_for_check, res_valid_o |-> $past(chk_valid_i, OfsPolResult - OfsPolCheck
+  `WG_ASSERT(ResultOnlyForCheck_A, res_valid_o |-> $past(chk_valid_i, OfsPolResult - OfsPolCheck
                                                                ))
-  `WG_ASSERT(a_check_waits_commit, grant_check |-> chk_line_q[2] || chk_line_q[3])
-  `WG_ASSERT(a_check_issued, chk_line_q[4] |-> !chk_pend_q)
-  `WG_ASSERT(a_check_done, chk_done |-> chk_line_q[CheckLine-1] || chk_line_q[CheckLine-2])
-  `WG_ASSERT(a_charge_held, chg_valid_i && !chg_ready_o |=> chg_valid_i && $stable(chg_i))
-  `WG_ASSERT(a_one_issue, $onehot0({grant_check, grant_host, grant_sweep, chg_take}))
-  `WG_ASSERT(a_state_port, !(issue && (pipe_we || init_we)))
-  `WG_ASSERT(a_init_quiet, init_we |-> !issue && !pipe_we)
-  `WG_ASSERT(a_events_apart, !(pipe_evt_valid && maint_evt_valid))
-  `WG_ASSERT(a_counts_apart, !((pipe_corr || pipe_uncorr) && (maint_corr || maint_uncorr)))
+  `WG_ASSERT(CheckWaitsCommit_A, grant_check |-> chk_line_q[2] || chk_line_q[3])
+  `WG_ASSERT(CheckIssued_A, chk_line_q[4] |-> !chk_pend_q)
+  `WG_ASSERT(CheckDone_A, chk_done |-> chk_line_q[CheckLine-1] || chk_line_q[CheckLine-2])
+  `WG_ASSERT(ChargeHeld_A, chg_valid_i && !chg_ready_o |=> chg_valid_i && $stable(chg_i))
+  `WG_ASSERT(OneIssue_A, $onehot0({grant_check, grant_host, grant_sweep, chg_take}))
+  `WG_ASSERT(StatePort_A, !(issue && (pipe_we || init_we)))
+  `WG_ASSERT(InitQuiet_A, init_we |-> !issue && !pipe_we)
+  `WG_ASSERT(EventsApart_A, !(pipe_evt_valid && maint_evt_valid))
+  `WG_ASSERT(CountsApart_A, !((pipe_corr || pipe_uncorr) && (maint_corr || maint_uncorr)))
 
 endmodule

@@ -518,17 +518,17 @@ module wg_policer_maint
 
   // ASSERTIONS
 
-  `WG_ASSERT(a_cmd_held, cmd_pending_q |-> !cmd_ready_o)
-  `WG_ASSERT(a_rsp_once, rsp_fire |-> cmd_pending_q)
-  `WG_ASSERT(a_rsp_clears, rsp_fire |=> !cmd_pending_q)
-  `WG_ASSERT(a_host_writes_shadow,
+  `WG_ASSERT(CmdHeld_A, cmd_pending_q |-> !cmd_ready_o)
+  `WG_ASSERT(RspOnce_A, rsp_fire |-> cmd_pending_q)
+  `WG_ASSERT(RspClears_A, rsp_fire |=> !cmd_pending_q)
+  `WG_ASSERT(HostWritesShadow_A,
              issue_write && op_q inside {OP_WRITE, OP_SYNC} |-> write_bank != epoch_i)
-  `WG_ASSERT(a_walk_reads_shadow, issue_read && op_q == OP_WALK |-> bank_q != epoch_i)
-  `WG_ASSERT(a_ops_after_init, state_q == SEQ_INIT |-> !cmd_pending_q)
-  `WG_ASSERT(a_access_granted, (issue_read || issue_write) |-> cfg_grant_i && cfg_req_o)
-  `WG_ASSERT(a_flags_exclusive, !(ecc_corr_o && ecc_uncorr_o))
+  `WG_ASSERT(WalkReadsShadow_A, issue_read && op_q == OP_WALK |-> bank_q != epoch_i)
+  `WG_ASSERT(OpsAfterInit_A, state_q == SEQ_INIT |-> !cmd_pending_q)
+  `WG_ASSERT(AccessGranted_A, (issue_read || issue_write) |-> cfg_grant_i && cfg_req_o)
+  `WG_ASSERT(FlagsExclusive_A, !(ecc_corr_o && ecc_uncorr_o))
   `WG_ASSERT(
-      a_scrub_enabled,
+      ScrubEnabled_A,
       state_q == SEQ_IDLE && !scrub_en_i && !cmd_pending_q && !walk_run_q |=> state_q == SEQ_IDLE)
 
 endmodule

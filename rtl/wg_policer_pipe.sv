@@ -406,12 +406,12 @@ module wg_policer_pipe
 
   // ASSERTIONS
 
-  `WG_ASSERT(a_issue_free, issue_i |-> !block_o)
-  `WG_ASSERT(a_no_adjacent_ops, valid_q[1] |-> !valid_q[2])
-  `WG_ASSERT(a_write_not_read, st_we_o |-> !issue_i)
-  `WG_ASSERT(a_index_in_range, issue_i && op_i.in_range |-> 32'(op_i.policer) < NumPolicers)
-  `WG_ASSERT(a_apply_hit_done,
+  `WG_ASSERT(IssueFree_A, issue_i |-> !block_o)
+  `WG_ASSERT(NoAdjacentOps_A, valid_q[1] |-> !valid_q[2])
+  `WG_ASSERT(WriteNotRead_A, st_we_o |-> !issue_i)
+  `WG_ASSERT(IndexInRange_A, issue_i && op_i.in_range |-> 32'(op_i.policer) < NumPolicers)
+  `WG_ASSERT(ApplyHitDone_A,
              apply_hit_q |-> valid_q[Last] && op_q[Last].policer == op_q[Apply].policer)
-  `WG_ASSERT(a_flags_exclusive, !(ecc_corr_o && ecc_uncorr_o))
+  `WG_ASSERT(FlagsExclusive_A, !(ecc_corr_o && ecc_uncorr_o))
 
 endmodule

@@ -255,12 +255,12 @@ module wg_resolve
 
   // ASSERTIONS
 
-  `WG_ASSERT(trie_result_with_context,
+  `WG_ASSERT(TrieResultWithContext_A,
              (ctx_valid_i && ctx_i.route_sel == ROUTE_TRIE) |-> trie_res_valid_i)
-  `WG_ASSERT(one_lookup_in_flight, $onehot0({stage_valid_q, ctx_valid_i}))
-  `WG_ASSERT(check_apart_from_context, pol_chk_valid_i |-> !ctx_valid_i)
-  `WG_ASSERT(outcome_of_a_check, pol_res_valid_i |-> stage_valid_q[ResultStage] && hold_q.checked)
-  `WG_ASSERT(no_check_for_tests,
+  `WG_ASSERT(OneLookupInFlight_A, $onehot0({stage_valid_q, ctx_valid_i}))
+  `WG_ASSERT(CheckApartFromContext_A, pol_chk_valid_i |-> !ctx_valid_i)
+  `WG_ASSERT(OutcomeOfACheck_A, pol_res_valid_i |-> stage_valid_q[ResultStage] && hold_q.checked)
+  `WG_ASSERT(NoCheckForTests_A,
              pol_chk_valid_i |-> ##(TrieLat-OfsPolCheck) ctx_valid_i && !ctx_i.test)
 
 endmodule

@@ -27,7 +27,7 @@ module wg_rst_sync (
 
   // ASSERTIONS
 
-  `WG_ASSERT(a_stays_released, rst_no |=> rst_no)
-  `WG_ASSERT(a_release_after_stages, !rst_no |-> ##Stages rst_no)
+  `WG_ASSERT(StaysReleased_A, rst_no |=> rst_no)
+  `WG_ASSERT(ReleaseAfterStages_A, !rst_no |-> ##Stages rst_no)
 
 endmodule

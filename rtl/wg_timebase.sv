@@ -144,7 +144,7 @@ module wg_timebase
 
   // ASSERTIONS
 
-  `WG_ASSERT(a_next_exact, 1'b1 |=> (time_o == $past(time_next_o)))
-  `WG_ASSERT(a_request_one_kind, !(request_frac_q.step && request_frac_q.adjust))
+  `WG_ASSERT(NextExact_A, 1'b1 |=> (time_o == $past(time_next_o)))
+  `WG_ASSERT(RequestOneKind_A, !(request_frac_q.step && request_frac_q.adjust))
 
 endmodule

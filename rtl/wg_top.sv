@@ -954,22 +954,22 @@ module wg_top
   end
 `endif
 
-  `WG_ASSERT(mac_label_on_time, macl_valid |-> ##(HashLat) macl_res_valid)
-  `WG_ASSERT(ipv4_label_on_time, v4l_valid |-> ##(HashLat) v4l_res_valid)
-  `WG_ASSERT(ipv6_label_on_time, v6l_valid |-> ##(HashLat) v6l_res_valid)
-  `WG_ASSERT(fdb_on_time, fdb_valid |-> ##(HashLat) fdb_res_valid)
-  `WG_ASSERT(can_route_on_time, canrt_valid |-> ##(HashLat) canrt_res_valid)
-  `WG_ASSERT(acl_start_on_time, disp_valid |-> ##(OfsAclStart) acl_start)
-  `WG_ASSERT(acl_on_time, disp_valid |-> ##(OfsAclStart+AclLat) acl_res_valid)
-  `WG_ASSERT(trie_on_time, trie_start |-> ##(TrieLat) trie_res_valid)
-  `WG_ASSERT(trie_from_dispatch, trie_start |-> disp_valid)
-  `WG_ASSERT(context_on_time, disp_valid |-> ##(OfsTrieStart+TrieLat) ctx_valid)
-  `WG_ASSERT(release_write_on_time, disp_valid && !disp_test |-> ##(LookupLat) res_wr_valid)
-  `WG_ASSERT(test_result_on_time, disp_valid && disp_test |-> ##(LookupLat) test_result_valid)
-  `WG_ASSERT(no_stray_release_write, res_wr_valid |-> lookup_history_q[LookupLat-1])
-  `WG_ASSERT(no_stray_acl_result, acl_res_valid |-> acl_history_q[AclLat-1])
-  `WG_ASSERT(closed_until_init,
+  `WG_ASSERT(MacLabelOnTime_A, macl_valid |-> ##(HashLat) macl_res_valid)
+  `WG_ASSERT(Ipv4LabelOnTime_A, v4l_valid |-> ##(HashLat) v4l_res_valid)
+  `WG_ASSERT(Ipv6LabelOnTime_A, v6l_valid |-> ##(HashLat) v6l_res_valid)
+  `WG_ASSERT(FdbOnTime_A, fdb_valid |-> ##(HashLat) fdb_res_valid)
+  `WG_ASSERT(CanRouteOnTime_A, canrt_valid |-> ##(HashLat) canrt_res_valid)
+  `WG_ASSERT(AclStartOnTime_A, disp_valid |-> ##(OfsAclStart) acl_start)
+  `WG_ASSERT(AclOnTime_A, disp_valid |-> ##(OfsAclStart+AclLat) acl_res_valid)
+  `WG_ASSERT(TrieOnTime_A, trie_start |-> ##(TrieLat) trie_res_valid)
+  `WG_ASSERT(TrieFromDispatch_A, trie_start |-> disp_valid)
+  `WG_ASSERT(ContextOnTime_A, disp_valid |-> ##(OfsTrieStart+TrieLat) ctx_valid)
+  `WG_ASSERT(ReleaseWriteOnTime_A, disp_valid && !disp_test |-> ##(LookupLat) res_wr_valid)
+  `WG_ASSERT(TestResultOnTime_A, disp_valid && disp_test |-> ##(LookupLat) test_result_valid)
+  `WG_ASSERT(NoStrayReleaseWrite_A, res_wr_valid |-> lookup_history_q[LookupLat-1])
+  `WG_ASSERT(NoStrayAclResult_A, acl_res_valid |-> acl_history_q[AclLat-1])
+  `WG_ASSERT(ClosedUntilInit_A,
              !open |-> eth_tready_o == '0 && can_ready_o == '0 && desc_valid_o == '0)
-  `WG_ASSERT(one_command_per_table, $onehot0(cmd_valid) || epoch_state == EPOCH_SYNC)
+  `WG_ASSERT(OneCommandPerTable_A, $onehot0(cmd_valid) || epoch_state == EPOCH_SYNC)
 
 endmodule

@@ -236,9 +236,9 @@ module wg_trie #(
 
   // ASSERTIONS
 
-  `WG_ASSERT(a_node_shared, !(walk_node_req && maint_node_req))
-  `WG_ASSERT(a_entry_shared, !(walk_entry_req && maint_entry_req))
-  `WG_ASSERT(a_result_shared, !(walk_result_req && maint_result_req))
-  `WG_ASSERT(a_latency, start_i |-> ##(TrieLat) res_valid_o)
+  `WG_ASSERT(NodeShared_A, !(walk_node_req && maint_node_req))
+  `WG_ASSERT(EntryShared_A, !(walk_entry_req && maint_entry_req))
+  `WG_ASSERT(ResultShared_A, !(walk_result_req && maint_result_req))
+  `WG_ASSERT(Latency_A, start_i |-> ##(TrieLat) res_valid_o)
 
 endmodule

@@ -270,8 +270,8 @@ module wg_trie_checksum #(
 
   // ASSERTIONS
 
-  `WG_ASSERT(a_one_source, !(roots && tag.valid))
-  `WG_ASSERT(a_reads_granted, |req_o |-> granted_i)
-  `WG_ASSERT(a_reads_free, |(req_o & busy_i) == 1'b0)
+  `WG_ASSERT(OneSource_A, !(roots && tag.valid))
+  `WG_ASSERT(ReadsGranted_A, |req_o |-> granted_i)
+  `WG_ASSERT(ReadsFree_A, |(req_o & busy_i) == 1'b0)
 
 endmodule

@@ -628,17 +628,17 @@ module wg_trie_maint #(
   assign command_busy = (state_q != SEQ_INIT) && (state_q != SEQ_IDLE) &&
       (op_q != OP_SCRUB) && (op_q != OP_READ) && (op_q != OP_WALK);
 
-  `WG_ASSERT(a_node_free, node_req_o |-> !node_busy_i)
-  `WG_ASSERT(a_entry_free, entry_req_o |-> !entry_busy_i)
-  `WG_ASSERT(a_result_free, result_req_o |-> !result_busy_i)
-  `WG_ASSERT(a_one_pending, accept |-> !pending_q || rsp_valid_o)
-  `WG_ASSERT(a_rsp_pending, rsp_valid_o |-> pending_q)
-  `WG_ASSERT(a_init_sticky, init_done_o |=> init_done_o)
-  `WG_ASSERT(a_ready_after_init, cmd_ready_o |-> init_done_o)
-  `WG_ASSERT(a_epoch_held, command_busy |-> (epoch_i == !shadow_q))
-  `WG_ASSERT(a_walk_reads_only, state_q == SEQ_WALK |-> ram_we == '0)
-  `WG_ASSERT(a_one_ue_source, $onehot0({seq_ue, check_ue, walk_evt}))
-  `WG_ASSERT(a_scrub_enabled,
+  `WG_ASSERT(NodeFree_A, node_req_o |-> !node_busy_i)
+  `WG_ASSERT(EntryFree_A, entry_req_o |-> !entry_busy_i)
+  `WG_ASSERT(ResultFree_A, result_req_o |-> !result_busy_i)
+  `WG_ASSERT(OnePending_A, accept |-> !pending_q || rsp_valid_o)
+  `WG_ASSERT(RspPending_A, rsp_valid_o |-> pending_q)
+  `WG_ASSERT(InitSticky_A, init_done_o |=> init_done_o)
+  `WG_ASSERT(ReadyAfterInit_A, cmd_ready_o |-> init_done_o)
+  `WG_ASSERT(EpochHeld_A, command_busy |-> (epoch_i == !shadow_q))
+  `WG_ASSERT(WalkReadsOnly_A, state_q == SEQ_WALK |-> ram_we == '0)
+  `WG_ASSERT(OneUeSource_A, $onehot0({seq_ue, check_ue, walk_evt}))
+  `WG_ASSERT(ScrubEnabled_A,
              state_q == SEQ_IDLE && !scrub_en_i |=> !(state_q == SEQ_READ && op_q == OP_SCRUB))
 
 endmodule

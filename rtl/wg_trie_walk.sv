@@ -360,17 +360,17 @@ module wg_trie_walk #(
   end
 
   `WG_ASSERT(
-      a_start_spacing,
+      StartSpacing_A,
       start_i |-> (32'(since_start_q) + 1 >= TrieLat) || ((32'(since_start_q) + 1) % SlotCycles == 0))
-  `WG_ASSERT(a_stage_a_single, !(launch_q.valid && e_q.valid))
-  `WG_ASSERT(a_latency, start_i |-> ##(TrieLat) res_valid_o)
+  `WG_ASSERT(StageASingle_A, !(launch_q.valid && e_q.valid))
+  `WG_ASSERT(Latency_A, start_i |-> ##(TrieLat) res_valid_o)
   // verilator lint_off TICKCOUNT
   // The latency check needs the start of TrieLat cycles ago.
-  `WG_ASSERT(a_no_early_result, res_valid_o |-> $past(start_i, TrieLat))
+  `WG_ASSERT(NoEarlyResult_A, res_valid_o |-> $past(start_i, TrieLat))
   // verilator lint_on TICKCOUNT
-  `WG_ASSERT(a_node_reserved, node_req_o |-> node_busy_o)
-  `WG_ASSERT(a_entry_reserved, entry_req_o |-> entry_busy_o)
-  `WG_ASSERT(a_result_reserved, result_req_o |-> result_busy_o)
-  `WG_ASSERT(a_hit_clean, res_valid_o && res_o.hit |-> !res_o.fault && !res_o.ue)
+  `WG_ASSERT(NodeReserved_A, node_req_o |-> node_busy_o)
+  `WG_ASSERT(EntryReserved_A, entry_req_o |-> entry_busy_o)
+  `WG_ASSERT(ResultReserved_A, result_req_o |-> result_busy_o)
+  `WG_ASSERT(HitClean_A, res_valid_o && res_o.hit |-> !res_o.fault && !res_o.ue)
 
 endmodule
