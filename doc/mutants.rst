@@ -299,7 +299,7 @@ Table
      - killed
    * - M22
      - ``wg_lookup_ctl.sv``
-     - 267
+     - 279
      - data
      - ``ctx_d[0].ue = ctx_d[0].ue || fdb_res_i.ue;``
      - ``ctx_d[0].ue = ctx_d[0].ue && fdb_res_i.ue;``
@@ -323,7 +323,7 @@ Table
      - killed
    * - M25
      - ``wg_release_queue.sv``
-     - 87
+     - 93
      - data
      - ``fire_at_q[tail] <= cycle_i + FireOffset;``
      - ``fire_at_q[tail] <= cycle_i - FireOffset;``
@@ -331,7 +331,7 @@ Table
      - killed
    * - M26
      - ``wg_release_queue.sv``
-     - 145
+     - 157
      - data
      - ``assign spacing = fire_at_q[younger] - fire_at_q[older];``
      - ``assign spacing = fire_at_q[younger] + fire_at_q[older];``
