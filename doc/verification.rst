@@ -700,6 +700,14 @@ the ``fv_*`` tests.
        reached in the cycle before; once armed and due it flips within one
        slot unless disarmed; the shadow is locked in HELD, WALK and ARMED
      - smtbmc with yices, 4 (cover 40)
+   * - ``policer_walk_drop``
+     - ``wg_policer_maint``
+     - the checksum walk reads its drop flag only in the capture step of a
+       walk read, and that step is never reached before a walk start since
+       reset, so the flag's reset value is never read (the lemma behind
+       mutant M39). The first cycle is assumed in reset
+     - abc pdr at the small build (cover 40 with yices at the formal
+       build: the capture step of a walk read after a walk start)
    * - ``release_once``
      - ``wg_release``
      - for an Ethernet port and a CAN port, every allocation gives exactly
