@@ -250,40 +250,40 @@ Table
      - ``hash_table``
      - killed
    * - M16
-     - ``wg_host_regs.sv``
-     - 357
+     - ``wg_host_write_channel.sv``
+     - 70
      - control
      - ``assign w_take = s_axil_wvalid_i && s_axil_wready_o;``
      - ``assign w_take = s_axil_wvalid_i || s_axil_wready_o;``
      - ``top_smoke``
      - killed
    * - M17
-     - ``wg_host_regs.sv``
-     - 360
+     - ``wg_host_write_channel.sv``
+     - 73
      - data
      - ``assign wr_data = w_held_q ? w_data_q : s_axil_wdata_i;``
      - ``assign wr_data = w_held_q ? s_axil_wdata_i : w_data_q;``
      - ``top_smoke``
      - killed
    * - M18
-     - ``wg_host_regs.sv``
-     - 378
+     - ``wg_host_write_decode.sv``
+     - 82
      - data
      - ``wr_error = wr_data[1:0] inside {EPOCH_CMD_ARM, EPOCH_CMD_SYNC} && epoch_state_i != EPOCH_IDLE;``
      - ``wr_error = wr_data[1:0] inside {EPOCH_CMD_ARM, EPOCH_CMD_SYNC} && epoch_state_i == EPOCH_IDLE;``
      - ``top_smoke``
      - killed
    * - M19
-     - ``wg_host_regs.sv``
-     - 718
+     - ``wg_host_read.sv``
+     - 114
      - data
      - ``AddrEpochState: rd_local = {27'd0, epoch_i, 1'b0, epoch_state_i};``
      - ``AddrEpochState: rd_local = {27'd0, epoch_i, 1'b1, epoch_state_i};``
      - ``top_smoke``
      - killed
    * - M20
-     - ``wg_host_regs.sv``
-     - 758
+     - ``wg_host_read.sv``
+     - 170
      - data
      - ``rvalid_q <= 1'b0;``
      - ``rvalid_q <= 1'b1;``
@@ -299,7 +299,7 @@ Table
      - killed
    * - M22
      - ``wg_lookup_ctl.sv``
-     - 267
+     - 279
      - data
      - ``ctx_d[0].ue = ctx_d[0].ue || fdb_res_i.ue;``
      - ``ctx_d[0].ue = ctx_d[0].ue && fdb_res_i.ue;``
@@ -323,7 +323,7 @@ Table
      - killed
    * - M25
      - ``wg_release_queue.sv``
-     - 87
+     - 93
      - data
      - ``fire_at_q[tail] <= cycle_i + FireOffset;``
      - ``fire_at_q[tail] <= cycle_i - FireOffset;``
@@ -331,7 +331,7 @@ Table
      - killed
    * - M26
      - ``wg_release_queue.sv``
-     - 145
+     - 157
      - data
      - ``assign spacing = fire_at_q[younger] - fire_at_q[older];``
      - ``assign spacing = fire_at_q[younger] + fire_at_q[older];``

@@ -32,6 +32,10 @@ package wg_tb_pkg;
   localparam int unsigned ScenRepair = 35;
   localparam int unsigned ScenCuckooFlip = 36;
 
+  // Wrong trie entry at the walk, requests that meet
+  localparam int unsigned ScenWalkEntry = 40;
+  localparam int unsigned ScenMeet = 41;
+
   // Scenario of a +scenario= plusarg, given by name or number, or ScenUnknown
   localparam int unsigned ScenUnknown = 32'hFFFF_FFFF;
 
@@ -61,6 +65,8 @@ package wg_tb_pkg;
       "reset_corner": return ScenResetCorner;
       "repair": return ScenRepair;
       "cuckoo_flip": return ScenCuckooFlip;
+      "walk_entry": return ScenWalkEntry;
+      "meet": return ScenMeet;
       default: return ScenUnknown;
     endcase
   endfunction
