@@ -847,9 +847,12 @@ was run through the test runner with two jobs on two shared cores. Every
 harness test printed exactly the lines it printed before the change.
 ``top_smoke``, ``walk_top`` and the counterexample tests start each host
 access one falling edge later and printed shifted cycles, with the same
-relations between them. All passed except ``top_ecc_rmw``, which fails on
-seed 1 with records of uncorrectable words that its scenario does not
-predict, exactly as it did on the main line before the change.
+relations between them. All passed except three, which fail in the same
+cycle with the same message when their former testbenches are run on the
+main line: ``top_ecc_rmw`` (a record of an uncorrectable word that its
+scenario does not predict), ``top_host`` (an unexpected deny record and a
+``LOG_OVF`` of 0 where 1 is expected) and ``top_log`` (the watchdog at
+700000 cycles).
 
 We measured the top-level part of ``vtest`` with the runner call of
 ``make vtest-top``, split in two, on two cores shared with other work (load
