@@ -856,8 +856,9 @@ scenario does not predict), ``top_host`` (an unexpected deny record and a
 
 We measured the top-level part of ``vtest`` with the runner call of
 ``make vtest-top``, split in two, on two cores shared with other work (load
-about 24). The five directed testbenches built in 805 s together (114 s to
-218 s each), and their seven runs passed in 94 s. The shared model of the
+about 24), before the last merge of the main line. The five directed
+testbenches built in 805 s together (114 s to 218 s each), and their seven
+runs passed in 94 s. The shared model of the
 large build took 33 minutes to translate and gave 259 MB of C++, 205 MB of
 it in one file, because Verilator inlines every task at each call and the
 model now holds every scenario. Its compilation did not finish in the time
