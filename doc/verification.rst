@@ -843,8 +843,9 @@ all passed. The small-build ones also passed seeds 4 to 7 in the simulator
 on the tree before that merge. They were not part of the ``ci`` run above.
 
 After the harness settings became plusargs, seed 1 of every top-level test
-was run through the test runner with two jobs on two shared cores. Every
-harness test printed exactly the lines it printed before the change.
+was run through the test runner with two jobs on two shared cores. On the
+same RTL, every harness test printed exactly the lines it printed before
+the change.
 ``top_smoke``, ``walk_top`` and the counterexample tests start each host
 access one falling edge later and printed shifted cycles, with the same
 relations between them. All passed except three, which fail in the same
@@ -858,10 +859,10 @@ We measured the top-level part of ``vtest`` with the runner call of
 ``make vtest-top``, split in two, on two cores shared with other work (load
 about 24), before the last merge of the main line. The five directed
 testbenches built in 805 s together (114 s to 218 s each), and their seven
-runs passed in 94 s. The shared model of the
-large build took 33 minutes to translate and gave 259 MB of C++, 205 MB of
-it in one file, because Verilator inlines every task at each call and the
-model now holds every scenario. Its compilation did not finish in the time
-we had, and the small build's model was not built. Marking the tasks not to
-be inlined is refused by Verilator, because they use the harness's
-variables. ``vtest`` therefore cannot join CI as it stands.
+runs passed in 94 s. The shared model of the large build took 33 minutes
+to translate and gave 259 MB of C++, 205 MB of it in one file, because
+Verilator inlines every task at each call and the model now holds every
+scenario. Its compilation did not finish in the time we had, and the small
+build's model was not built. Marking the tasks not to be inlined is refused
+by Verilator, because they use the harness's variables. ``vtest`` therefore
+cannot join CI as it stands.
