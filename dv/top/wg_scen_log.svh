@@ -784,19 +784,26 @@
     while (consumer_busy) @(posedge clk);
   endtask
 
-  // Bursts on every Ethernet port at once, so overruns and lost headers of several ports meet
+  // Bursts on every Ethernet port at once, so overruns and lost headers of several ports meet.
+  // A port is done once it has sent its burst and gone idle. The ports are not waited for to
+  // be idle together, because with traffic running their idle gaps may never overlap.
   task automatic burst_all(int count);
     bit busy;
+    bit done[NumEth];
     for (int p = 0; p < NumEth; p++) begin
       longint boundary = next_dispatch(p, cycle + 300);
       longint written = boundary + 1 + longint'($urandom_range(39));
       burst_at[p]   = written - ParserLat - 7;
       burst_left[p] = count;
+      done[p]       = 0;
     end
     do begin
       @(posedge clk);
       busy = 0;
-      for (int p = 0; p < NumEth; p++) busy |= burst_left[p] > 0 || mac_busy[p];
+      for (int p = 0; p < NumEth; p++) begin
+        if (burst_left[p] == 0 && !mac_busy[p]) done[p] = 1;
+        busy |= !done[p];
+      end
     end while (busy);
   endtask
 
