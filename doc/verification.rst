@@ -443,7 +443,11 @@ first.
        flipped bits in a policer state word with frames in flight
        (reservations back to 0 once they end), in a rule counter word
        (zeroed, flagged ``invalid`` and then counted), and in a policer
-       configuration word of the active view (safe decisions)
+       configuration word of the active view (safe decisions). A second
+       state word is injected at rest and read by the host, and the
+       counter word is read by the host once injected (``ST_UE``, zeroed
+       and ``invalid``). Each of these three must make at least one log
+       record of cause 6 with its table, target and index
    * - ``top_walk_entry``
      - small
      - a policy with trie routes active, the next one programmed into the
@@ -521,6 +525,11 @@ Other cases are checked as follows, or are planned:
   them.
 * Records of uncorrectable words are checked in ``top_log_ue`` only by
   cause, table and time, and any number of them is accepted.
+  ``top_ecc_rmw`` checks table, target and index, but it also accepts any
+  number of records of a word after its injection, because scrub reports a
+  word on every pass. The state word injected with frames in flight may
+  make no record at all, because the harness cannot tell whether a check,
+  which reports nothing, or a charge read it first.
 
 Protocol model counterexamples
 ------------------------------

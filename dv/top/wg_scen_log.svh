@@ -223,6 +223,14 @@
   int log_ue_table = -1;  // table whose uncorrectable-word records are taken, any number of them
   longint unsigned log_ue_time;  // no earlier than this
   int log_ue_seen = 0;
+
+  // Words a scenario made uncorrectable, each with its table, target and index: any number
+  // of records of each from its injection on
+  int ue_word_table[$];
+  int ue_word_target[$];
+  int ue_word_index[$];
+  longint unsigned ue_word_time[$];
+  int ue_word_seen[$];
   longint log_written_cycle[$];
   log_record_t ring_content[int];  // record the model placed at each ring index
   longint log_enable_cycle[$];  // ENABLE history: value from the cycle on
@@ -288,6 +296,11 @@
     log_written_cycle.delete();
     log_late.delete();
     log_ue_table = -1;
+    ue_word_table.delete();
+    ue_word_target.delete();
+    ue_word_index.delete();
+    ue_word_time.delete();
+    ue_word_seen.delete();
     log_item_key.delete();
     log_item_action.delete();
     log_item_safe.delete();
@@ -457,6 +470,29 @@
     return wg_ref_log_pkg::same_content(rec, want, 0);
   endfunction
 
+  // Returns the handle by which the scenario reads the count of records of the word
+  function automatic int log_ue_word(int table_id, int target, int index);
+    ue_word_table.push_back(table_id);
+    ue_word_target.push_back(target);
+    ue_word_index.push_back(index);
+    ue_word_time.push_back(time_at(cycle));
+    ue_word_seen.push_back(0);
+    return ue_word_table.size() - 1;
+  endfunction
+
+  function automatic bit ue_word_ok(log_record_t rec);
+    // The latest injection of a word takes its records
+    for (int i = ue_word_table.size() - 1; i >= 0; i--) begin
+      log_record_t want = wg_ref_log_pkg::ue_record(ue_word_table[i], ue_word_target[i],
+                                                    ue_word_index[i]);
+      if (rec.time_ns >= ue_word_time[i] && wg_ref_log_pkg::same_content(rec, want, 1)) begin
+        ue_word_seen[i]++;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // Pairs written records with expected ones; unmatched expected records are dropped ones
   function automatic void log_match(bit final_pass);
     int index = 0;
@@ -471,7 +507,11 @@
           found = i;
         end
       end
-      if (found < 0 && ue_record_ok(rec)) begin
+      if (found < 0 && ue_word_ok(rec)) begin
+        $display("uncorrectable-word record: %s", wg_ref_log_pkg::record_text(rec));
+        log_written.delete(index);
+        log_written_cycle.delete(index);
+      end else if (found < 0 && ue_record_ok(rec)) begin
         log_ue_seen++;
         $display("uncorrectable-word record: %s", wg_ref_log_pkg::record_text(rec));
         log_written.delete(index);

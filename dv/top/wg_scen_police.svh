@@ -977,6 +977,10 @@
     tbl_status_e status;
     bit [128:0] value;
     PolEvent e;
+    int state_word;
+    int state_read;
+    int counter_word;
+    int cfg_word;
     bring_up();
     ecc_rmw_policy();
     activate(act_time_at($urandom_range(15), ArmLead), 1);
@@ -1000,6 +1004,9 @@
     e.key = cycle;
     e.policer = 9;
     pol.add(e);
+
+    // A check that meets the word first reports nothing, so these records are optional
+    state_word = log_ue_word(TablePolicer, 1, 9);
     begin
       bit [31:0] uncorr_old;
       bit [31:0] uncorr_new;
@@ -1026,8 +1033,30 @@
     end
     repair_policer(9);
 
+    // State word of policer 9 at rest, read by the host or a sweep step first
+    e = new();
+    e.kind = EV_UNKNOWN;
+    e.key = cycle;
+    e.policer = 9;
+    pol.add(e);
+    state_read = log_ue_word(TablePolicer, 1, 9);
+    inject_double(0, 9, 0);
+    read_policer_state(9, state, status);
+    $display("policer 9 state word at rest: injected at %0d ns, read status %0d",
+             ue_word_time[state_read], status);
+    if (!(status inside {ST_UE, ST_OK})) begin
+      fail($sformatf("policer 9 state read: status %0d", status));
+    end
+    repair_policer(9);
+
     // Counter word of rule 2: zeroed, flagged and then counted
+    counter_word = log_ue_word(TableCounter, 0, 2);
     inject_double(2, 2, 0);
+    read_counter(2, value, status);
+    if (status != ST_UE || value != {1'b1, 128'h0}) begin
+      fail($sformatf("rule counter 2 read after its word failed: status %0d value %h", status,
+                     value));
+    end
     rule_cnt.packets[2] = 0;
     rule_cnt.bytes[2] = 0;
     rule_cnt.invalid[2] = 1;
@@ -1051,6 +1080,7 @@
     e.key = cycle;
     e.policer = 10;
     pol.add(e);
+    cfg_word = log_ue_word(TablePolicer, 0, 10);
     inject_double(1, 10, 1);
     cfg_ue[1][10] = 1;
     traffic_on = 1;
@@ -1059,6 +1089,15 @@
     drain_traffic();
     if (safe_seen == 0) fail("no decision met the failed configuration word");
     $display("safe decisions from the configuration word: %0d", safe_seen);
+
+    // Every word that scrub or a command found made a record
+    log_settle("uncorrectable words");
+    $display("uncorrectable-word records: state %0d, state at rest %0d, counter %0d,",
+             ue_word_seen[state_word], ue_word_seen[state_read], ue_word_seen[counter_word],
+             " configuration %0d", ue_word_seen[cfg_word]);
+    if (ue_word_seen[state_read] == 0) fail("no record of the policer state word read at rest");
+    if (ue_word_seen[counter_word] == 0) fail("no record of the rule counter word");
+    if (ue_word_seen[cfg_word] == 0) fail("no record of the policer configuration word");
   endtask
 
 
