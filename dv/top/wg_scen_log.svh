@@ -258,10 +258,22 @@
   longint time_seg_cycle[$];
   bit [95:0] time_seg_ref[$];
   bit [63:0] time_seg_incr[$];
+  bit time_seg_ahead;  // segment of a timebase write that the time model has not taken yet
+
+  // A timebase write is checked for 40 cycles before the time model takes it, and a decision
+  // can leave in that time. Its segment goes in at the response to give that record the new time.
+  function automatic void log_time_change(longint change, bit [95:0] value, bit [63:0] incr);
+    if (!time_known) return;
+    time_seg_cycle.push_back(change);
+    time_seg_ref.push_back(value);
+    time_seg_incr.push_back(incr);
+    time_seg_ahead = 1;
+  endfunction
 
   always @(posedge clk) begin
-    if (time_known && (time_seg_cycle.size() == 0 || time_seg_cycle[$] != time_ref_cycle ||
-                       time_seg_ref[$] != time_ref || time_seg_incr[$] != time_incr)) begin
+    if (time_known && !time_seg_ahead &&
+        (time_seg_cycle.size() == 0 || time_seg_cycle[$] != time_ref_cycle ||
+         time_seg_ref[$] != time_ref || time_seg_incr[$] != time_incr)) begin
       time_seg_cycle.push_back(time_ref_cycle);
       time_seg_ref.push_back(time_ref);
       time_seg_incr.push_back(time_incr);
@@ -294,6 +306,7 @@
     time_seg_cycle.delete();
     time_seg_ref.delete();
     time_seg_incr.delete();
+    time_seg_ahead = 0;
     ring_content.delete();
     log_enable_cycle.delete();
     log_enable_value.delete();

@@ -1975,12 +1975,13 @@ module wg_top_harness
     repeat (4 + $urandom_range(7)) @(posedge clk);
     axil_write(addr, data, resp, write_cycle);
     if (resp != RespOkay) fail($sformatf("%s: write refused", what));
+    change  = write_cycle + 5;
+    changed = time_fixed(change) + {{32{adjust[31]}}, adjust, 32'h0};
+    if (resp == RespOkay) log_time_change(change, changed, incr);
     while (cycle < write_cycle + 40) @(posedge clk);
     sampling = 0;
     while (sampler_busy) @(posedge clk);
 
-    change  = write_cycle + 5;
-    changed = time_fixed(change) + {{32{adjust[31]}}, adjust, 32'h0};
     foreach (sample_cycle[i]) begin
       bit [95:0] value;
       if (sample_cycle[i] < change) begin
@@ -2006,6 +2007,7 @@ module wg_top_harness
     time_ref = changed;
     time_ref_cycle = change;
     time_incr = incr;
+    time_seg_ahead = 0;
   endtask
 
   task automatic timebase_checks();
