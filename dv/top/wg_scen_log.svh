@@ -806,10 +806,12 @@
       burst_at[p]   = written - ParserLat - 7;
       burst_left[p] = count;
     end
+    // Each port is done when its last burst frame has ended. Background traffic keeps the
+    // ports busy, so all four are rarely idle in one cycle and that wait never ends.
     do begin
       @(posedge clk);
       busy = 0;
-      for (int p = 0; p < NumEth; p++) busy |= burst_left[p] > 0 || mac_busy[p];
+      for (int p = 0; p < NumEth; p++) busy |= burst_left[p] > 0 || (mac_busy[p] && mac_fast[p]);
     end while (busy);
   endtask
 
