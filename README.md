@@ -102,9 +102,14 @@ make ci
 
 runs lint on both builds (Verilator and slang), the elaboration check for
 latches, loops and undriven or multiply driven nets, the formal proofs, every
-unit and top-level test, and the mutants. `make vtest` runs the tests under
-Verilator, `make model` runs the two protocol models, `make formal-slow`
-runs the ACL scan's proof (about 9 minutes), and `make synth` synthesizes
-the large build; these run outside CI. The specification is
+unit and top-level test, and the mutants. A top-level test is one of two
+shared testbenches (large and small build) with its scenario and settings
+given as plusargs in its folder. `make model` runs the two protocol models,
+`make formal-slow` runs the ACL scan's proof (about 9 minutes), and
+`make synth` synthesizes the large build; these run outside CI. `make vtest`
+runs the tests under Verilator. It stays outside CI because Verilator
+inlines every scenario's tasks into the shared top-level model: the large
+build's model took 33 minutes to translate into 259 MB of C++ and did not
+finish compiling, so the top-level tests do not yet run under Verilator. The specification is
 [doc/interface.rst](doc/interface.rst), and the tools behind each step and
 their versions are listed in [tools/README.rst](tools/README.rst).
