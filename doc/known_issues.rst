@@ -27,9 +27,13 @@ Verification not run yet
    * - item
      - reason
    * - line and branch coverage
-     - every unit now runs at the top level, so the coverage target can be
-       measured under Verilator. It has not been run, and the test plan's
-       cover points are not yet collected in one report
+     - coverage is measured under Verilator, and the top-level tests do not
+       run there yet. Verilator inlines every scenario's tasks into the
+       shared top-level model, and the large build's model took 33 minutes
+       to translate into 259 MB of C++ without finishing its compile. One
+       host process for every host access, or a scenario group chosen at
+       compile time for Verilator, would shrink it. The unit tests and the
+       five directed top-level tests run under Verilator (``make vtest``)
    * - formal proofs at the top level
      - the proofs cover the calendar, the release line, the epoch
        controller, the ACL scan and one lemma of the policer walk as units.
@@ -73,6 +77,11 @@ Weaknesses of the tests
        small build, so a renamed instance makes them fail, not pass
    * - the arm-walk length is measured by polling ``EPOCH_STATE``
      - each figure can be a dozen cycles over the true length
+   * - reset in mid-traffic and the new units
+     - ``top_reset`` resets during a walk, a trie fill, DRAIN and SYNC, and
+       ``top_log`` resets with log writes outstanding. No test resets with
+       policer charges or rule-counter updates in flight and then reads the
+       policer state and counters back
 
 Design notes
 ------------
@@ -115,6 +124,9 @@ Design notes
        about 3 cycles a word, so a SYNC of the large trie takes about
        130,000 cycles
      - the specification sets no limit. A row-wide copy would be faster
+   * - ``wg_top`` holds about 890 lines besides comments
+     - 570 of them connect the ports of its instances, one a line, and
+       about 50 are its own logic, so it is not split
    * - synthesis is aimed at 2.05 ns of the 2.5 ns clock
      - the synthesis step trades every spare picosecond for area, so its
        estimate always ends close to the period it is given. Aiming at
