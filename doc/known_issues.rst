@@ -32,8 +32,10 @@ Verification not run yet
        shared top-level model, and the large build's model took 33 minutes
        to translate into 259 MB of C++ without finishing its compile. One
        host process for every host access, or a scenario group chosen at
-       compile time for Verilator, would shrink it. The unit tests and the
-       five directed top-level tests run under Verilator (``make vtest``)
+       compile time for Verilator, would shrink it. The five directed
+       top-level tests were built and passed under Verilator
+       (``make vtest-top``), and the unit tests were not all run there
+       since the policers and the log were added
    * - formal proofs at the top level
      - the proofs cover the calendar, the release line, the epoch
        controller, the ACL scan and one lemma of the policer walk as units.
