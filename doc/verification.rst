@@ -804,74 +804,32 @@ killed, three shown equivalent (two with eqy, one with eqy and the proof
 What was run
 ------------
 
-These runs were made on the current tree with eight cores.
-
 .. list-table::
    :header-rows: 1
 
    * - make target
      - result
    * - ``ci`` in a fresh clone (through ``.ci/run``)
-     - lint clean on 33 top and build pairs with Verilator and slang, the
-       elaboration check clean on the same 33, the three proofs passed
-       (``calendar_wait`` 248 s, ``release_once`` 50 s, ``epoch_flip``
-       7 s, each with its cover task), 87 test runs passed and none failed,
-       and the 30 mutant rows passed (26 killed, 2 equivalent, 2 waived).
-       The whole run took 423 s on 8 cores
+     - lint clean on 44 top and build pairs with Verilator and slang, the
+       elaboration check clean on the same 44, the four proofs passed
+       (``calendar_wait`` 174 s, ``release_once`` 19 s, ``policer_walk_drop``
+       5 s, ``epoch_flip`` 3 s, each with its cover task), 161 test runs
+       passed and none failed, and the 40 mutant rows passed (35 killed,
+       3 equivalent, 2 waived). The whole run took 659 s on a machine
+       shared with other work
+   * - ``synth``
+     - large build, 518,227 cells and 427 macros, estimated slack +480 ps
+       at 2.5 ns with synthesis aimed at 2.05 ns (before placement)
+   * - ``model``
+     - hash-move model 2,821,320 states with each switch giving its
+       counterexample, run after the two-step moves; the epoch model was
+       last run before them (147,776 states)
+   * - ``vtest-top``
+     - the five directed top-level testbenches built in 805 s together and
+       their seven runs passed. The shared model of the large build took
+       33 minutes to translate into 259 MB of C++ and did not finish
+       compiling, and the small build's model was not built
 
-The log and interrupt tests were added after that run. ``top_log``,
-``top_irq`` and ``top_log_ue`` and every harness test with ``+log_on=1`` were
-run with the test runner that ``make test`` calls, one test at a time on
-seeds 1 to 3 and on two shared cores, but not in a CI run. All passed except
-``top_log_ue``, which is listed in the known issues.
+Not run: ``vtest`` over the unit tests, coverage, ``formal-slow``, the
+netlist checks and layout (``make pnr``).
 
-``make model`` passed outside CI (epoch model 147,776 states, hash-move
-model 2,821,320 states, each switch of the hash-move model with its
-counterexample; the epoch model was last run before the two-step moves).
-``make synth-units`` and ``make synth`` were run once, and every unit and
-the whole large build met 2.5 ns by the estimate before placement. Not run:
-``vtest`` over every test, coverage, the netlist checks and layout.
-
-The hashed tables changed after that run (two-step moves, stash SECDED,
-repair with poison marks, uncorrectable-word reports and the split of the
-sequencer). Since then we ran only the lint and elaboration checks of
-``wg_hash_table`` and ``wg_top`` on both builds (clean), the tests
-``hash_table``, ``hash_cuckoo``, ``walk_tables``, ``walk_top``,
-``top_ecc``, ``top_ecc_rmw``, ``top_protect``, ``top_smoke``,
-``top_repair`` and ``top_cuckoo_flip`` (all passed, also after merging the
-main line), the mutant rows M10 to M15
-(five killed, M14 waived) and the hash-move model. ``ci`` and synthesis
-were not run again, so the timing of the stash decode stage is not
-measured yet.
-
-The corner tests ``top_step``, ``top_regs``, ``top_ecc_winner``,
-``top_reset``, ``top_repair``, ``top_cuckoo_flip``, ``top_all_ports_act``
-and ``top_all_ports_act_small`` were run one at a time through the test
-runner on their three seeds after the policer and trie work was merged, and
-all passed. The small-build ones also passed seeds 4 to 7 in the simulator
-on the tree before that merge. They were not part of the ``ci`` run above.
-
-After the harness settings became plusargs, seed 1 of every top-level test
-was run through the test runner with two jobs on two shared cores. On the
-same RTL, every harness test printed exactly the lines it printed before
-the change.
-``top_smoke``, ``walk_top`` and the counterexample tests start each host
-access one falling edge later and printed shifted cycles, with the same
-relations between them. All passed except three, which fail in the same
-cycle with the same message when their former testbenches are run on the
-main line: ``top_ecc_rmw`` (a record of an uncorrectable word that its
-scenario does not predict), ``top_host`` (an unexpected deny record and a
-``LOG_OVF`` of 0 where 1 is expected) and ``top_log`` (the watchdog at
-700000 cycles).
-
-We measured the top-level part of ``vtest`` with the runner call of
-``make vtest-top``, split in two, on two cores shared with other work (load
-about 24), before the last merge of the main line. The five directed
-testbenches built in 805 s together (114 s to 218 s each), and their seven
-runs passed in 94 s. The shared model of the large build took 33 minutes
-to translate and gave 259 MB of C++, 205 MB of it in one file, because
-Verilator inlines every task at each call and the model now holds every
-scenario. Its compilation did not finish in the time we had, and the small
-build's model was not built. Marking the tasks not to be inlined is refused
-by Verilator, because they use the harness's variables. ``vtest`` therefore
-cannot join CI as it stands.
