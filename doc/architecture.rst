@@ -389,7 +389,8 @@ Calendar
 A key written in the boundary cycle itself waits for the next occurrence of
 its slot. The CAN slot serves CAN port ``k mod NumCan`` (counted from the first
 CAN port) on its k-th occurrence since reset, whether or not that port has a
-key.
+key. The owner of each boundary is registered in the cycle before it, so the
+key select of the dispatch does not wait on the slot decode.
 
 Release line
 ~~~~~~~~~~~~
@@ -430,6 +431,11 @@ Release line
    * - ``overrun_o[NumPorts]``, ``lost_o[NumPorts]``
      - out
      - pulses: result missing at due, and header that found the queue full
+
+``desc_valid_o`` and ``desc_o`` leave flops. Each queue loads its output
+register in the cycle before due, with the result or, when none was
+written, the overrun descriptor of the epoch of that cycle, which the
+release line keeps registered for both views.
 
 Tables
 ~~~~~~
