@@ -1673,7 +1673,229 @@
     run_until(cycle + longint'(traffic_cycles));
     drain_traffic();
     check_event_counters();
+    reset_police_corner();
   endtask
+
+  // RESET WITH POLICERS, COUNTERS AND THE LOG BUSY
+
+  longint reset_release_cycle = -1;
+  always @(posedge rst_n) reset_release_cycle = cycle;
+
+  // Ports 0 and 1 share a policer, so the reservation of one maximum frame makes the other exceed
+  function automatic int reset_policer_of(int port);
+    return (port < 2) ? 1 : port;
+  endfunction
+
+  // A fresh policy after a reset, otherwise the active view copied and the rules added to it
+  task automatic reset_police_setup(bit fresh);
+    bit [31:0] rate = 32'((longint'(200) << 32) / 8000);
+    bit shadow = 1;
+    if (fresh) begin
+      Policy p = make_tables();
+      program_policy(p, shadow);
+    end else begin
+      corner_sync();
+      shadow = !epoch_at(cycle);
+    end
+    for (int port = 0; port < NumEth; port++) begin
+      if (port != 1) write_policer(reset_policer_of(port), rate, 1000, shadow);
+    end
+    for (int port = 0; port < NumEth; port++)
+      police_rule(port, port, police_action(reset_policer_of(port)), shadow);
+    activate(act_time_at($urandom_range(15), arm_lead), shadow);
+    police_after_flip();
+    repair_all_used(shadow);
+  endtask
+
+  // Policers, rule counters, frame-end counters and the log at their reset values
+  task automatic reset_police_check(string what);
+    bit [1:0] resp;
+    tbl_status_e status;
+    bit [319:0] rsp;
+    bit [159:0] state;
+    bit [128:0] value;
+    int wrong = 0;
+    for (int i = 0; i < NumPolicers; i++) begin
+      read_policer_state(i, state, status);
+      if (status != ST_OK || state[95:0] != '0) begin
+        if (wrong++ < 6)
+          fail($sformatf(
+               "%s: policer %0d state status %0d tokens %h reserved %0d, empty expected",
+               what,
+               i,
+               status,
+               state[63:0],
+               state[95:64]
+               ));
+      end
+      for (int view = 0; view < 2; view++) begin
+        table_cmd(TablePolicer, TBL_READ, 0, i, 0, view[0], '0, 0, resp, status, rsp);
+        if (resp != RespOkay || status != ST_OK || rsp[63:0] != '0) begin
+          if (wrong++ < 6)
+            fail($sformatf(
+                 "%s: policer %0d configuration of view %0d reads %h, response %0d status %0d",
+                 what,
+                 i,
+                 view,
+                 rsp[63:0],
+                 resp,
+                 status
+                 ));
+        end
+      end
+    end
+    for (int i = 0; i < NumRules; i++) begin
+      read_counter(i, value, status);
+      if (status != ST_OK || value != '0) begin
+        if (wrong++ < 6)
+          fail($sformatf(
+               "%s: rule counter %0d status %0d packets %0d bytes %0d invalid %0d, 0 expected",
+               what,
+               i,
+               status,
+               value[63:0],
+               value[127:64],
+               value[128]
+               ));
+      end
+    end
+    for (int p = 0; p < NumEth; p++) begin
+      expect_read(RegFeOrphan + 16'(4 * p), 32'h0, RespOkay,
+                  $sformatf("%s: FE_ORPHAN[%0d]", what, p));
+      expect_read(RegFeMissing + 16'(4 * p), 32'h0, RespOkay,
+                  $sformatf("%s: FE_MISSING[%0d]", what, p));
+    end
+    expect_read(RegLogHead, 32'h0, RespOkay, {what, ": LOG_HEAD"});
+    expect_read(RegLogOvf, 32'h0, RespOkay, {what, ": LOG_OVF"});
+    expect_read(RegLogStatus, 32'h0, RespOkay, {what, ": LOG_STATUS"});
+    expect_read(RegLogCtrl, 32'h0, RespOkay, {what, ": LOG_CTRL"});
+    $display("%s: %0d policers and %0d rule counters read back, %0d differ", what, NumPolicers,
+             NumRules, wrong);
+  endtask
+
+  task automatic reset_police_corner();
+    int largest = 0;
+    int smallest = 0;
+    int hold_cycles = 3 + $urandom_range(6);
+    longint init_cycles;
+    longint guard;
+    longint pulse_end;
+    bit reserved;
+    bit eth_pending;
+    bit can_pending;
+    bit [31:0] action;
+    int pulses = 0;
+
+    // Initialization length of the last reset, so that frame ends offered during the next
+    // one stop short of its open cycle
+    init_cycles = open_reset_cycle - reset_release_cycle;
+    if (reset_release_cycle < 0 || init_cycles <= 16) begin
+      fail($sformatf("initialization of %0d cycles measured after the last reset", init_cycles));
+    end
+    foreach (frames[i]) begin
+      if (frames[i].frame_bytes > frames[largest].frame_bytes) largest = i;
+      if (frames[i].frame_bytes < frames[smallest].frame_bytes) smallest = i;
+    end
+    reset_police_setup(0);
+    log_start();
+
+    // Maximum frames on ports 0 and 1, minimum ones on ports 2 and 3, CAN traffic alongside.
+    // Log responses are held, so the records of the exceeds stay outstanding.
+    mem_hold_b = 1;
+    fork
+      start_frames(32'h3 & eth_ports, largest, cycle + 20, 0);
+      start_frames(32'hC & eth_ports, smallest, cycle + 20, 1);
+    join
+    traffic_on = 1;
+    guard = cycle + 40000;
+    do begin
+      @(negedge clk);
+      reserved = 0;
+      eth_pending = 0;
+      can_pending = 0;
+      for (int port = 0; port < NumEth; port++) begin
+        if (open_rec[port] != null && open_rec[port].outcome_known && open_rec[port].charged)
+          reserved = 1;
+        if (pend[port].size() > 0) eth_pending = 1;
+      end
+      for (int k = 0; k < NumCan; k++) if (pend[NumEth+k].size() > 0) can_pending = 1;
+    end while (!(reserved && eth_pending && can_pending && mem_outstanding > 0) && cycle < guard);
+    if (cycle >= guard) begin
+      fail($sformatf(
+           "reset never met a reservation, a check, a CAN lookup and a log write at once: %0d %0d %0d %0d",
+           reserved,
+           eth_pending,
+           can_pending,
+           mem_outstanding
+           ));
+    end
+    $display(
+        "reset with policers busy, cycle %0d: %0d log writes outstanding, %0d rule hits counted",
+        cycle, mem_outstanding, rule_cnt_total());
+
+    // Frame ends on every port through the reset and initialization
+    pulse_end = cycle + 1 + longint'(hold_cycles) + init_cycles - 16;
+    for (int port = 0; port < NumEth; port++) begin
+      fe_at[port].delete();
+      fe_bytes_at[port].delete();
+      for (longint at = cycle + 2 + port; at < pulse_end; at += 37) begin
+        fe_at[port].push_back(at);
+        fe_bytes_at[port].push_back(64 + port);
+        pulses++;
+      end
+    end
+    action = random_action();
+    reset_release_held(hold_cycles, action);
+    mem_hold_b = 0;
+    $display("%0d frame ends offered during reset and initialization of %0d cycles", pulses,
+             init_cycles);
+    for (int port = 0; port < NumEth; port++) begin
+      if (fe_orphan_expected[port] != 0) begin
+        fail($sformatf("port %0d: frame end of the test reached the open cycle", port));
+      end
+    end
+    reset_state_check("reset with policers busy");
+    reset_police_check("reset with policers busy");
+
+    // Policers again after the reset, configuration read back in both views
+    reset_police_setup(1);
+    for (int i = 0; i < NumPolicers; i++) begin
+      for (int view = 0; view < 2; view++) begin
+        bit [1:0] resp;
+        tbl_status_e status;
+        bit [319:0] rsp;
+        table_cmd(TablePolicer, TBL_READ, 0, i, 0, view[0], '0, 0, resp, status, rsp);
+        if (resp != RespOkay || status != ST_OK ||
+            rsp[63:0] != model.view[view].policer_cfg[i]) begin
+          fail($sformatf(
+               "policer %0d configuration of view %0d reads %h status %0d, model %h",
+               i,
+               view,
+               rsp[63:0],
+               status,
+               model.view[view].policer_cfg[i]
+               ));
+        end
+      end
+    end
+    log_start();
+    traffic_on = 0;
+    wait_quiet();
+    fork
+      start_frames(32'h3 & eth_ports, largest, cycle + 20, 0);
+      start_frames(32'hC & eth_ports, smallest, cycle + 20, 1);
+    join
+    traffic_on = 1;
+    run_until(cycle + longint'(traffic_cycles));
+    drain_traffic();
+    check_event_counters();
+  endtask
+
+  function automatic longint rule_cnt_total();
+    longint total = 0;
+    for (int i = 0; i < NumRules; i++) total += rule_cnt.packets[i];
+    return total;
+  endfunction
 
   // VIEW COPIES, SLOTS AND CHECKED TEST LOOKUPS
 
