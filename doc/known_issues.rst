@@ -81,9 +81,10 @@ Weaknesses of the tests
      - each figure can be a dozen cycles over the true length
    * - reset in mid-traffic and the new units
      - ``top_reset`` resets during a walk, a trie fill, DRAIN and SYNC, and
-       ``top_log`` resets with log writes outstanding. No test resets with
-       policer charges or rule-counter updates in flight and then reads the
-       policer state and counters back
+       last with a reservation, checks, CAN lookups and log writes in
+       flight, then reads the policer state and counters back. The CAN
+       lookups in flight at that reset are not required to hit a rule, so a
+       counter update in flight is likely but not assured
 
 Design notes
 ------------

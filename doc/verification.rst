@@ -356,7 +356,15 @@ first.
        AXI4-Lite read and write held through initialization are all taken
        in the open cycle, the epoch, command and walk registers read their
        reset values, trie and ACL words read the boot image, and a test
-       lookup sees the default action written in the open cycle
+       lookup sees the default action written in the open cycle; a last
+       reset lands, with maximum and minimum frames started on the Ethernet
+       ports, once a reservation, an Ethernet check, a CAN lookup and a log
+       write are all in flight, while frame
+       ends are offered on every port through reset and initialization;
+       then every policer's state and both views of its configuration, every
+       rule counter, ``FE_ORPHAN``, ``FE_MISSING``, ``LOG_HEAD``,
+       ``LOG_OVF``, ``LOG_STATUS`` and ``LOG_CTRL`` read 0, and policed
+       traffic after the reset is checked against the model, log included
    * - ``top_overrun``
      - small
      - bursts on one port that overflow its key queue and release queue;
@@ -571,8 +579,8 @@ Other cases are checked as follows, or are planned:
   the log registers at their reset values. ``top_ecc_winner`` and
   ``top_repair`` do not either, because their uncorrectable ACL words make
   records of words found by scrub, which the harness does not predict, and
-  ``top_all_ports_act`` has not been run with it. ``top_reset`` logs only
-  until its reset.
+  ``top_all_ports_act`` has not been run with it. ``top_reset`` logs until its
+  first reset and again in its last step, through a reset and after it.
   Safe and policer-exceed records are predicted from the descriptors the
   harness's model gives, and ``top_ecc_rmw`` and the policer tests write
   them.
