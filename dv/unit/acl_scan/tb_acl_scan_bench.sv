@@ -35,9 +35,9 @@ module tb_acl_scan_bench
   logic start_epoch = 1'b0;
   logic res_valid;
   acl_res_t res;
-  logic cmd_valid = 1'b0;
+  logic cmd_valid;
   logic cmd_ready;
-  tbl_cmd_t cmd = '0;
+  tbl_cmd_t cmd;
   logic rsp_valid;
   tbl_rsp_t rsp;
   logic init_done;
@@ -389,40 +389,18 @@ module tb_acl_scan_bench
 
   // HOST COMMANDS
 
-  task automatic host(input tbl_cmd_t command, output tbl_rsp_t response);
-    int unsigned waited;
-    waited = 0;
-    @(negedge clk);
-    cmd_valid = 1'b1;
-    cmd = command;
-    while (!cmd_ready) begin
-      @(negedge clk);
-      if (++waited > CmdTimeout) begin
-        fail("command not taken");
-      end
-    end
-    @(negedge clk);
-    cmd_valid = 1'b0;
-    cmd = '0;
-    while (!rsp_valid) begin
-      if (++waited > CmdTimeout) begin
-        fail("no response");
-      end
-      @(negedge clk);
-    end
-    response = rsp;
-  endtask
+  wg_tbl_host u_host (
+      .clk_i      (clk),
+      .cmd_valid_o(cmd_valid),
+      .cmd_ready_i(cmd_ready),
+      .cmd_o      (cmd),
+      .rsp_valid_i(rsp_valid),
+      .rsp_i      (rsp)
+  );
 
-  function automatic tbl_cmd_t make_cmd(input tbl_op_e op, input int unsigned target,
-                                        input bit view, input int unsigned index);
-    tbl_cmd_t command;
-    command = '0;
-    command.op = op;
-    command.target = 4'(target);
-    command.view = view;
-    command.index = CmdIndexW'(index);
-    return command;
-  endfunction
+  task automatic host(input tbl_cmd_t command, output tbl_rsp_t response);
+    u_host.send(command, CmdTimeout, response);
+  endtask
 
   task automatic write_rule(input int unsigned rule, input key_t value, input key_t mask,
                             input bit valid);
@@ -430,7 +408,7 @@ module tb_acl_scan_bench
     tbl_rsp_t response;
     bit shadow;
     shadow = !epoch;
-    command = make_cmd(TBL_WRITE, 0, 1'b0, rule);
+    command = u_host.make_cmd(TBL_WRITE, 0, 1'b0, rule);
     command.data[KeyW-1:0] = value;
     command.data[2*KeyW-1:KeyW] = mask;
     command.data[2*KeyW] = valid;
@@ -448,7 +426,7 @@ module tb_acl_scan_bench
     tbl_rsp_t response;
     bit shadow;
     shadow = !epoch;
-    command = make_cmd(TBL_WRITE, 1, 1'b0, rule);
+    command = u_host.make_cmd(TBL_WRITE, 1, 1'b0, rule);
     command.data[ActionW-1:0] = action;
     host(command, response);
     if (response.status != ST_OK) begin
@@ -462,7 +440,7 @@ module tb_acl_scan_bench
     tbl_rsp_t response;
     tbl_status_e status;
     logic [CmdDataW-1:0] data;
-    host(make_cmd(TBL_READ, target, bank, rule), response);
+    host(u_host.make_cmd(TBL_READ, target, bank, rule), response);
     data   = '0;
     status = ST_OK;
     if (!target) begin
@@ -775,7 +753,7 @@ module tb_acl_scan_bench
     m_action_ue[active][action_ue] = 1'b1;
 
     events_before = '{ue_events[0][rule_ue], ue_events[1][action_ue]};
-    host(make_cmd(TBL_SYNC, 0, 1'b0, 0), response);
+    host(u_host.make_cmd(TBL_SYNC, 0, 1'b0, 0), response);
     if (response.status != ST_OK) begin
       fail($sformatf("sync status %0d", response.status));
     end
@@ -816,7 +794,7 @@ module tb_acl_scan_bench
       action_before[view] = action_peek[view][rule];
     end
 
-    command = make_cmd(TBL_REPAIR, target, bank, rule);
+    command = u_host.make_cmd(TBL_REPAIR, target, bank, rule);
     command.data[WordW-1:0] = word;
     host(command, response);
     checks++;
@@ -924,13 +902,13 @@ module tb_acl_scan_bench
     end
 
     // Bad index and target
-    host(make_cmd(TBL_READ, 0, 1'b0, NumRules), response);
+    host(u_host.make_cmd(TBL_READ, 0, 1'b0, NumRules), response);
     if (response.status != ST_BAD_INDEX) fail("read past the table accepted");
-    host(make_cmd(TBL_WRITE, 1, 1'b0, NumRules + 3), response);
+    host(u_host.make_cmd(TBL_WRITE, 1, 1'b0, NumRules + 3), response);
     if (response.status != ST_BAD_INDEX) fail("write past the table accepted");
-    host(make_cmd(TBL_WRITE, 2, 1'b0, 0), response);
+    host(u_host.make_cmd(TBL_WRITE, 2, 1'b0, 0), response);
     if (response.status != ST_BAD_INDEX) fail("write to an unknown target accepted");
-    host(make_cmd(TBL_REPAIR, 0, !active, NumRules), response);
+    host(u_host.make_cmd(TBL_REPAIR, 0, !active, NumRules), response);
     if (response.status != ST_BAD_INDEX) fail("repair past the table accepted");
 
     // A write still waiting for a lane window when the epoch flips is refused
@@ -939,7 +917,7 @@ module tb_acl_scan_bench
     repeat (3 * SlotCycles) @(negedge clk);
     fork
       begin
-        command = make_cmd(TBL_WRITE, 0, 1'b0, rule);
+        command = u_host.make_cmd(TBL_WRITE, 0, 1'b0, rule);
         command.data[WordW-1:0] = {1'b1, {KeyW{1'b1}}, rand_key()};
         host(command, response);
       end

@@ -12,5 +12,6 @@ rtl/wg_acl_best.sv
 rtl/wg_acl_checksum.sv
 rtl/wg_acl_maint.sv
 rtl/wg_acl_scan.sv
+dv/common/wg_tbl_host.sv
 dv/unit/acl_scan/tb_acl_scan_bench.sv
 dv/unit/acl_scan_large/tb_acl_scan_large.sv

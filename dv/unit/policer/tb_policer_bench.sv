@@ -53,9 +53,9 @@ module tb_policer_bench
   logic chg_valid = 1'b0;
   logic chg_ready;
   pol_charge_t chg = '0;
-  logic cmd_valid = 1'b0;
+  logic cmd_valid;
   logic cmd_ready;
-  tbl_cmd_t cmd = '0;
+  tbl_cmd_t cmd;
   logic rsp_valid;
   tbl_rsp_t rsp;
   logic scrub_en = 1'b0;
@@ -571,36 +571,18 @@ module tb_policer_bench
 
   // HOST COMMANDS
 
-  task automatic host(input tbl_cmd_t command, output tbl_rsp_t response);
-    int unsigned waited;
-    waited = 0;
-    @(negedge clk);
-    cmd_valid = 1'b1;
-    cmd = command;
-    while (!cmd_ready) begin
-      @(negedge clk);
-      if (++waited > CmdTimeout) fail("command not taken");
-    end
-    @(negedge clk);
-    cmd_valid = 1'b0;
-    cmd = '0;
-    while (!rsp_valid) begin
-      if (++waited > CmdTimeout) fail("no response");
-      @(negedge clk);
-    end
-    response = rsp;
-  endtask
+  wg_tbl_host u_host (
+      .clk_i      (clk),
+      .cmd_valid_o(cmd_valid),
+      .cmd_ready_i(cmd_ready),
+      .cmd_o      (cmd),
+      .rsp_valid_i(rsp_valid),
+      .rsp_i      (rsp)
+  );
 
-  function automatic tbl_cmd_t make_cmd(input tbl_op_e op, input int unsigned target,
-                                        input bit view, input int unsigned index);
-    tbl_cmd_t command;
-    command = '0;
-    command.op = op;
-    command.target = 4'(target);
-    command.view = view;
-    command.index = CmdIndexW'(index);
-    return command;
-  endfunction
+  task automatic host(input tbl_cmd_t command, output tbl_rsp_t response);
+    u_host.send(command, CmdTimeout, response);
+  endtask
 
   task automatic expect_status(input tbl_cmd_t command, input tbl_status_e status,
                                input string what);
@@ -615,7 +597,7 @@ module tb_policer_bench
     tbl_cmd_t command;
     bit shadow;
     shadow = !epoch;
-    command = make_cmd(TBL_WRITE, 0, 1'b0, p);
+    command = u_host.make_cmd(TBL_WRITE, 0, 1'b0, p);
     command.data[31:0] = rate[31:0];
     command.data[63:32] = burst[31:0];
     expect_status(command, ST_OK, "configuration write");
@@ -626,7 +608,7 @@ module tb_policer_bench
 
   task automatic check_cfg(input bit view, input int p);
     tbl_rsp_t response;
-    host(make_cmd(TBL_READ, 0, view, p), response);
+    host(u_host.make_cmd(TBL_READ, 0, view, p), response);
     if (m_cfg_ue[view][p]) begin
       if (response.status != ST_UE) fail("configuration read of a flipped word");
       return;
@@ -647,7 +629,7 @@ module tb_policer_bench
   task automatic check_state(input int p);
     tbl_rsp_t response;
     state_snap_t snap;
-    host(make_cmd(TBL_READ, 1, 1'b0, p), response);
+    host(u_host.make_cmd(TBL_READ, 1, 1'b0, p), response);
     if (read_q.size() == 0) fail("state read never issued");
     snap = read_q.pop_front();
     if (snap.ue) begin
@@ -826,28 +808,29 @@ module tb_policer_bench
     bit shadow;
     int first;
     shadow = !epoch;
-    expect_status(make_cmd(TBL_NOP, 0, 1'b0, 0), ST_OK, "nop");
-    expect_status(make_cmd(TBL_INSERT, 0, 1'b0, 0), ST_BAD_INDEX, "insert");
-    expect_status(make_cmd(TBL_FIND, 1, 1'b0, 0), ST_BAD_INDEX, "find");
-    expect_status(make_cmd(TBL_READ, 2, 1'b0, 0), ST_BAD_INDEX, "read of target 2");
-    expect_status(make_cmd(TBL_READ, 0, 1'b0, NumPolicers), ST_BAD_INDEX, "configuration read");
-    expect_status(make_cmd(TBL_READ, 1, 1'b0, NumPolicers), ST_BAD_INDEX, "state read");
-    expect_status(make_cmd(TBL_WRITE, 0, 1'b0, NumPolicers), ST_BAD_INDEX, "write");
-    expect_status(make_cmd(TBL_REPAIR, 1, 1'b0, NumPolicers), ST_BAD_INDEX, "state repair");
-    command = make_cmd(TBL_WRITE, 1, 1'b0, 3);
+    expect_status(u_host.make_cmd(TBL_NOP, 0, 1'b0, 0), ST_OK, "nop");
+    expect_status(u_host.make_cmd(TBL_INSERT, 0, 1'b0, 0), ST_BAD_INDEX, "insert");
+    expect_status(u_host.make_cmd(TBL_FIND, 1, 1'b0, 0), ST_BAD_INDEX, "find");
+    expect_status(u_host.make_cmd(TBL_READ, 2, 1'b0, 0), ST_BAD_INDEX, "read of target 2");
+    expect_status(u_host.make_cmd(TBL_READ, 0, 1'b0, NumPolicers), ST_BAD_INDEX,
+                  "configuration read");
+    expect_status(u_host.make_cmd(TBL_READ, 1, 1'b0, NumPolicers), ST_BAD_INDEX, "state read");
+    expect_status(u_host.make_cmd(TBL_WRITE, 0, 1'b0, NumPolicers), ST_BAD_INDEX, "write");
+    expect_status(u_host.make_cmd(TBL_REPAIR, 1, 1'b0, NumPolicers), ST_BAD_INDEX, "state repair");
+    command = u_host.make_cmd(TBL_WRITE, 1, 1'b0, 3);
     command.data = '1;
     expect_status(command, ST_PROTECT, "state write");
-    command = make_cmd(TBL_FILL, 1, 1'b0, 0);
+    command = u_host.make_cmd(TBL_FILL, 1, 1'b0, 0);
     command.count = 4;
     expect_status(command, ST_PROTECT, "state fill");
-    command = make_cmd(TBL_FILL, 0, 1'b0, NumPolicers - 2);
+    command = u_host.make_cmd(TBL_FILL, 0, 1'b0, NumPolicers - 2);
     command.count = 3;
     expect_status(command, ST_BAD_INDEX, "fill past the end");
     check_state(3);
 
     // Fill, empty fill and repair of the shadow configuration
     first = NumPolicers / 2 - 2;
-    command = make_cmd(TBL_FILL, 0, 1'b0, first);
+    command = u_host.make_cmd(TBL_FILL, 0, 1'b0, first);
     command.count = 5;
     command.data[31:0] = 32'h1234_5678;
     command.data[63:32] = 32'd9000;
@@ -860,7 +843,7 @@ module tb_policer_bench
     command.count = 0;
     command.data[31:0] = 32'hDEAD_BEEF;
     expect_status(command, ST_OK, "empty fill");
-    command = make_cmd(TBL_REPAIR, 0, 1'b0, first + 5);
+    command = u_host.make_cmd(TBL_REPAIR, 0, 1'b0, first + 5);
     command.data[31:0] = 32'd77;
     command.data[63:32] = 32'd1518;
     expect_status(command, ST_OK, "configuration repair");
@@ -874,7 +857,7 @@ module tb_policer_bench
     // A fill whose epoch changes part way stops with ST_PROTECT and writes only its first words
     begin
       int written;
-      command = make_cmd(TBL_FILL, 0, 1'b0, 0);
+      command = u_host.make_cmd(TBL_FILL, 0, 1'b0, 0);
       command.count = CmdIndexW'(NumPolicers);
       command.data[31:0] = 32'hCAFE_0001;
       command.data[63:32] = 32'd4321;
@@ -889,7 +872,7 @@ module tb_policer_bench
       written = 0;
       for (int p = 0; p < NumPolicers; p++) begin
         tbl_rsp_t word;
-        host(make_cmd(TBL_READ, 0, shadow, p), word);
+        host(u_host.make_cmd(TBL_READ, 0, shadow, p), word);
         if (word.data[63:0] == {32'd4321, 32'hCAFE_0001} && written == p) begin
           written++;
           m_rate[shadow][p]  = 32'hCAFE_0001;
@@ -904,7 +887,7 @@ module tb_policer_bench
     end
 
     // State repair: an empty bucket, whatever the image
-    command = make_cmd(TBL_REPAIR, 1, 1'b0, 2);
+    command = u_host.make_cmd(TBL_REPAIR, 1, 1'b0, 2);
     command.data = '1;
     host(command, response);
     if (response.status != ST_OK) fail("state repair");
@@ -940,7 +923,7 @@ module tb_policer_bench
     @(negedge clk);
     flip_cfg(!shadow, p, 1'b1);
     cfg_evt_q.delete();
-    expect_status(make_cmd(TBL_SYNC, 0, 1'b0, 0), ST_OK, "sync");
+    expect_status(u_host.make_cmd(TBL_SYNC, 0, 1'b0, 0), ST_OK, "sync");
     for (int q = 0; q < NumPolicers; q++) begin
       if (q != p) begin
         m_rate[shadow][q]   = m_rate[!shadow][q];

@@ -13,5 +13,6 @@ rtl/wg_crc_walk.sv
 rtl/wg_policer_pipe.sv
 rtl/wg_policer_maint.sv
 rtl/wg_policer.sv
+dv/common/wg_tbl_host.sv
 dv/unit/policer/tb_policer_bench.sv
 dv/unit/policer_accuracy_minus/tb_policer_accuracy_minus.sv
