@@ -231,7 +231,16 @@ module trie_bench #(
 
   int unsigned outstanding;
 
-  always @(negedge clk) begin
+  wg_tbl_host u_host (
+      .clk_i      (clk),
+      .cmd_valid_o(cmd_valid),
+      .cmd_ready_i(cmd_ready),
+      .cmd_o      (cmd),
+      .rsp_valid_i(rsp_valid),
+      .rsp_i      (rsp)
+  );
+
+  always @(posedge clk) begin
     if (!rst_n) begin
       outstanding = 0;
     end else begin
@@ -256,25 +265,9 @@ module trie_bench #(
   // A shadow lookup sees the shadow as it was when the lookup was listed, so
   // commands wait for it. Active lookups run on beside the commands.
   task automatic command(input tbl_cmd_t request, output tbl_rsp_t response);
-    int unsigned waited;
     while (shadow_probe_pending()) @(negedge clk);
     @(posedge clk);
-    cmd_valid <= 1'b1;
-    cmd <= request;
-    do begin
-      @(negedge clk);
-    end while (!cmd_ready);
-    @(posedge clk);
-    cmd_valid <= 1'b0;
-    waited = 0;
-    do begin
-      @(negedge clk);
-      waited++;
-      if (waited > 4 * (NumNodes + NumEntries + NumResults) * SlotCycles) begin
-        fail("no response");
-      end
-    end while (!rsp_valid);
-    response = rsp;
+    u_host.send(request, 4 * (NumNodes + NumEntries + NumResults) * SlotCycles, response);
   endtask
 
   function automatic tbl_cmd_t make_cmd(tbl_op_e op, logic [3:0] target, int unsigned index,
@@ -307,7 +300,7 @@ module trie_bench #(
     probes.delete();
     @(posedge clk);
     rst_n <= 1'b0;
-    cmd_valid <= 1'b0;
+    u_host.withdraw();
     repeat (3) @(posedge clk);
     launched.delete();
     inflight.delete();
@@ -948,8 +941,6 @@ module trie_bench #(
     rst_n = 1'b0;
     epoch = 1'b0;
     scrub_en = 1'b1;
-    cmd_valid = 1'b0;
-    cmd = '0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     wait (init_done);

@@ -14,5 +14,6 @@ rtl/wg_trie_decide.sv
 rtl/wg_trie_checksum.sv
 rtl/wg_trie_maint.sv
 rtl/wg_trie.sv
+dv/common/wg_tbl_host.sv
 dv/unit/trie/trie_bench.sv
 dv/unit/trie_large/tb_trie_large.sv
