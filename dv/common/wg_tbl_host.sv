@@ -13,6 +13,7 @@ module wg_tbl_host
 );
 
   longint unsigned cycle = 0;
+  tbl_op_e op = TBL_NOP;  // of the last command issued
 
   initial begin
     cmd_valid_o <= 1'b0;
@@ -39,18 +40,28 @@ module wg_tbl_host
   endfunction
 
   // BLOCKING COMMANDS
-  // The command is offered at a falling edge and withdrawn at the falling edge after the one
-  // that saw it ready. Timeouts count the falling edges of both waits together. The port is
-  // written with nonblocking assignments, so a monitor sampling at either edge sees no race.
+  // A command is offered at a falling edge and withdrawn at the falling edge after the one
+  // that saw it ready. The port is written with nonblocking assignments, so a monitor that
+  // samples it at either edge sees no race. Timeouts count the falling edges of both waits.
 
+  task automatic send(input tbl_cmd_t command, input longint unsigned timeout,
+                      output tbl_rsp_t response);
+    longint unsigned waited;
+    waited = 0;
+    @(negedge clk_i);
+    issue(command, timeout, waited);
+    await_response(timeout, waited, response);
+  endtask
+
+  // Called at a falling edge
   task automatic issue(input tbl_cmd_t command, input longint unsigned timeout,
                        inout longint unsigned waited);
-    @(negedge clk_i);
+    op = command.op;
     cmd_valid_o <= 1'b1;
     cmd_o <= command;
     while (!cmd_ready_i) begin
       @(negedge clk_i);
-      if (++waited > timeout) fail("command not taken");
+      if (++waited > timeout) fail($sformatf("%s not taken", op.name()));
     end
     @(negedge clk_i);
     cmd_valid_o <= 1'b0;
@@ -60,23 +71,15 @@ module wg_tbl_host
   task automatic await_response(input longint unsigned timeout, inout longint unsigned waited,
                                 output tbl_rsp_t response);
     while (!rsp_valid_i) begin
-      if (++waited > timeout) fail("no response");
+      if (++waited > timeout) fail($sformatf("no response to %s", op.name()));
       @(negedge clk_i);
     end
     response = rsp_i;
   endtask
 
-  task automatic send(input tbl_cmd_t command, input longint unsigned timeout,
-                      output tbl_rsp_t response);
-    longint unsigned waited;
-    waited = 0;
-    issue(command, timeout, waited);
-    await_response(timeout, waited, response);
-  endtask
-
   // CYCLE-STEPPED COMMANDS
-  // A testbench that drives its ports after each rising edge offers a command here. It stays
-  // on the port until the rising edge that takes it.
+  // A testbench that sets its inputs after each rising edge offers a command with offer(). It
+  // stays on the port until the rising edge that takes it.
 
   task automatic offer(input tbl_cmd_t command);
     cmd_valid_o <= 1'b1;
@@ -87,7 +90,7 @@ module wg_tbl_host
     if (cmd_valid_o && cmd_ready_i) cmd_valid_o <= 1'b0;
   end
 
-  // Withdraws any offer at once, for a reset of the unit
+  // Drops any offer, for a reset of the unit
   task automatic withdraw();
     cmd_valid_o <= 1'b0;
     cmd_o <= '0;

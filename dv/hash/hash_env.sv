@@ -442,9 +442,9 @@ module hash_env #(
   int unsigned accepted = 0;
   int unsigned responses = 0;
 
-  bit reset_seen = 1'b0;  // reset low at the last falling edge too
+  bit reset_seen = 1'b0;  // reset low at the last rising edge too
 
-  always @(negedge clk) begin
+  always @(posedge clk) begin
     if (!rst_n) begin
       if (cmd_ready && reset_seen) fail("command ready in reset");
       reset_seen = 1'b1;
@@ -459,25 +459,20 @@ module hash_env #(
 
   // HOST DRIVER
 
+  wg_tbl_host #(
+      .Name(Name)
+  ) u_host (
+      .clk_i      (clk),
+      .cmd_valid_o(cmd_valid),
+      .cmd_ready_i(cmd_ready),
+      .cmd_o      (cmd),
+      .rsp_valid_i(rsp_valid),
+      .rsp_i      (rsp)
+  );
+
   task automatic send(input tbl_cmd_t request, input longint unsigned timeout,
                       output tbl_rsp_t reply);
-    longint unsigned start;
-    @(negedge clk);
-    cmd_valid = 1'b1;
-    cmd = request;
-    start = cycle;
-    while (!cmd_ready) begin
-      @(negedge clk);
-      if (cycle - start > timeout) fail("command never accepted");
-    end
-    @(negedge clk);
-    cmd_valid = 1'b0;
-    cmd = '0;
-    while (!rsp_valid) begin
-      @(negedge clk);
-      if (cycle - start > timeout) fail($sformatf("no response to op %s", request.op.name()));
-    end
-    reply = rsp;
+    u_host.send(request, timeout, reply);
     commands_done++;
     if ($test$plusargs("verbose")) begin
       $display("%s: %0d op %s key %0h data %0h -> %s %0h", Name, cycle, request.op.name(),
@@ -633,8 +628,7 @@ module hash_env #(
     poison_on = 1'b0;
     @(negedge clk);
     rst_n = 1'b0;
-    cmd_valid = 1'b0;
-    cmd = '0;
+    u_host.withdraw();
     wait_cycles(3);
     if (cmd_ready || rsp_valid || res_valid) fail("outputs active in reset");
     rst_n = 1'b1;
@@ -1003,8 +997,6 @@ module hash_env #(
     lkp_valid = 1'b0;
     lkp_key = '0;
     lkp_epoch = 1'b0;
-    cmd_valid = 1'b0;
-    cmd = '0;
     wait_cycles(3);
     rst_n = 1'b1;
     wait_init();

@@ -443,6 +443,7 @@
   // moves. A search that ends without moves is built again.
   task automatic reset_case(bit in_moves, int unsigned delay);
     longint unsigned start;
+    longint unsigned waited;
     tbl_status_e status;
     key_t key;
     bit hit;
@@ -452,13 +453,10 @@
       build_closed();
       lkp_mode = LKP_SLOT;
       @(negedge clk);
-      cmd_valid = 1'b1;
-      cmd = make_cmd(TBL_INSERT, spare[CLASS_XV].pop_front(), random_result());
       start = cycle;
-      while (!cmd_ready) @(negedge clk);
-      @(negedge clk);
-      cmd_valid = 1'b0;
-      cmd = '0;
+      waited = 0;
+      u_host.issue(make_cmd(TBL_INSERT, spare[CLASS_XV].pop_front(), random_result()), Forever,
+                   waited);
       while (!(in_moves ? dut.u_maint.u_cuckoo.write_grant : dut.u_maint.cuckoo_start) &&
              !rsp_valid) begin
         @(negedge clk);

@@ -19,6 +19,7 @@ rtl/wg_hash_plan.sv
 rtl/wg_hash_walk.sv
 rtl/wg_hash_maint.sv
 rtl/wg_hash_table.sv
+dv/common/wg_tbl_host.sv
 dv/model/wg_ref_pkg.sv
 dv/hash/hash_env.sv
 dv/unit/hash_table/tb_hash_table.sv
