@@ -7,4 +7,5 @@ rtl/wg_fakeram_tile.sv
 rtl/wg_ram_1p.sv
 rtl/wg_ecc_ram.sv
 rtl/wg_rule_counters.sv
+dv/common/wg_tbl_host.sv
 dv/unit/rule_counters/tb_rule_counters.sv

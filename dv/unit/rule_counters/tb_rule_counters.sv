@@ -52,6 +52,15 @@ module tb_rule_counters;
       .ue_evt_o      (ue_evt)
   );
 
+  wg_tbl_host u_host (
+      .clk_i      (clk),
+      .cmd_valid_o(cmd_valid),
+      .cmd_ready_i(cmd_ready),
+      .cmd_o      (cmd),
+      .rsp_valid_i(rsp_valid),
+      .rsp_i      (rsp)
+  );
+
   initial begin
     clk = 1'b0;
     forever #5 clk = !clk;
@@ -182,8 +191,7 @@ module tb_rule_counters;
 
   task automatic start_command(tbl_cmd_t c);
     int unsigned last;
-    cmd_valid <= 1'b1;
-    cmd <= c;
+    u_host.offer(c);
     cmd_sent = c;
     cmd_busy = 1'b1;
     if (c.op inside {TBL_WRITE, TBL_REPAIR, TBL_FILL} && c.target == 0) begin
@@ -323,7 +331,6 @@ module tb_rule_counters;
       finish_command(rsp, 1'b0);
     end
     @(posedge clk);
-    if (cmd_taken) cmd_valid <= 1'b0;
     cycle++;
   endtask
 
@@ -354,7 +361,6 @@ module tb_rule_counters;
     end
     if (rsp_valid) finish_command(rsp, allow_ue);
     @(posedge clk);
-    if (cmd_taken) cmd_valid <= 1'b0;
     if (eth_taken) cnt_valid <= 1'b0;
     cycle++;
   endtask
@@ -386,8 +392,6 @@ module tb_rule_counters;
     dec = '0;
     cnt_valid = 1'b0;
     cnt = '0;
-    cmd_valid = 1'b0;
-    cmd = '0;
     scrub_en = 1'b1;
     cmd_busy = 1'b0;
     blocked = '0;
