@@ -28,4 +28,5 @@ rtl/wg_trie_decide.sv
 rtl/wg_trie_checksum.sv
 rtl/wg_trie_maint.sv
 rtl/wg_trie.sv
+dv/common/wg_tbl_host.sv
 dv/unit/walk_tables/tb_walk_tables.sv

@@ -29,7 +29,7 @@ module tb_walk_tables;
 
   logic [NumUnits-1:0] cmd_valid;
   logic [NumUnits-1:0] cmd_ready;
-  tbl_cmd_t cmd;
+  tbl_cmd_t [NumUnits-1:0] cmd;
   logic [NumUnits-1:0] rsp_valid;
   tbl_rsp_t [NumUnits-1:0] rsp;
   logic walk_start;
@@ -67,7 +67,7 @@ module tb_walk_tables;
       .res_o         (),
       .cmd_valid_i   (cmd_valid[UnitAcl]),
       .cmd_ready_o   (cmd_ready[UnitAcl]),
-      .cmd_i         (cmd),
+      .cmd_i         (cmd[UnitAcl]),
       .rsp_valid_o   (rsp_valid[UnitAcl]),
       .rsp_o         (rsp[UnitAcl]),
       .walk_start_i  (walk_start),
@@ -97,7 +97,7 @@ module tb_walk_tables;
       .res_o       (),
       .cmd_valid_i (cmd_valid[UnitLabel]),
       .cmd_ready_o (cmd_ready[UnitLabel]),
-      .cmd_i       (cmd),
+      .cmd_i       (cmd[UnitLabel]),
       .rsp_valid_o (rsp_valid[UnitLabel]),
       .rsp_o       (rsp[UnitLabel]),
       .walk_start_i(walk_start),
@@ -123,7 +123,7 @@ module tb_walk_tables;
       .res_o         (),
       .cmd_valid_i   (cmd_valid[UnitTrie]),
       .cmd_ready_o   (cmd_ready[UnitTrie]),
-      .cmd_i         (cmd),
+      .cmd_i         (cmd[UnitTrie]),
       .rsp_valid_o   (rsp_valid[UnitTrie]),
       .rsp_o         (rsp[UnitTrie]),
       .init_done_o   (init_done[UnitTrie]),
@@ -150,15 +150,43 @@ module tb_walk_tables;
     $finish;
   endtask
 
+  // HOST COMMANDS
+
+  wg_tbl_host u_acl_host (
+      .clk_i      (clk),
+      .cmd_valid_o(cmd_valid[UnitAcl]),
+      .cmd_ready_i(cmd_ready[UnitAcl]),
+      .cmd_o      (cmd[UnitAcl]),
+      .rsp_valid_i(rsp_valid[UnitAcl]),
+      .rsp_i      (rsp[UnitAcl])
+  );
+
+  wg_tbl_host u_label_host (
+      .clk_i      (clk),
+      .cmd_valid_o(cmd_valid[UnitLabel]),
+      .cmd_ready_i(cmd_ready[UnitLabel]),
+      .cmd_o      (cmd[UnitLabel]),
+      .rsp_valid_i(rsp_valid[UnitLabel]),
+      .rsp_i      (rsp[UnitLabel])
+  );
+
+  wg_tbl_host u_trie_host (
+      .clk_i      (clk),
+      .cmd_valid_o(cmd_valid[UnitTrie]),
+      .cmd_ready_i(cmd_ready[UnitTrie]),
+      .cmd_o      (cmd[UnitTrie]),
+      .rsp_valid_i(rsp_valid[UnitTrie]),
+      .rsp_i      (rsp[UnitTrie])
+  );
+
   task automatic send(input int unsigned unit, input tbl_cmd_t command, output tbl_status_e status);
-    cmd = command;
-    cmd_valid[unit] = 1'b1;
-    do @(negedge clk); while (!cmd_ready[unit]);
-    @(negedge clk);
-    cmd_valid[unit] = 1'b0;
-    while (!rsp_valid[unit]) @(negedge clk);
-    status = rsp[unit].status;
-    @(negedge clk);
+    tbl_rsp_t response;
+    case (unit)
+      UnitAcl:   u_acl_host.send(command, Watchdog, response);
+      UnitLabel: u_label_host.send(command, Watchdog, response);
+      default:   u_trie_host.send(command, Watchdog, response);
+    endcase
+    status = response.status;
   endtask
 
   // Start a walk and wait until every unit is done
@@ -201,8 +229,6 @@ module tb_walk_tables;
     tbl_status_e status;
     longint unsigned cycles;
 
-    cmd_valid = '0;
-    cmd = '0;
     walk_start = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
