@@ -102,6 +102,10 @@ module hash_env #(
   localparam int unsigned MoveRead = 4;
   localparam int unsigned MoveClear = 8;
 
+  // Maintenance state of a kick search. Verilator 5.052 can stop with an internal error on
+  // the enum item named through the instance, so its code is given here.
+  localparam int unsigned MaintCuckoo = 10;
+
   always @(posedge clk) cycle <= cycle + 1;
 
   function automatic void fail(string msg);
@@ -429,7 +433,7 @@ module hash_env #(
       end
       if (!ue_reports.exists(int'(ue_evt.index))) ue_reports[int'(ue_evt.index)] = 0;
       ue_reports[int'(ue_evt.index)]++;
-      if (int'(dut.u_maint.state_q) == int'(dut.u_maint.MNT_CUCKOO)) kick_reports++;
+      if (int'(dut.u_maint.state_q) == MaintCuckoo) kick_reports++;
     end
   end
 
