@@ -780,6 +780,56 @@ leaves at least one cycle after the event that completes its record.
      - out
      - event counter pulses
 
+Both arbiters of ``wg_frame_end`` and the source choice of ``wg_log_rec``
+are instances of ``wg_rr_arbiter``. It grants the lowest request above the
+last one granted, and when there is none the lowest request, so the search
+wraps to source 0. A mask register holds the sources above the last grant.
+Reset sets it to all ones, so the first grant goes to the lowest request,
+and it is loaded on the clock edge after every grant. The grant is
+combinational from the requests, ``enable_i`` and the mask. While
+``enable_i`` is low the grant is zero and the mask holds. The user
+registers the granted payload itself. A source that keeps its request is
+granted within ``Width`` cycles in which ``enable_i`` is high.
+
+.. list-table:: ``wg_rr_arbiter``
+   :header-rows: 1
+
+   * - parameter or port
+     - dir
+     - meaning
+   * - ``Width``
+     - parameter
+     - number of sources, 1 or more
+   * - ``req_i[Width]``
+     - in
+     - requests, source 0 at bit 0
+   * - ``enable_i``
+     - in
+     - a grant is taken in this cycle
+   * - ``grant_o[Width]``
+     - out
+     - one-hot grant in the same cycle, or zero
+
+.. list-table:: Users of ``wg_rr_arbiter``
+   :header-rows: 1
+
+   * - user
+     - ``Width``
+     - ``req_i``
+     - ``enable_i``
+   * - charges of ``wg_frame_end``
+     - ``NumEth`` + 1
+     - ports, then the late close at the top bit
+     - ``!chg_valid_o || chg_ready_i``
+   * - counts of ``wg_frame_end``
+     - ``NumEth``
+     - ports
+     - ``!cnt_valid_o || cnt_ready_i``
+   * - sources of ``wg_log_rec``
+     - 2 x ``NumPorts`` + ``NumTableIds``
+     - pending overruns, lost headers and uncorrectable words
+     - no decision pending
+
 ``wg_rule_counters`` holds the packet and byte counts in SECDED RAM behind
 one read-modify-write pipeline with forwarding. CAN updates come from the
 decision in t0 + 52 (at most one a slot) and are always taken. Ethernet
@@ -848,8 +898,8 @@ overrun and one lost header per port and one uncorrectable word per table,
 each with the time of its event cycle. Every cycle it chooses one. The
 decision comes first, and because decisions arrive at most once a slot it
 never waits more than one cycle. The other sources are served round-robin
-through a thermometer mask that holds the sources above the last one
-chosen. The chosen payload is merged with an AND-OR tree into the output
+by ``wg_rr_arbiter``, which is disabled in a cycle that takes the decision.
+The chosen payload is merged with an AND-OR tree into the output
 register, which keeps the 61-source choice of the large build inside one
 cycle. An event that meets its own source still pending is dropped.
 
