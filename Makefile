@@ -30,6 +30,7 @@ LINT_TOPS := \
   wg_policer \
   wg_resolve \
   wg_release \
+  wg_rr_arbiter \
   wg_frame_end \
   wg_rule_counters \
   wg_log_rec \
