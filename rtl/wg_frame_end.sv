@@ -97,26 +97,6 @@ module wg_frame_end
 
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Lowest request at or above the mask, else the lowest request
-  function automatic logic [ChgSources-1:0] pick_chg(logic [ChgSources-1:0] req,
-                                                     logic [ChgSources-1:0] mask);
-    logic [ChgSources-1:0] masked;
-    masked = req & mask;
-    if (masked != '0) begin
-      return masked & (~masked + 1'b1);
-    end
-    return req & (~req + 1'b1);
-  endfunction
-
-  function automatic logic [NumEth-1:0] pick_cnt(logic [NumEth-1:0] req, logic [NumEth-1:0] mask);
-    logic [NumEth-1:0] masked;
-    masked = req & mask;
-    if (masked != '0) begin
-      return masked & (~masked + 1'b1);
-    end
-    return req & (~req + 1'b1);
-  endfunction
-
   // PER-PORT STATE
 
   logic [ChgSources-1:0] chg_req;
@@ -347,18 +327,24 @@ module wg_frame_end
   logic chg_valid_q;
   pol_charge_t chg_q;
   logic chg_load;
-  logic [ChgSources-1:0] chg_pick;
-  logic [ChgSources-1:0] chg_mask_q;
   pol_charge_t chg_next;
 
-  assign chg_load  = !chg_valid_q || chg_ready_i;
-  assign chg_pick  = pick_chg(chg_req, chg_mask_q);
-  assign chg_grant = chg_load ? chg_pick : '0;
+  assign chg_load = !chg_valid_q || chg_ready_i;
+
+  wg_rr_arbiter #(
+      .Width(ChgSources)
+  ) u_chg_arbiter (
+      .clk_i,
+      .rst_ni,
+      .req_i   (chg_req),
+      .enable_i(chg_load),
+      .grant_o (chg_grant)
+  );
 
   always_comb begin
     chg_next = '0;
     for (int i = 0; i < ChgSources; i++) begin
-      if (chg_pick[i]) begin
+      if (chg_grant[i]) begin
         chg_next = chg_next | chg_data[i];
       end
     end
@@ -368,13 +354,9 @@ module wg_frame_end
     if (!rst_ni) begin
       chg_valid_q <= 1'b0;
       chg_q <= '0;
-      chg_mask_q <= '1;
     end else if (chg_load) begin
       chg_valid_q <= chg_req != '0;
       chg_q <= chg_next;
-      if (chg_req != '0) begin
-        chg_mask_q <= ~((chg_pick << 1) - 1'b1);
-      end
     end
   end
 
@@ -386,18 +368,24 @@ module wg_frame_end
   logic cnt_valid_q;
   cnt_update_t cnt_q;
   logic cnt_load;
-  logic [NumEth-1:0] cnt_pick;
-  logic [NumEth-1:0] cnt_mask_q;
   cnt_update_t cnt_next;
 
-  assign cnt_load  = !cnt_valid_q || cnt_ready_i;
-  assign cnt_pick  = pick_cnt(cnt_req, cnt_mask_q);
-  assign cnt_grant = cnt_load ? cnt_pick : '0;
+  assign cnt_load = !cnt_valid_q || cnt_ready_i;
+
+  wg_rr_arbiter #(
+      .Width(NumEth)
+  ) u_cnt_arbiter (
+      .clk_i,
+      .rst_ni,
+      .req_i   (cnt_req),
+      .enable_i(cnt_load),
+      .grant_o (cnt_grant)
+  );
 
   always_comb begin
     cnt_next = '0;
     for (int i = 0; i < NumEth; i++) begin
-      if (cnt_pick[i]) begin
+      if (cnt_grant[i]) begin
         cnt_next = cnt_next | cnt_data[i];
       end
     end
@@ -407,13 +395,9 @@ module wg_frame_end
     if (!rst_ni) begin
       cnt_valid_q <= 1'b0;
       cnt_q <= '0;
-      cnt_mask_q <= '1;
     end else if (cnt_load) begin
       cnt_valid_q <= cnt_req != '0;
       cnt_q <= cnt_next;
-      if (cnt_req != '0) begin
-        cnt_mask_q <= ~((cnt_pick << 1) - 1'b1);
-      end
     end
   end
 

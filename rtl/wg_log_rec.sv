@@ -158,29 +158,21 @@ module wg_log_rec
   end
 
   // ROUND-ROBIN CHOICE
-  // The mask holds the sources above the last one chosen, so the search wraps to source 0.
+  // A pending decision takes the cycle, and the arbiter keeps its place.
 
-  logic [NumSources-1:0] rr_mask_q;
-  logic [NumSources-1:0] req_all;
-  logic [NumSources-1:0] req_upper;
-  logic [NumSources-1:0] first_all;
-  logic [NumSources-1:0] first_upper;
   logic [NumSources-1:0] pick;
 
-  assign req_all = dec_pend_q ? '0 : src_pend_q;
-  assign req_upper = req_all & rr_mask_q;
-  assign first_all = req_all & (~req_all + 1'b1);
-  assign first_upper = req_upper & (~req_upper + 1'b1);
-  assign pick = (req_upper != '0) ? first_upper : first_all;
-  assign src_grant = pick;
+  wg_rr_arbiter #(
+      .Width(NumSources)
+  ) u_arbiter (
+      .clk_i,
+      .rst_ni,
+      .req_i   (src_pend_q),
+      .enable_i(!dec_pend_q),
+      .grant_o (pick)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rr_mask_q <= '1;
-    end else if (pick != '0) begin
-      rr_mask_q <= ~(pick | (pick - 1'b1));
-    end
-  end
+  assign src_grant = pick;
 
   // CHOSEN RECORD
   // The payload of the one granted source is merged with an AND-OR tree.
