@@ -91,6 +91,12 @@ Unit tests
        globals changed between lookups; the commit of t0 + 45, an exceed,
        an uncorrectable configuration word and a check cancelled by a trie
        word merged into the write, and the decision record beside it
+   * - ``rr_arbiter``
+     - ``wg_rr_arbiter``
+     - widths 1, 2, 3, 5, 11 and 61 against a model that searches on from
+       the last grant, with request density, enable rate and requests held
+       until granted changing every 200 cycles, and a reset in the middle
+       of the run; the bound of ``Width`` enabled cycles by its assertion
    * - ``frame_end``, ``frame_end_formal``
      - ``wg_frame_end``
      - 60,000 cycles of every Ethernet port at once, in the large build and
