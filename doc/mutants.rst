@@ -26,6 +26,13 @@ is data. Fifteen lines of each class were drawn by ``shuf`` from coreutils,
 whose random source is a byte file written by Python's ``random`` seeded with
 the same seed.
 
+Row M41 was drawn from ``wg_rr_arbiter.sv`` alone, with seed 2718 and one
+control line (``--control 1 --data 0``), when that module took over the
+round-robin choices of ``wg_frame_end`` and ``wg_log_rec``. Every row of
+those two units still finds its statement, M32 included, because the valid
+register of the count output stays in ``wg_frame_end``, so no row left the
+table.
+
 The fault on each line is a seeded choice among the line's operators, with
 these replacements:
 
@@ -371,7 +378,7 @@ Table
      - killed
    * - M31
      - ``wg_frame_end.sv``
-     - 208
+     - 188
      - data
      - ``age_d = (age_q != '1) ? age_q + 32'd1 : age_q;``
      - ``age_d = (age_q == '1) ? age_q + 32'd1 : age_q;``
@@ -379,7 +386,7 @@ Table
      - killed
    * - M32
      - ``wg_frame_end.sv``
-     - 412
+     - 399
      - control
      - ``cnt_valid_q <= cnt_req != '0;``
      - ``cnt_valid_q <= cnt_req == '0;``
@@ -448,4 +455,12 @@ Table
      - ``assign burst_wide = {{(SumW - BurstW) {1'b0}}, burst_q[Apply]};``
      - ``assign burst_wide = {{(SumW - BurstW) {1'b1}}, burst_q[Apply]};``
      - ``policer``
+     - killed
+   * - M41
+     - ``wg_rr_arbiter.sv``
+     - 38
+     - control
+     - ``end else if (grant_o != '0) begin``
+     - ``end else if (grant_o == '0) begin``
+     - ``rr_arbiter``
      - killed

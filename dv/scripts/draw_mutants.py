@@ -25,6 +25,7 @@ TEST_OF = [
     (r"wg_timebase", "timebase"), (r"wg_trie", "trie"), (r"wg_policer", "policer"),
     (r"wg_frame_end", "frame_end"), (r"wg_rule_counters", "rule_counters"),
     (r"wg_log_rec", "log_rec"), (r"wg_log_master|wg_host_log", "log_master"),
+    (r"wg_rr_arbiter", "rr_arbiter"),
 ]
 
 # OPERATORS
