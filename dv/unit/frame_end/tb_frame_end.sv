@@ -161,10 +161,22 @@ module tb_frame_end
   // Inputs are set for cycle `now` and the model applies the same events in the same cycle.
 
   task automatic step(longint unsigned now);
-    hdr_done <= '0;
-    lost <= '0;
-    fe_valid <= '0;
-    fe_bytes <= {NumEth{BytesW'($urandom)}};
+    // Port inputs are gathered here and assigned once at the end, because Verilator keeps only
+    // the last of several nonblocking writes to one vector from this loop.
+    logic [NumEth-1:0] hdr_now;
+    logic [NumEth-1:0] lost_now;
+    logic [NumEth-1:0] fe_now;
+    logic [NumEth-1:0][BytesW-1:0] bytes_now;
+    logic [NumEth-1:0][HandleW-1:0] handle_now;
+    logic [NumEth-1:0] release_now;
+    logic [NumEth-1:0] overrun_now;
+    hdr_now = '0;
+    lost_now = '0;
+    fe_now = '0;
+    bytes_now = {NumEth{BytesW'($urandom)}};
+    handle_now = alloc_handle;
+    release_now = '0;
+    overrun_now = '0;
     dec_valid <= 1'b0;
     dec <= decision_t'({
       $urandom,
@@ -178,8 +190,6 @@ module tb_frame_end
       $urandom,
       $urandom
     });
-    release_line <= '0;
-    overrun <= '0;
     chg_ready <= ($urandom_range(9) != 0);
     cnt_ready <= ($urandom_range(9) != 0);
     if (now % 5000 == 0) begin
@@ -195,9 +205,9 @@ module tb_frame_end
       if (used[p] == 0) continue;
       f = entry[p][head[p]];
       if (f.due != now) continue;
-      release_line[p] <= 1'b1;
+      release_now[p] = 1'b1;
       if (!f.in_time) begin
-        overrun[p] <= 1'b1;
+        overrun_now[p] = 1'b1;
         n_overrun++;
         f.known = 1'b1;
         finish_frame(f);
@@ -307,12 +317,12 @@ module tb_frame_end
 
       // New header
       if (hdr) begin
-        hdr_done[p] <= 1'b1;
+        hdr_now[p] = 1'b1;
         flag[p] = !fe;
         opened_at[p] = now;
         open_frame[p] = null;
         if (used[p] == ReleaseDepth) begin
-          lost[p] <= 1'b1;
+          lost_now[p] = 1'b1;
           n_lost++;
         end else begin
           Frame f;
@@ -331,7 +341,7 @@ module tb_frame_end
           f.ended = fe;
           f.with_bytes = fe;
           f.bytes = bytes;
-          alloc_handle[p] <= f.handle;
+          handle_now[p] = f.handle;
           entry[p][slot] = f;
           used[p]++;
           open_frame[p] = f;
@@ -347,9 +357,16 @@ module tb_frame_end
           if (f.dec_at >= 0) waiting.push_back(f);
         end
       end
-      fe_valid[p] <= fe;
-      fe_bytes[p] <= BytesW'(bytes);
+      fe_now[p] = fe;
+      bytes_now[p] = BytesW'(bytes);
     end
+    hdr_done <= hdr_now;
+    lost <= lost_now;
+    fe_valid <= fe_now;
+    fe_bytes <= bytes_now;
+    alloc_handle <= handle_now;
+    release_line <= release_now;
+    overrun <= overrun_now;
 
     // Entries are free in the cycle after their descriptor leaves
     for (int p = 0; p < NumEth; p++) begin
