@@ -808,11 +808,11 @@ Mutants
 -------
 
 Thirty one-line RTL mutants were drawn once across the units, half in
-control logic, and ten more from the policer, frame-end, rule-counter and
-log units when they were built. Each is kept with the test that catches it
-in the table of ``mutants.rst``. ``make mutants`` applies each row to its
-own copy of the tree and runs the row's test. The table records 35 rows
-killed, three shown equivalent (two with eqy, one with eqy and the proof
+control logic, ten more from the policer, frame-end, rule-counter and
+log units when they were built, and one from the round-robin arbiter. Each
+is kept with the test that catches it in the table of ``mutants.rst``.
+``make mutants`` applies each row to its own copy of the tree and runs the
+row's test. The table records 36 rows killed, three shown equivalent (two with eqy, one with eqy and the proof
 ``policer_walk_drop``) and two waived, each with its reason.
 
 What was run
