@@ -3,6 +3,7 @@ rtl/wg_pkg.sv
 rtl/wg_secded_pkg.sv
 rtl/wg_hash_pkg.sv
 rtl/wg_policer_pkg.sv
+rtl/wg_trie_pkg.sv
 rtl/wg_secded_enc.sv
 rtl/wg_secded_dec.sv
 rtl/wg_fakeram_tile.sv

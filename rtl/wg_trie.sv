@@ -42,22 +42,21 @@ module wg_trie #(
 );
 
   import wg_pkg::*;
+  import wg_trie_pkg::*;
 
   `include "wg_assert.svh"
 
   localparam int unsigned NumNodes = build_cfg(Build).trie_nodes;
   localparam int unsigned NumEntries = build_cfg(Build).trie_entries;
   localparam int unsigned NumResults = build_cfg(Build).trie_results;
-  localparam int unsigned NodeIdxW = $clog2(NumNodes);
-  localparam int unsigned EntryIdxW = $clog2(NumEntries);
-  localparam int unsigned ResultIdxW = $clog2(NumResults);
-  localparam int unsigned NumViews = 2;
+  localparam int unsigned NodeIdxW = trie_words#(Build)::NodeIdxW;
+  localparam int unsigned EntryIdxW = trie_words#(Build)::EntryIdxW;
+  localparam int unsigned ResultIdxW = trie_words#(Build)::ResultIdxW;
+  localparam int unsigned NumViews = trie_words#(Build)::NumViews;
   localparam int unsigned NumFamilies = 2;
-  localparam int unsigned StrideSlots = 256;
-  localparam int unsigned MarkW = 2 * NumViews;  // membership and repair marks
-  localparam int unsigned NodeWordW = StrideSlots + EntryIdxW + MarkW;
-  localparam int unsigned EntryWordW = 2 + NodeIdxW + ResultIdxW + MarkW;
-  localparam int unsigned ResultWordW = RouteResW + MarkW;
+  localparam int unsigned NodeWordW = trie_words#(Build)::NodeWordW;
+  localparam int unsigned EntryWordW = trie_words#(Build)::EntryWordW;
+  localparam int unsigned ResultWordW = trie_words#(Build)::ResultWordW;
 
   // ROOTS AND RESERVATIONS
 
@@ -188,9 +187,11 @@ module wg_trie #(
   assign ecc_uncorr_o = maint_uncorr || walk_ue;
 
   // MEMORIES
+  // The data widths come straight from the class. Verilator stops on a class
+  // width passed to a child through a localparam of this module.
 
   wg_ecc_ram #(
-      .DataW(NodeWordW),
+      .DataW(trie_words #(Build)::NodeWordW),
       .Depth(NumNodes)
   ) u_node_ram (
       .clk_i   (clk_i),
@@ -205,7 +206,7 @@ module wg_trie #(
   );
 
   wg_ecc_ram #(
-      .DataW(EntryWordW),
+      .DataW(trie_words #(Build)::EntryWordW),
       .Depth(NumEntries)
   ) u_entry_ram (
       .clk_i   (clk_i),
@@ -220,7 +221,7 @@ module wg_trie #(
   );
 
   wg_ecc_ram #(
-      .DataW(ResultWordW),
+      .DataW(trie_words #(Build)::ResultWordW),
       .Depth(NumResults)
   ) u_result_ram (
       .clk_i   (clk_i),

@@ -1,15 +1,13 @@
 // Write decision of the trie sequencer for one word read by a command, SYNC or scrub.
-module wg_trie_decide #(
+module wg_trie_decide
+  import wg_trie_pkg::*;
+#(
     parameter wg_pkg::build_e Build = wg_pkg::BUILD_LARGE,
-    localparam int unsigned NodeIdxW = $clog2(wg_pkg::build_cfg(Build).trie_nodes),
-    localparam int unsigned EntryIdxW = $clog2(wg_pkg::build_cfg(Build).trie_entries),
-    localparam int unsigned ResultIdxW = $clog2(wg_pkg::build_cfg(Build).trie_results),
-    localparam int unsigned NumViews = 2,
-    localparam int unsigned StrideSlots = 256,
-    localparam int unsigned MarkW = 2 * NumViews,
-    localparam int unsigned NodeWordW = StrideSlots + EntryIdxW + MarkW,
-    localparam int unsigned EntryWordW = 2 + NodeIdxW + ResultIdxW + MarkW,
-    localparam int unsigned ResultWordW = wg_pkg::RouteResW + MarkW,
+    localparam int unsigned NumViews = trie_words#(Build)::NumViews,
+    localparam int unsigned MarkW = trie_words#(Build)::MarkW,
+    localparam int unsigned NodeWordW = trie_words#(Build)::NodeWordW,
+    localparam int unsigned EntryWordW = trie_words#(Build)::EntryWordW,
+    localparam int unsigned ResultWordW = trie_words#(Build)::ResultWordW,
     localparam int unsigned WordW = NodeWordW  // widest word
 ) (
     // Operation, one-hot or none

@@ -1,13 +1,14 @@
 // Conversion between the trie's command data images and its stored words.
-module wg_trie_image #(
+module wg_trie_image
+  import wg_trie_pkg::*;
+#(
     parameter wg_pkg::build_e Build = wg_pkg::BUILD_LARGE,
-    localparam int unsigned NodeIdxW = $clog2(wg_pkg::build_cfg(Build).trie_nodes),
-    localparam int unsigned EntryIdxW = $clog2(wg_pkg::build_cfg(Build).trie_entries),
-    localparam int unsigned ResultIdxW = $clog2(wg_pkg::build_cfg(Build).trie_results),
-    localparam int unsigned NumViews = 2,
-    localparam int unsigned StrideSlots = 256,
-    localparam int unsigned MarkW = 2 * NumViews,
-    localparam int unsigned WordW = StrideSlots + EntryIdxW + MarkW  // widest word, the node
+    localparam int unsigned NodeIdxW = trie_words#(Build)::NodeIdxW,
+    localparam int unsigned EntryIdxW = trie_words#(Build)::EntryIdxW,
+    localparam int unsigned ResultIdxW = trie_words#(Build)::ResultIdxW,
+    localparam int unsigned NumViews = trie_words#(Build)::NumViews,
+    localparam int unsigned StrideSlots = trie_words#(Build)::StrideSlots,
+    localparam int unsigned WordW = trie_words#(Build)::NodeWordW  // widest word, the node
 ) (
     // Command data into stored content
     input  logic [                 3:0] cmd_target_i,
@@ -47,27 +48,9 @@ module wg_trie_image #(
 
   // STORED WORDS
 
-  typedef struct packed {
-    logic [NumViews-1:0] repaired;
-    logic [NumViews-1:0] member;
-    logic [EntryIdxW-1:0] base;
-    logic [StrideSlots-1:0] bitmap;
-  } node_word_t;
-
-  typedef struct packed {
-    logic [NumViews-1:0] repaired;
-    logic [NumViews-1:0] member;
-    logic [ResultIdxW-1:0] result;
-    logic result_valid;
-    logic [NodeIdxW-1:0] child;
-    logic child_valid;
-  } entry_word_t;
-
-  typedef struct packed {
-    logic [NumViews-1:0] repaired;
-    logic [NumViews-1:0] member;
-    route_res_t route;
-  } result_word_t;
+  typedef trie_words#(Build)::node_word_t node_word_t;
+  typedef trie_words#(Build)::entry_word_t entry_word_t;
+  typedef trie_words#(Build)::result_word_t result_word_t;
 
   // COMMAND DATA
 

@@ -1,16 +1,16 @@
 // Maintenance sequencer of the route trie: init, host commands, sync and scrub.
-module wg_trie_maint #(
+module wg_trie_maint
+  import wg_trie_pkg::*;
+#(
     parameter  wg_pkg::build_e Build = wg_pkg::BUILD_LARGE,
-    localparam int unsigned    NodeIdxW = $clog2(wg_pkg::build_cfg(Build).trie_nodes),
-    localparam int unsigned    EntryIdxW = $clog2(wg_pkg::build_cfg(Build).trie_entries),
-    localparam int unsigned    ResultIdxW = $clog2(wg_pkg::build_cfg(Build).trie_results),
-    localparam int unsigned    NumViews = 2,
+    localparam int unsigned    NodeIdxW = trie_words#(Build)::NodeIdxW,
+    localparam int unsigned    EntryIdxW = trie_words#(Build)::EntryIdxW,
+    localparam int unsigned    ResultIdxW = trie_words#(Build)::ResultIdxW,
+    localparam int unsigned    NumViews = trie_words#(Build)::NumViews,
     localparam int unsigned    NumFamilies = 2,
-    localparam int unsigned    StrideSlots = 256,
-    localparam int unsigned    MarkW = 2 * NumViews,
-    localparam int unsigned    NodeWordW = StrideSlots + EntryIdxW + MarkW,
-    localparam int unsigned    EntryWordW = 2 + NodeIdxW + ResultIdxW + MarkW,
-    localparam int unsigned    ResultWordW = wg_pkg::RouteResW + MarkW
+    localparam int unsigned    NodeWordW = trie_words#(Build)::NodeWordW,
+    localparam int unsigned    EntryWordW = trie_words#(Build)::EntryWordW,
+    localparam int unsigned    ResultWordW = trie_words#(Build)::ResultWordW
 ) (
     input logic clk_i,
     input logic rst_ni,

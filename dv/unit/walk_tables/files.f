@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/wg_pkg.sv
 rtl/wg_secded_pkg.sv
+rtl/wg_trie_pkg.sv
 rtl/wg_hash_pkg.sv
 rtl/wg_secded_enc.sv
 rtl/wg_secded_dec.sv
