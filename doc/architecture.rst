@@ -13,7 +13,8 @@ All shared types, widths, build parameters and pipeline offsets are in
 ``rtl/wg_pkg.sv``. Every unit takes ``parameter wg_pkg::build_e Build`` and
 derives its sizes from ``wg_pkg::build_cfg(Build)``. Field widths in structs
 are those of the large build in every build, so a struct never changes with
-the build.
+the build. The stored words of the trie are the exception, because their
+index fields follow the build (see ``wg_trie``).
 
 Builds
 ------
@@ -517,6 +518,9 @@ check bits), ``wg_hash_report`` (uncorrectable-word reports) and
   bits and inside the SECDED word. The lookup pipeline reads a word marked
   for its tag like an uncorrectable one, in the same stage, so the marks
   add no latency.
+* The node, entry and result layouts and their widths are declared once,
+  in the class ``trie_words`` of ``rtl/wg_trie_pkg.sv``, which each part
+  specializes with its own ``Build``.
 * Roots: one node per family and view; only the shadow roots are written.
 * Command targets: 0 node, 1 entry, 2 result, 3 root.
 * Scrub walks every word of the node, entry and result RAMs.
