@@ -792,6 +792,16 @@ the ``fv_*`` tests.
        safe action of the current epoch; ``LOST`` pulses exactly when a
        header finds the queue full
      - smtbmc with bitwuzla, 2 (cover 140 with yices, Ethernet port)
+   * - ``rr_arbiter_bound``
+     - ``wg_rr_arbiter``
+     - at widths 1, 5 and 11, for any requests and enable, the grant is
+       one-hot or zero, goes only to a request, is given whenever the
+       arbiter is enabled with a request and never otherwise, and a held
+       request waits at most ``Width`` - 1 enabled cycles. These are the
+       arbiter's own assertions, which run in simulation in ``rr_arbiter``
+       and in every test of its users
+     - abc pdr (cover 12 with yices at width 5: a grant after the longest
+       wait)
 
 The environment of each harness is assumed, not proved. 
 
