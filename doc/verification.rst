@@ -91,6 +91,12 @@ Unit tests
        globals changed between lookups; the commit of t0 + 45, an exceed,
        an uncorrectable configuration word and a check cancelled by a trie
        word merged into the write, and the decision record beside it
+   * - ``rr_arbiter``
+     - ``wg_rr_arbiter``
+     - widths 1, 2, 3, 5, 11 and 61 against a model that searches on from
+       the last grant, with request density, enable rate and requests held
+       until granted changing every 200 cycles, and a reset in the middle
+       of the run; the bound of ``Width`` enabled cycles by its assertion
    * - ``frame_end``, ``frame_end_formal``
      - ``wg_frame_end``
      - 60,000 cycles of every Ethernet port at once, in the large build and
@@ -786,6 +792,16 @@ the ``fv_*`` tests.
        safe action of the current epoch; ``LOST`` pulses exactly when a
        header finds the queue full
      - smtbmc with bitwuzla, 2 (cover 140 with yices, Ethernet port)
+   * - ``rr_arbiter_bound``
+     - ``wg_rr_arbiter``
+     - at widths 1, 5 and 11, for any requests and enable, the grant is
+       one-hot or zero, goes only to a request, is given whenever the
+       arbiter is enabled with a request and never otherwise, and a held
+       request waits at most ``Width`` - 1 enabled cycles. These are the
+       arbiter's own assertions, which run in simulation in ``rr_arbiter``
+       and in every test of its users
+     - abc pdr (cover 12 with yices at width 5: a grant after the longest
+       wait)
 
 The environment of each harness is assumed, not proved. 
 
@@ -802,11 +818,11 @@ Mutants
 -------
 
 Thirty one-line RTL mutants were drawn once across the units, half in
-control logic, and ten more from the policer, frame-end, rule-counter and
-log units when they were built. Each is kept with the test that catches it
-in the table of ``mutants.rst``. ``make mutants`` applies each row to its
-own copy of the tree and runs the row's test. The table records 35 rows
-killed, three shown equivalent (two with eqy, one with eqy and the proof
+control logic, ten more from the policer, frame-end, rule-counter and
+log units when they were built, and one from the round-robin arbiter. Each
+is kept with the test that catches it in the table of ``mutants.rst``.
+``make mutants`` applies each row to its own copy of the tree and runs the
+row's test. The table records 36 rows killed, three shown equivalent (two with eqy, one with eqy and the proof
 ``policer_walk_drop``) and two waived, each with its reason.
 
 What was run
