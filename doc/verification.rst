@@ -215,6 +215,34 @@ Unit tests
 checker. Its ``KickCases`` parameter selects the kick-path cases
 (``hash_env_kick.svh``) or the table cases (``hash_env_table.svh``).
 
+Every unit bench that sends table commands does so through one driver,
+``dv/common/wg_tbl_host.sv``, connected to the unit's command port. It
+holds these tasks:
+
+* ``send`` offers a command at a falling edge, withdraws it at the falling
+  edge after the one that saw ``cmd_ready_o``, and returns the response.
+  The bench gives the timeout in cycles, and a timeout fails the test.
+* ``issue`` and ``await_response`` are the two halves of ``send``, for a
+  case that acts while the command runs (the reset in mid-search of
+  ``hash_cuckoo``).
+* ``offer`` serves a bench that sets its inputs after each rising edge
+  (``rule_counters``). The command stays on the port until the edge that
+  takes it.
+* ``make_cmd`` builds a command from its operation, target, view and
+  index, and ``withdraw`` drops the port for a reset of the unit.
+
+The driver writes the port with nonblocking assignments, so the benches
+count accepted commands and responses at the rising edge. The policer, ACL
+scan, trie, rule-counter and walk-tables benches and the hashed-table
+environment use it, and ``walk_tables`` has one driver for each of its
+three units. Note that the simulator seeds each process of a module in
+order of declaration, so a process added to a bench changes the draws of
+every process declared after it.
+
+The other code the unit benches have in common is left in each bench. A
+clock is one line, and the fault injection, the models and the
+scoreboards differ with each unit's RAMs and rules.
+
 Top-level tests
 ---------------
 
