@@ -102,8 +102,9 @@ module hash_env #(
   localparam int unsigned MoveRead = 4;
   localparam int unsigned MoveClear = 8;
 
-  // Maintenance state of a kick search. Verilator 5.052 can stop with an internal error on
-  // the enum item named through the instance, so its code is given here.
+  // Maintenance state of a kick search, given by its code. With the enum item named through
+  // the instance, Verilator 5.052 either stops with an internal error or builds a model in
+  // which the comparison never holds.
   localparam int unsigned MaintCuckoo = 10;
 
   always @(posedge clk) cycle <= cycle + 1;
