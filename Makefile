@@ -60,7 +60,7 @@ include tools/tools.mk
 include tools/mutants.mk
 include tools/synth.mk
 
-.PHONY: ci check-tools lint lint-verilator lint-slang test vtest vtest-top elab formal formal-slow model check-rtl clean FORCE
+.PHONY: ci check-tools lint lint-verilator lint-slang test vtest vtest-top elab formal formal-slow model policer-stall check-rtl clean FORCE
 
 # Lint, elaboration and the proofs run in parallel, then the tests and the
 # mutants, which use every core.
@@ -258,6 +258,10 @@ model:
 	  fi; \
 	  echo "model $$m with $$switch flipped: $$(grep -m 1 -E 'invariant .* failed|Assertion failed|violated|deadlock' $$variant.log | sed 's/^[[:space:]]*//')"; \
 	done
+
+# Refusal bounds of the policer's charge port, enumerated from its issue rule
+policer-stall:
+	@python3 dv/scripts/policer_charge_stall.py
 
 clean:
 	rm -rf $(BUILD_DIR)

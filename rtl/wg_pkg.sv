@@ -543,6 +543,10 @@ package wg_pkg;
   localparam int unsigned OfsPolCommit = 45;    // resolve confirms or cancels the check
   localparam int unsigned OfsPolResult = 50;    // outcome registered, merged into the release write
   localparam int unsigned ChargeWindow = 64;    // a check and a charge closer than this apply in either order
+  localparam int unsigned ChargeStall = 12;     // most cycles in a row the policer refuses a charge
+  localparam int unsigned ChargeSpan = 58;      // the policer takes ChargeTakes charges in this many cycles
+  localparam int unsigned ChargeTakes = 11;
+  localparam int unsigned CountStall = 4;       // most cycles in a row the counters refuse an update
   localparam int unsigned BytesW = 16;
   localparam int unsigned TokenW = 64;          // signed, 2^-32 bytes
   localparam int unsigned RateW = 32;           // 2^-32 bytes per ns

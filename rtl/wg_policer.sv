@@ -397,4 +397,37 @@ module wg_policer
   `WG_ASSERT(EventsApart_A, !(pipe_evt_valid && maint_evt_valid))
   `WG_ASSERT(CountsApart_A, !((pipe_corr || pipe_uncorr) && (maint_corr || maint_uncorr)))
 
+`ifndef SYNTHESIS
+  // The frame-end unit relies on this bound to keep its spill registers free.
+  logic [4:0] refused_q;  // cycles in a row that an offered charge was refused
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q <= '0;
+    end else if (chg_valid_i && !chg_ready_o && init_done_o && refused_q != '1) begin
+      refused_q <= refused_q + 1'b1;
+    end else if (!(chg_valid_i && !chg_ready_o)) begin
+      refused_q <= '0;
+    end
+  end
+
+  `WG_ASSERT(ChargeRefusedBound_A, refused_q <= 5'(ChargeStall))
+
+  // Charges taken and FIFO held over the last ChargeSpan cycles
+  logic [ChargeSpan-1:0] taken_q;
+  logic [ChargeSpan-1:0] held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+      held_q  <= '0;
+    end else begin
+      taken_q <= {taken_q[ChargeSpan-2:0], chg_take};
+      held_q  <= {held_q[ChargeSpan-2:0], chg_valid};
+    end
+  end
+
+  `WG_ASSERT(ChargeTakeRate_A, held_q != '1 || $countones(taken_q) >= ChargeTakes)
+`endif
+
 endmodule

@@ -468,4 +468,21 @@ module wg_rule_counters
   `WG_ASSERT(ForwardFarSeen_A,
              s2_q.valid && s4_q.valid && s4_q.we && s4_q.addr == s2_q.addr |-> fwd_far_q)
 
+`ifndef SYNTHESIS
+  // The frame-end unit relies on this bound to keep its spill registers free.
+  logic [3:0] refused_q;  // cycles in a row that an offered update was refused
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      refused_q <= '0;
+    end else if (cnt_valid_i && !cnt_ready_o && !init_q && refused_q != '1) begin
+      refused_q <= refused_q + 1'b1;
+    end else if (!(cnt_valid_i && !cnt_ready_o)) begin
+      refused_q <= '0;
+    end
+  end
+
+  `WG_ASSERT(CountRefusedBound_A, refused_q <= 4'(CountStall))
+`endif
+
 endmodule
