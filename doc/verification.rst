@@ -105,7 +105,14 @@ Unit tests
        frame ends in the cycle of a header, frame ends held for their
        decision, lost headers, overruns and late decisions, with both
        outputs stalled at random; every charge and count sent once and
-       within 64 cycles
+       within 64 cycles. Then 20,000 cycles of the worst case for the spill
+       registers: the port with the shortest ``min(D, R)`` takes each entry
+       again as soon as it is free and gets its decision in the last slot
+       before due, the other ports end their decided frames in the cycle
+       before that decision, and the outputs are refused as long as the
+       policer's and the counters' bounds allow. Every send must arrive
+       within ``min(D, R)`` - 1 cycles, and the run must move sends into a
+       spill register
    * - ``rule_counters``
      - ``wg_rule_counters``
      - 40,000 cycles of CAN and Ethernet updates, with back-to-back updates

@@ -11,6 +11,48 @@ module tb_frame_end
   localparam int unsigned Bound = ChargeWindow;  // cycles from the later event to the send
   localparam int unsigned DecPhase = 4;
   localparam int unsigned MaxLate = 60;  // cycles a decision may come after due
+  localparam int unsigned WorstCycles = 20000;
+  localparam int unsigned FirstDecision = ParserLat + 1 + LookupLat;  // header to decision
+
+  // Shortest time between two decisions of one port
+  function automatic int unsigned port_round(int unsigned port);
+    return (port_class(Build, port) == CLASS_25G) ? 5 * SlotCycles :
+        build_cfg(Build).num_slots * SlotCycles;
+  endfunction
+
+  // A send that waits this long could meet a second reuse on its port
+  function automatic int unsigned spill_wait();
+    int unsigned wait_bound;
+    wait_bound = '1;
+    for (int p = 0; p < NumEth; p++) begin
+      if (port_delay(Build, p) < wait_bound) wait_bound = port_delay(Build, p);
+      if (port_round(p) < wait_bound) wait_bound = port_round(p);
+    end
+    return wait_bound;
+  endfunction
+
+  // The port that can least afford a late send
+  function automatic int unsigned victim();
+    int unsigned port;
+    int unsigned shortest;
+    port = 0;
+    shortest = '1;
+    for (int p = 0; p < NumEth; p++) begin
+      int unsigned wait_bound;
+      wait_bound = port_delay(Build, p) < port_round(p) ? port_delay(Build, p) : port_round(p);
+      if (wait_bound < shortest) begin
+        shortest = wait_bound;
+        port = p;
+      end
+    end
+    return port;
+  endfunction
+
+  // Decision cycle of the last slot before a due cycle
+  function automatic longint unsigned last_slot(longint unsigned due);
+    return due - 1 - ((due - 1 - DecPhase) % SlotCycles);
+  endfunction
+
 
   // DUT
 
@@ -116,6 +158,13 @@ module tb_frame_end
   int unsigned n_lost;
   int unsigned n_same_cycle;
   int unsigned n_both_ports;
+  int unsigned n_spill;
+  logic worst;  // a port reuses entries as fast as the release line allows
+  longint unsigned worst_start;
+  longint unsigned last_dec[NumEth];
+  logic [ChargeSpan-2:0] chg_taken;  // acceptance of the cycles before, newest at bit 0
+  int unsigned chg_refused;
+  int unsigned cnt_refused;
 
   function automatic void fail(string reason);
     $display("TEST FAILED: cycle %0d: %s", cycle, reason);
@@ -190,9 +239,20 @@ module tb_frame_end
       $urandom,
       $urandom
     });
-    chg_ready <= ($urandom_range(9) != 0);
-    cnt_ready <= ($urandom_range(9) != 0);
-    if (now % 5000 == 0) begin
+    if (worst) begin
+      // Refuse until the stall bound or the take rate forces an acceptance
+      logic accept;
+      accept = chg_refused == ChargeStall || $countones(chg_taken) < ChargeTakes;
+      chg_ready <= accept;
+      chg_taken   = {chg_taken[ChargeSpan-3:0], accept};
+      chg_refused = accept ? 0 : chg_refused + 1;
+      cnt_ready <= cnt_refused == CountStall;
+      cnt_refused = (cnt_refused == CountStall) ? 0 : cnt_refused + 1;
+    end else begin
+      chg_ready <= ($urandom_range(9) != 0);
+      cnt_ready <= ($urandom_range(9) != 0);
+    end
+    if (now % 5000 == 0 && !worst) begin
       timeout_value = ($urandom_range(2) != 0) ? 32'($urandom_range(60, 400)) : 0;
       hdr_timeout <= timeout_value;
     end
@@ -222,16 +282,25 @@ module tb_frame_end
       for (int i = waiting.size() - 1; i >= 0; i--) begin
         if (now > waiting[i].due + MaxLate) waiting.delete(i);
       end
-      foreach (waiting[i]) begin
-        if (waiting[i].dec_at <= longint'(now)) begin
-          pick = i;
-          break;
+      // The worst case gives only decisions in time, each port at its own lookup rate, and the
+      // watched port first
+      for (int pass = worst ? 0 : 1; pass < 2 && pick < 0; pass++) begin
+        foreach (waiting[i]) begin
+          int unsigned port;
+          port = waiting[i].port;
+          if (worst && (now >= waiting[i].due || now < last_dec[port] + port_round(port))) continue;
+          if (pass == 0 && port != victim()) continue;
+          if (waiting[i].dec_at <= longint'(now)) begin
+            pick = i;
+            break;
+          end
         end
       end
       if (pick >= 0) begin
         Frame f;
         f = waiting[pick];
         waiting.delete(pick);
+        last_dec[f.port] = now;
         dec_valid <= 1'b1;
         dec <= f.outcome;
         if (now < f.due) begin
@@ -269,7 +338,20 @@ module tb_frame_end
       hdr = 1'b0;
       fe = 1'b0;
       bytes = $urandom_range(64, 9000);
-      if (now >= quiet_until[p]) begin
+      if (worst) begin
+        // The watched port takes every entry again as soon as it is free, and its decisions come
+        // in the last slot before due. The other ports end their decided frames in the cycle
+        // before that decision, so that their sends hold the arbiters when it completes.
+        if (p == victim()) begin
+          hdr = used[p] < ReleaseDepth;
+          fe  = hdr;
+        end else begin
+          hdr = used[p] < ReleaseDepth && !flag[p];
+          fe = flag[p] && used[victim()] != 0 &&
+              now + 1 == last_slot(entry[victim()][head[victim()]].due) &&
+              now >= opened_at[p] + FirstDecision + SlotCycles;
+        end
+      end else if (now >= quiet_until[p]) begin
         case ($urandom_range(
             99
         ))
@@ -332,8 +414,12 @@ module tb_frame_end
           f.port = p;
           f.handle = {gen[p][slot], 2'(slot)};
           gen[p][slot]++;
-          f.due = now + Delay;
+          f.due = now + (worst ? port_delay(Build, p) : Delay);
           f.outcome = random_outcome(p, f.handle);
+          if (worst) begin
+            f.outcome.charged = 1'b1;
+            f.outcome.desc.rule_hit = 1'b1;
+          end
           f.known = 1'b0;
           f.has_dec = 1'b0;
           f.in_time = 1'b0;
@@ -345,15 +431,20 @@ module tb_frame_end
           entry[p][slot] = f;
           used[p]++;
           open_frame[p] = f;
-          // Most decisions come well before due, some late, some never
-          case ($urandom_range(
-              9
-          ))
-            0: f.dec_at = -1;
-            1: f.dec_at = longint'(now + Delay - $urandom_range(10));
-            2: f.dec_at = longint'(now + Delay + $urandom_range(60));
-            default: f.dec_at = longint'(now + $urandom_range(60, Delay / 2));
-          endcase
+          // Most decisions come well before due, some late, some never. The worst case puts them
+          // late in the window, so that the sends are still waiting when the entry is taken again.
+          if (worst) begin
+            f.dec_at = longint'(p == victim() ? f.due - SlotCycles : now + FirstDecision);
+          end else begin
+            case ($urandom_range(
+                9
+            ))
+              0: f.dec_at = -1;
+              1: f.dec_at = longint'(now + Delay - $urandom_range(10));
+              2: f.dec_at = longint'(now + Delay + $urandom_range(60));
+              default: f.dec_at = longint'(now + $urandom_range(60, Delay / 2));
+            endcase
+          end
           if (f.dec_at >= 0) waiting.push_back(f);
         end
       end
@@ -407,10 +498,10 @@ module tb_frame_end
       take(want_cnt, 64'(cnt), "count");
       n_cnt++;
     end
-    if (want_chg.size() > 0 && cycle > want_chg[0].ready_at + Bound) begin
+    if (want_chg.size() > 0 && cycle > want_chg[0].ready_at + (worst ? spill_wait() - 1 : Bound)) begin
       fail($sformatf("charge %h waited beyond the window", want_chg[0].bits));
     end
-    if (want_cnt.size() > 0 && cycle > want_cnt[0].ready_at + Bound) begin
+    if (want_cnt.size() > 0 && cycle > want_cnt[0].ready_at + (worst ? spill_wait() - 1 : Bound)) begin
       fail($sformatf("count %h waited beyond the window", want_cnt[0].bits));
     end
   endtask
@@ -444,7 +535,11 @@ module tb_frame_end
     n_cnt = 0;
     n_lost = 0;
     n_same_cycle = 0;
+    n_spill = 0;
+    worst = 1'b0;
+    worst_start = 0;
     for (int p = 0; p < NumEth; p++) begin
+      last_dec[p] = 0;
       head[p] = 0;
       used[p] = 0;
       flag[p] = 1'b0;
@@ -467,6 +562,25 @@ module tb_frame_end
       cycle++;
       if (cycle == Cycles) break;
     end
+
+    // Worst case: every port reuses its entries as fast as the release line allows, each send
+    // completes late in its lookup window, and the policer and the counters refuse as long as
+    // they may.
+    worst = 1'b1;
+    worst_start = cycle;
+    chg_taken = '1;
+    chg_refused = 0;
+    cnt_refused = 0;
+    timeout_value = 0;
+    hdr_timeout <= '0;
+    repeat (WorstCycles) begin
+      step(cycle);
+      @(negedge clk);
+      check();
+      @(posedge clk);
+      cycle++;
+    end
+    worst = 1'b0;
     // Let the pending sends drain with both ports ready and no timeout closing a frame
     hdr_timeout <= '0;
     chg_ready <= 1'b1;
@@ -498,18 +612,35 @@ module tb_frame_end
              n_cnt, n_orphan, n_missing, n_timeout, n_held);
     $display("%0d late decisions, %0d overruns, %0d lost, %0d frame ends with a header", n_late,
              n_overrun, n_lost, n_same_cycle);
+    $display("%0d sends moved to a spill register", n_spill);
     if (n_chg == 0 || n_cnt == 0 || n_orphan == 0 || n_missing == 0 || n_timeout == 0 ||
-        n_held == 0 || n_late == 0 || n_overrun == 0 || n_lost == 0 || n_same_cycle == 0) begin
+        n_held == 0 || n_late == 0 || n_overrun == 0 || n_lost == 0 || n_same_cycle == 0 ||
+        n_spill == 0) begin
       fail("a frame-end case was never drawn");
     end
     $display("TEST PASSED");
     $finish;
   end
 
+  // SPILLS
+  // Counted from the design only to show that the worst case reaches them.
+
+  for (genvar p = 0; p < NumEth; p++) begin : gen_spill
+    logic held_q;
+
+    always @(posedge clk) begin
+      held_q <= u_dut.gen_port[p].spill_q.chg_valid || u_dut.gen_port[p].spill_q.cnt_valid;
+      if ((u_dut.gen_port[p].spill_q.chg_valid || u_dut.gen_port[p].spill_q.cnt_valid) &&
+          !held_q) begin
+        n_spill++;
+      end
+    end
+  end
+
   // WATCHDOG
 
   initial begin
-    repeat (Cycles + 1000) @(posedge clk);
+    repeat (Cycles + WorstCycles + 1000) @(posedge clk);
     $display("TEST FAILED: watchdog");
     $finish;
   end
