@@ -784,6 +784,93 @@ leaves at least one cycle after the event that completes its record.
      - out
      - event counter pulses
 
+One spill register per port is enough, because a send never waits long
+enough to meet a second reuse on its port. We count a send's wait from
+the cycle in which its record has both its outcome and its end. Three
+facts of the rest of the design limit how close together the records of
+one port can complete:
+
+* a record sends only if it has a decision, and a decision comes at least
+  ``ParserLat`` + 1 + ``LookupLat`` = 59 cycles after its header, because
+  the key reaches the calendar 6 cycles after completion and the lookup
+  starts at a later slot boundary
+* two decisions of one port are at least ``R`` cycles apart, one calendar
+  round for a 1G port and five slots (80 cycles) for a 2.5G port
+* an entry is taken again at least ``D`` + 1 cycles after its last
+  allocation, ``D`` being the port's fixed delay, because it is freed only
+  after its descriptor leaves
+
+Suppose a header takes the entry of record B while the spill register
+still holds a send of an older record A. A was ended no later than the
+next header of the port. If A completed at its end, B was allocated no
+earlier, so B's entry is taken again at least ``D`` cycles after A
+completed. If A completed at its decision, B's decision came at least
+``R`` cycles later. Either way A's send has waited at least ``min(D, R)``
+cycles.
+
+.. list-table:: Shortest wait that can lose a send (cycles)
+   :header-rows: 1
+
+   * - build
+     - 1G ports
+     - 2.5G ports
+   * - large
+     - 256
+     - 80
+   * - small
+     - 128
+     -
+   * - formal
+     - 64
+     -
+
+A requesting port is granted within ``Width`` cycles in which its arbiter
+is enabled, and the arbiter is enabled whenever its output register is
+empty or taken. The policer refuses a waiting charge for at most
+``ChargeStall`` = 12 cycles in a row, and while its FIFO holds charges it
+takes at least ``ChargeTakes`` = 11 of them in any ``ChargeSpan`` = 58
+cycles. Both follow from its issue rule: an issue blocks the next cycle
+and the ninth, a check comes at most once a slot and cannot issue in the
+cycle after it arrives, a sweep step comes every 64 cycles, and a host
+state access issues at most every 11 cycles because it waits for its own
+result. ``make policer-stall`` enumerates that rule and checks both
+figures. The rule counters refuse an offered update for at most
+``CountStall`` = 4 cycles in a row, the write cycles of three items issued
+before it and one buffered CAN update.
+
+.. list-table:: Longest wait for a grant (cycles)
+   :header-rows: 1
+
+   * - build
+     - charges
+     - counts
+   * - large
+     - 60 (11 takes in 58 cycles, then the register)
+     - 10 x 5 = 50
+   * - small
+     - 5 x 13 = 65
+     - 4 x 5 = 20
+   * - formal
+     - 3 x 13 = 39
+     - 2 x 5 = 10
+
+A port keeps its request up while it has anything to send, so it is
+granted at least once in every such wait ``G``. Two records of one port
+with sends complete at least 59 cycles apart, and a third at least
+59 + ``R`` cycles after the first, which is later than ``2G`` in every
+build. A port therefore never has more than two records to serve at once,
+and a record waits at most ``2G`` (120 cycles in the large build), which
+is below ``D``. If a record completed at its decision, no younger record
+can complete within ``R``, so only an older one, completed at least 59
+cycles earlier, can be served first, and the wait is at most ``2G`` - 59
+(61 cycles in the large build), below ``R``. The spill register is served ahead of
+the entries, and the counts need far less, so ``SpillFree_A`` holds. In
+the large build 11 sources of 13 cycles each would be too slow, so there
+``G`` comes from the policer's take rate. ``wg_policer`` asserts its two
+figures (``ChargeRefusedBound_A``, ``ChargeTakeRate_A``) and
+``wg_rule_counters`` its own (``CountRefusedBound_A``), in simulation. The
+``frame_end`` unit test drives this worst case.
+
 Both arbiters of ``wg_frame_end`` and the source choice of ``wg_log_rec``
 are instances of ``wg_rr_arbiter``. It grants the lowest request above the
 last one granted, and when there is none the lowest request, so the search

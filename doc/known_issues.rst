@@ -102,10 +102,14 @@ Design notes
    * - the frame-end unit keeps one spill register per port for the sends
        of a record whose release entry is taken again before the policer
        or the counters took them
-     - a second such record on one port before the first spill leaves
-       would need the policer to refuse charges for about a calendar
-       round. An assertion (``SpillFree_A``) watches for it, and nothing
-       recovers the send
+     - one register is enough. A send would be lost only after waiting
+       ``min(D, R)`` cycles (80 in the large build, 128 in the small one),
+       and with the policer and the counters at their documented worst a
+       port is granted at least every 60 cycles (65 in the small build),
+       which keeps every wait shorter (see ``wg_frame_end`` in the
+       microarchitecture). ``SpillFree_A`` still watches it. The bounds it rests on are asserted in
+       ``wg_policer`` and ``wg_rule_counters`` in simulation only, and the
+       policer's are enumerated from its issue rule, not proved on its RTL
    * - a decision is matched to its frame by the 4-bit release handle
      - a decision later than three reuses of its entry would match a newer
        frame. Lookups are late by at most two calendar rounds, far less
