@@ -868,8 +868,10 @@ the entries, and the counts need far less, so ``SpillFree_A`` holds. In
 the large build 11 sources of 13 cycles each would be too slow, so there
 ``G`` comes from the policer's take rate. ``wg_policer`` asserts its two
 figures (``ChargeRefusedBound_A``, ``ChargeTakeRate_A``) and
-``wg_rule_counters`` its own (``CountRefusedBound_A``), in simulation. The
-``frame_end`` unit test drives this worst case.
+``wg_rule_counters`` its own (``CountRefusedBound_A``), in simulation.
+The proof ``frame_end_spill_wait`` (``make formal``) shows the formal
+build's grant waits under those refusal bounds, and the ``frame_end`` unit
+test drives the worst case of the whole argument.
 
 Both arbiters of ``wg_frame_end`` and the source choice of ``wg_log_rec``
 are instances of ``wg_rr_arbiter``. It grants the lowest request above the

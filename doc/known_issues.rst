@@ -43,8 +43,11 @@ Verification not run yet
        never alter the active epoch are not proved on the whole formal
        build. The ACL proof takes about 9 minutes, so it runs with
        ``make formal-slow`` outside CI, and its cover of a hit among several
-       matching rules is undecided. The frame-end unit, the rule counters,
-       the policers and the log have no proof of their own
+       matching rules is undecided. The frame-end unit has a proof of its
+       grant waits only, not of ``SpillFree_A`` itself (an unbounded proof
+       with the whole lookup timing as environment did not finish in ten
+       minutes). The rule counters, the policers and the log have no proof
+       of their own
    * - layout, routed-netlist equivalence and the netlist test from X
      - ``make pnr`` has not been run. Synthesis of the large build was
        timed by its estimate before placement only (``make synth``)

@@ -811,6 +811,18 @@ the ``fv_*`` tests.
        reached in the cycle before; once armed and due it flips within one
        slot unless disarmed; the shadow is locked in HELD, WALK and ARMED
      - smtbmc with yices, 4 (cover 40)
+   * - ``frame_end_spill_wait``
+     - ``wg_frame_end``
+     - with the policer refusing a charge for at most ``ChargeStall`` cycles
+       in a row and the rule counters an update for at most
+       ``CountStall``, a port that requests a charge is granted within
+       3 x 13 - 1 cycles and one that requests a count within 2 x 5 - 1,
+       whatever its headers, frame ends and decisions. The release line is
+       modelled per port, and decisions name a waiting entry before its
+       due cycle at any rate. This is the grant wait ``G`` of the
+       spill-register argument in the microarchitecture, which has no
+       ``fv_*`` test of its own
+     - abc pdr (cover 60 with yices: both waits at their bound)
    * - ``policer_walk_drop``
      - ``wg_policer_maint``
      - the checksum walk reads its drop flag only in the capture step of a
@@ -847,7 +859,10 @@ Not proved yet:
 * the ACL scan's rules under uncorrectable words (``acl_lowest`` assumes
   every word decodes without error);
 * one decision per header through the whole pipeline (``release_once``
-  proves it for the release line alone).
+  proves it for the release line alone);
+* ``SpillFree_A`` of ``wg_frame_end`` (``frame_end_spill_wait`` proves
+  the grant waits it rests on, and the rest of the argument is in the
+  microarchitecture).
 
 Mutants
 -------
