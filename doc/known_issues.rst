@@ -105,12 +105,13 @@ Design notes
    * - the frame-end unit keeps one spill register per port for the sends
        of a record whose release entry is taken again before the policer
        or the counters took them
-     - one register is enough. A send would be lost only after waiting
-       ``min(D, R)`` cycles (80 in the large build, 128 in the small one),
-       and with the policer and the counters at their documented worst a
-       port is granted at least every 60 cycles (65 in the small build),
-       which keeps every wait shorter (see ``wg_frame_end`` in the
-       microarchitecture). ``SpillFree_A`` still watches it. The bounds it rests on are asserted in
+     - one register is enough. A send could be lost only after waiting at
+       least ``min(D, R)`` cycles (80 in the large build, 128 in the small
+       one), and with the policer and the counters at their documented
+       worst a port is granted at least every 60 cycles (65 in the small
+       build), which keeps every send inside that wait (see
+       ``wg_frame_end`` in the microarchitecture). ``SpillFree_A`` still
+       watches it. The refusal bounds it rests on are asserted in
        ``wg_policer`` and ``wg_rule_counters`` in simulation only, and the
        policer's are enumerated from its issue rule, not proved on its RTL
    * - a decision is matched to its frame by the 4-bit release handle
