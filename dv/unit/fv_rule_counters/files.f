@@ -1,0 +1,11 @@
++incdir+rtl
+rtl/wg_pkg.sv
+rtl/wg_secded_pkg.sv
+rtl/wg_secded_enc.sv
+rtl/wg_secded_dec.sv
+rtl/wg_fakeram_tile.sv
+rtl/wg_ram_1p.sv
+rtl/wg_ecc_ram.sv
+rtl/wg_rule_counters.sv
+formal/wg_rule_counters_fv.sv
+dv/unit/fv_rule_counters/tb_fv_rule_counters.sv
