@@ -38,13 +38,26 @@ Verification not run yet
        since the policers and the log were added
    * - formal proofs at the top level
      - the proofs cover the calendar, the release line, the epoch
-       controller, the ACL scan and one lemma of the policer walk as units.
-       That every decision belongs to exactly one epoch and that host writes
-       never alter the active epoch are not proved on the whole formal
-       build. The ACL proof takes about 9 minutes, so it runs with
+       controller, the ACL scan, the log builder and master, the rule
+       counters and one lemma of the policer walk as units. That every
+       decision belongs to exactly one epoch and that host writes never
+       alter the active epoch are not proved on the whole formal build,
+       which holds 34,118 cells after flattening and gives its first
+       decision only after its boot image, far deeper than a bounded run
+       can reach. The ACL proof takes about 9 minutes, so it runs with
        ``make formal-slow`` outside CI, and its cover of a hit among several
-       matching rules is undecided. The frame-end unit, the rule counters,
-       the policers and the log have no proof of their own
+       matching rules is undecided. The frame-end unit and the policers have
+       no proof of their own
+   * - depth of the log and rule-counter proofs
+     - ``log_master_order`` (11 cycles), ``log_rec_once`` (25 cycles,
+       ``make formal-slow``) and ``rule_counters_once`` (12 cycles) are
+       bounded. Each further step took the solver roughly twice as long,
+       and PDR did not close on the log master within five minutes. The
+       log master's ring is limited to 6 records and its base below 2^12
+       in the proof, and larger rings (up to 64 records) run only in
+       ``fv_log_master``. The rule-counter proof
+       sends only reads, so a host write racing an update is checked in
+       ``rule_counters`` only
    * - layout, routed-netlist equivalence and the netlist test from X
      - ``make pnr`` has not been run. Synthesis of the large build was
        timed by its estimate before placement only (``make synth``)

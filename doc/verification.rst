@@ -197,7 +197,8 @@ Unit tests
        1,518-byte frames offered above the rate) over a full 1 ms window of
        400,000 cycles, with the timebase increment trimmed by +100 and
        -100 ppm; every outcome also checked against the model
-   * - ``fv_calendar``, ``fv_release``, ``fv_epoch_ctrl``, ``fv_acl_scan``
+   * - ``fv_calendar``, ``fv_release``, ``fv_epoch_ctrl``, ``fv_acl_scan``,
+       ``fv_log_master``, ``fv_log_rec``, ``fv_rule_counters``
      - proof harnesses in ``formal/``
      - random stimulus within each harness's environment, with the
        harness's properties run as concurrent assertions, and a run fails
@@ -730,12 +731,14 @@ Formal
 ------
 
 ``make formal`` runs every ``formal/*.sby`` with SymbiYosys on the formal
-build (two 1G ports, two CAN ports, four slots, eight rules). Each proof is
-a k-induction over one unit in a harness that holds a model of the unit's
-environment, so a pass holds for unbounded time. The depth in the table is
-the induction depth. Each file also has a cover task that must reach every
-cover point of its harness, and the same properties run in simulation in
-the ``fv_*`` tests.
+build (two 1G ports, two CAN ports, four slots, eight rules), and ``make
+formal-slow`` runs those under ``formal/slow``. Each proof covers one unit
+in a harness that holds a model of the unit's environment. Where the table
+names an induction depth or PDR, a pass holds for unbounded time. The log
+and rule-counter proofs are bounded, so they hold only for the number of
+cycles after reset that the table gives. Each file also has a cover task
+that must reach every cover point of its harness, and the same properties
+run in simulation in the ``fv_*`` tests.
 
 .. list-table::
    :header-rows: 1
@@ -770,6 +773,38 @@ the ``fv_*`` tests.
        reached in the cycle before; once armed and due it flips within one
        slot unless disarmed; the shadow is locked in HELD, WALK and ARMED
      - smtbmc with yices, 4 (cover 40)
+   * - ``log_master_order``
+     - ``wg_log_master``
+     - every record accepted is numbered. The writes carry the taken
+       records in take order, each once, and a record dropped at a full
+       ring is never written. AW and W are valid exactly while a taken write
+       owes them a transfer, with the burst shape of the specification and
+       the payload held until ready. Each burst goes to the slot after the
+       previous one, starting at ``LOG_HEAD``, which advances by one on each
+       OKAY response. Responses owed after an error drop their records. A
+       take happens at most once a cycle and only when enabled, with fewer
+       than four writes outstanding and none owed from an error, and an
+       enabled master with nothing outstanding takes a waiting record at
+       once. The slave answers only writes whose address and data it took,
+       never with EXOKAY, and the ring registers change only while the
+       engine is stopped. Ring sizes are at most 6 and the base below 2^12
+     - abc bmc3, bounded at 11 cycles (46 s with its cover). Cover 24 with
+       yices: four writes outstanding with a full FIFO, a ring-full drop, an
+       abandoned response and the head wrapping
+   * - ``log_rec_once`` (``formal/slow``, run by ``make formal-slow``)
+     - ``wg_log_rec``
+     - one watched event of any source made while the log is enabled (a
+       decision that must be logged, the overrun or lost header of any
+       port, an uncorrectable word of any table) gives exactly one record
+       with the fields of the specification, a decision's two cycles after
+       it and any other at most 24 cycles (``2 * NumPorts + 16``) after it.
+       If the source was busy, the source's drop bit rises in the next
+       cycle and no record comes. Time is assumed to advance by one every
+       cycle, decisions to come at least a slot apart and overrun
+       descriptors to be built as the release line builds them
+     - abc bmc3, bounded at 25 cycles (546 s with its cover, so it is kept out
+       of CI). Cover 30 with yices: a decision's record, a late lost-header and
+       uncorrectable-word record and a drop at a busy source
    * - ``policer_walk_drop``
      - ``wg_policer_maint``
      - the checksum walk reads its drop flag only in the capture step of a
@@ -786,6 +821,20 @@ the ``fv_*`` tests.
        safe action of the current epoch; ``LOST`` pulses exactly when a
        header finds the queue full
      - smtbmc with bitwuzla, 2 (cover 140 with yices, Ethernet port)
+   * - ``rule_counters_once``
+     - ``wg_rule_counters``
+     - a host read of a watched counter returns the packets and bytes of
+       every CAN decision with ``rule_hit`` and every Ethernet update taken
+       for its rule, each counted once, as of one cycle between the read's
+       acceptance and its response. Decisions of Ethernet ports, without
+       ``rule_hit`` or of other rules, including rules one counter pool
+       higher, count nothing, a read beyond the pool answers
+       ``ST_BAD_INDEX``, every response follows a command and no word reads
+       as uncorrectable. Only reads and no-ops are sent, one at a time after
+       initialization, and decisions come at least a slot apart
+     - abc bmc3, bounded at 12 cycles (48 s with its cover). Cover 16 with
+       yices: a read of two counted frames, a read with an update in flight and
+       a read beyond the pool
 
 The environment of each harness is assumed, not proved. 
 
@@ -796,7 +845,25 @@ Not proved yet:
 * the ACL scan's rules under uncorrectable words (``acl_lowest`` assumes
   every word decodes without error);
 * one decision per header through the whole pipeline (``release_once``
-  proves it for the release line alone).
+  proves it for the release line alone);
+* the frame-end unit and the policers as units;
+* the log and rule-counter proofs beyond their bounds, and host writes of
+  a counter racing its updates.
+
+The whole ``wg_top`` of the formal build is too large for these proofs.
+After ``prep``, ``memory_map`` and ``flatten`` it holds 34,118 cells, of
+which 4,431 are flip-flop cells (most of them whole words), and its first
+decision comes only after the boot image is written (256 trie entries, at
+one word a cycle more than 256 cycles) and a lookup has run. A bounded run
+deep enough to reach one decision would need several hundred steps on that
+model, while the unit proofs above already slow down to minutes a step below
+30 steps. The top-level properties are therefore carried by the units. The
+epoch flips only at an activation (``epoch_flip``), every dispatched lookup
+takes the epoch of its boundary (``calendar_wait``), the ACL bank of a
+lookup's tag never changes between flips whatever host commands do
+(``acl_lowest``), and every header gets exactly one descriptor at its delay
+(``release_once``). The hashed tables, the trie, the globals and the policer
+configuration have no such proof of their view protection.
 
 Mutants
 -------
@@ -825,6 +892,11 @@ What was run
        passed and none failed, and the 40 mutant rows passed (35 killed,
        3 equivalent, 2 waived). The whole run took 659 s on a machine
        shared with other work
+   * - ``formal`` and ``formal-slow``, the three log and counter proofs
+       alone on the current tree
+     - ``log_master_order`` passed in 46 s, ``rule_counters_once`` in 48 s
+       and ``log_rec_once`` in 546 s, each with its cover task, on a
+       machine shared with other work
    * - ``synth``
      - large build, 518,227 cells and 427 macros, estimated slack +480 ps
        at 2.5 ns with synthesis aimed at 2.05 ns (before placement)
