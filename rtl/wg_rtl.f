@@ -3,6 +3,7 @@ rtl/wg_pkg.sv
 rtl/wg_secded_pkg.sv
 rtl/wg_hash_pkg.sv
 rtl/wg_policer_pkg.sv
+rtl/wg_trie_pkg.sv
 rtl/wg_secded_enc.sv
 rtl/wg_secded_dec.sv
 rtl/wg_fakeram_tile.sv
@@ -45,6 +46,7 @@ rtl/wg_policer.sv
 rtl/wg_resolve.sv
 rtl/wg_release_queue.sv
 rtl/wg_release.sv
+rtl/wg_rr_arbiter.sv
 rtl/wg_frame_end.sv
 rtl/wg_rule_counters.sv
 rtl/wg_log_rec.sv

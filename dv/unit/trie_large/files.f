@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/wg_pkg.sv
 rtl/wg_secded_pkg.sv
+rtl/wg_trie_pkg.sv
 rtl/wg_secded_enc.sv
 rtl/wg_secded_dec.sv
 rtl/wg_fakeram_tile.sv
@@ -14,5 +15,6 @@ rtl/wg_trie_decide.sv
 rtl/wg_trie_checksum.sv
 rtl/wg_trie_maint.sv
 rtl/wg_trie.sv
+dv/common/wg_tbl_host.sv
 dv/unit/trie/trie_bench.sv
 dv/unit/trie_large/tb_trie_large.sv
