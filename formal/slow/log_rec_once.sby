@@ -13,7 +13,7 @@ prove: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS --top wg_log_rec_fv wg_pkg.sv wg_log_rec.sv wg_log_rec_fv.sv
+read_slang -D FORMAL -D SYNTHESIS --top wg_log_rec_fv wg_pkg.sv wg_rr_arbiter.sv wg_log_rec.sv wg_log_rec_fv.sv
 prep -flatten -top wg_log_rec_fv
 memory_map
 opt -fast
@@ -23,5 +23,6 @@ opt_clean -purge
 [files]
 ../../rtl/wg_assert.svh
 ../../rtl/wg_pkg.sv
+../../rtl/wg_rr_arbiter.sv
 ../../rtl/wg_log_rec.sv
 ../../formal/wg_log_rec_fv.sv
