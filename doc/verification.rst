@@ -822,7 +822,7 @@ run in simulation in the ``fv_*`` tests.
        once. The slave answers only writes whose address and data it took,
        never with EXOKAY, and the ring registers change only while the
        engine is stopped. Ring sizes are at most 6 and the base below 2^12
-     - abc bmc3, bounded at 11 cycles (46 s with its cover). Cover 24 with
+     - abc bmc3, bounded at 11 cycles (23 s with its cover). Cover 24 with
        yices: four writes outstanding with a full FIFO, a ring-full drop, an
        abandoned response and the head wrapping
    * - ``log_rec_once`` (``formal/slow``, run by ``make formal-slow``)
@@ -836,7 +836,7 @@ run in simulation in the ``fv_*`` tests.
        cycle and no record comes. Time is assumed to advance by one every
        cycle, decisions to come at least a slot apart and overrun
        descriptors to be built as the release line builds them
-     - abc bmc3, bounded at 25 cycles (546 s with its cover, so it is kept out
+     - abc bmc3, bounded at 25 cycles (547 s with its cover, so it is kept out
        of CI). Cover 30 with yices: a decision's record, a late lost-header and
        uncorrectable-word record and a drop at a busy source
    * - ``policer_walk_drop``
@@ -876,7 +876,7 @@ run in simulation in the ``fv_*`` tests.
        ``ST_BAD_INDEX``, every response follows a command and no word reads
        as uncorrectable. Only reads and no-ops are sent, one at a time after
        initialization, and decisions come at least a slot apart
-     - abc bmc3, bounded at 12 cycles (48 s with its cover). Cover 16 with
+     - abc bmc3, bounded at 12 cycles (19 s with its cover). Cover 16 with
        yices: a read of two counted frames, a read with an update in flight and
        a read beyond the pool
 
@@ -938,8 +938,8 @@ What was run
        shared with other work
    * - ``formal`` and ``formal-slow``, the three log and counter proofs
        alone on the current tree
-     - ``log_master_order`` passed in 46 s, ``rule_counters_once`` in 48 s
-       and ``log_rec_once`` in 546 s, each with its cover task, on a
+     - ``log_master_order`` passed in 23 s, ``rule_counters_once`` in 19 s
+       and ``log_rec_once`` in 547 s, each with its cover task, on a
        machine shared with other work
    * - ``synth``
      - large build, 518,227 cells and 427 macros, estimated slack +480 ps
