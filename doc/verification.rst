@@ -836,9 +836,9 @@ run in simulation in the ``fv_*`` tests.
        cycle and no record comes. Time is assumed to advance by one every
        cycle, decisions to come at least a slot apart and overrun
        descriptors to be built as the release line builds them
-     - abc bmc3, bounded at 25 cycles (547 s with its cover, so it is kept out
-       of CI). Cover 30 with yices: a decision's record, a late lost-header and
-       uncorrectable-word record and a drop at a busy source
+     - abc bmc3, bounded at 25 cycles (547 s with its cover, so it is kept
+       out of CI). Cover 30 with yices: a decision's record, a late
+       lost-header and uncorrectable-word record and a drop at a busy source
    * - ``policer_walk_drop``
      - ``wg_policer_maint``
      - the checksum walk reads its drop flag only in the capture step of a
