@@ -4,5 +4,7 @@ dv/model/wg_ref_pkg.sv
 dv/model/wg_ref_log_pkg.sv
 dv/model/wg_ref_police_pkg.sv
 dv/top/wg_tb_pkg.sv
+dv/top/wg_axil_if.sv
+dv/top/wg_axil_host_pkg.sv
 dv/top/wg_top_harness.sv
 dv/top/tb_top_small.sv

@@ -1,89 +1,63 @@
 // AXI4-Lite host model and table commands, included by the top-level testbenches. The
-// including module provides clk, cycle, the host port signals and fail(string).
+// including module instantiates the host port u_axil and provides fail(string).
 
-  localparam bit [1:0] RespOkay = 2'b00;
-  localparam bit [1:0] RespSlverr = 2'b10;
-  localparam bit [15:0] RegCmdTable = 16'h0400;
-  localparam bit [15:0] RegCmdGo = 16'h0418;
-  localparam bit [15:0] RegCmdStatus = 16'h041C;
-  localparam bit [15:0] RegCmdData = 16'h0440;
-  localparam bit [15:0] RegCmdRsp = 16'h0480;
-  localparam int CmdWords = 10;
+  localparam bit [1:0] RespOkay = wg_axil_host_pkg::RespOkay;
+  localparam bit [1:0] RespSlverr = wg_axil_host_pkg::RespSlverr;
+  localparam bit [15:0] RegCmdTable = wg_axil_host_pkg::RegCmdTable;
+  localparam bit [15:0] RegCmdGo = wg_axil_host_pkg::RegCmdGo;
+  localparam bit [15:0] RegCmdStatus = wg_axil_host_pkg::RegCmdStatus;
+  localparam bit [15:0] RegCmdData = wg_axil_host_pkg::RegCmdData;
+  localparam bit [15:0] RegCmdRsp = wg_axil_host_pkg::RegCmdRsp;
+  localparam int CmdWords = wg_axil_host_pkg::CmdWords;
 
   // HOST MODEL
-  // Every access starts at a falling edge. Its accept cycle is the value of cycle at the
-  // rising edge that takes the address, so cycle must advance by a nonblocking assignment.
+  // The transactions run in wg_axil_host_pkg on u_axil, which the including module
+  // instantiates and connects to the DUT. Every access starts at a falling edge. Its accept
+  // cycle is the value of cycle at the rising edge that takes the address, so cycle must
+  // advance by a nonblocking assignment. A failure found inside a table command is reported
+  // when the command ends.
 
-  bit [31:0] reg_cache[bit [15:0]];  // last value written, so table commands skip repeats
   int host_stamp_offset = 0;  // 1 where a testbench numbers a cycle by its closing edge
+
+  // Each call names the port and offset again, so no testbench has to set them first
+  function automatic void host_bind();
+    wg_axil_host_pkg::AxilHost::port = u_axil;
+    wg_axil_host_pkg::AxilHost::stamp_offset = host_stamp_offset;
+  endfunction
+
+  task automatic host_report();
+    while (wg_axil_host_pkg::AxilHost::failures.size() > 0) begin
+      fail(wg_axil_host_pkg::AxilHost::failures.pop_front());
+    end
+  endtask
+
+  // Forgets the values last written, so the next table command writes every field
+  function automatic void host_cache_clear();
+    wg_axil_host_pkg::AxilHost::reg_cache.delete();
+  endfunction
 
   task automatic axil_write(input bit [15:0] addr, input bit [31:0] data, output bit [1:0] resp,
                             output longint accept);
-    bit aw_done = 0;
-    bit w_done = 0;
-    @(negedge clk);
-    awaddr  = addr;
-    awvalid = 1'b1;
-    wdata   = data;
-    wstrb   = 4'hF;
-    wvalid  = 1'b1;
-    bready  = 1'b1;
-    while (!(aw_done && w_done)) begin
-      @(posedge clk);
-      if (awvalid && awready) aw_done = 1;
-      if (wvalid && wready) w_done = 1;
-      accept = cycle + host_stamp_offset;
-      @(negedge clk);
-      if (aw_done) awvalid = 1'b0;
-      if (w_done) wvalid = 1'b0;
-    end
-    forever begin
-      if (bvalid === 1'b1) break;
-      @(posedge clk);
-      if (bvalid === 1'b1) break;
-      @(negedge clk);
-    end
-    resp = bresp;
-    @(negedge clk);
-    bready = 1'b0;
+    host_bind();
+    wg_axil_host_pkg::AxilHost::write(addr, data, resp, accept);
   endtask
 
   task automatic axil_read(input bit [15:0] addr, output bit [31:0] data, output bit [1:0] resp,
                            output longint accept);
-    @(negedge clk);
-    araddr  = addr;
-    arvalid = 1'b1;
-    rready  = 1'b1;
-    forever begin
-      @(posedge clk);
-      if (arready === 1'b1) break;
-    end
-    accept = cycle + host_stamp_offset;
-    @(negedge clk);
-    arvalid = 1'b0;
-    forever begin
-      if (rvalid === 1'b1) break;
-      @(posedge clk);
-      if (rvalid === 1'b1) break;
-      @(negedge clk);
-    end
-    data = rdata;
-    resp = rresp;
-    @(negedge clk);
-    rready = 1'b0;
+    host_bind();
+    wg_axil_host_pkg::AxilHost::read(addr, data, resp, accept);
   endtask
 
   task automatic wr(input bit [15:0] addr, input bit [31:0] data);
-    bit [1:0] resp;
-    longint accept;
-    axil_write(addr, data, resp, accept);
-    if (resp != RespOkay) fail($sformatf("write %h = %h got response %0d", addr, data, resp));
-    reg_cache[addr] = data;
+    host_bind();
+    wg_axil_host_pkg::AxilHost::wr(addr, data);
+    host_report();
   endtask
 
   task automatic wr_cached(input bit [15:0] addr, input bit [31:0] data);
-    if (reg_cache.exists(addr) && reg_cache[addr] == data) return;
-    wr(addr, data);
+    host_bind();
+    wg_axil_host_pkg::AxilHost::wr_cached(addr, data);
+    host_report();
   endtask
 
   task automatic wr_expect(input bit [15:0] addr, input bit [31:0] data, input bit [1:0] want,
@@ -97,9 +71,9 @@
   endtask
 
   task automatic rd(input bit [15:0] addr, output bit [31:0] data, output longint accept);
-    bit [1:0] resp;
-    axil_read(addr, data, resp, accept);
-    if (resp != RespOkay) fail($sformatf("read %h got response %0d", addr, resp));
+    host_bind();
+    wg_axil_host_pkg::AxilHost::rd(addr, data, accept);
+    host_report();
   endtask
 
   task automatic read_ok(input bit [15:0] addr, output bit [31:0] data);
@@ -116,60 +90,22 @@
 
   // POSTED WRITES
   // A posted write returns once address and data are taken, so a second access can follow
-  // before the response. Responses queue in order for axil_take_response. The monitor starts
-  // with the first posted write rather than as a process of its own, because another static
-  // process would move the random seeds of the including testbench.
+  // before the response. Responses queue in order for axil_take_response.
 
-  int host_posted = 0;
-  bit host_monitor_on = 0;
-  bit [1:0] host_resp[$];
-  longint host_resp_cycle[$];
-
-  task automatic host_response_monitor();
-    forever begin
-      @(posedge clk);
-      if (host_posted > 0 && bvalid === 1'b1 && bready === 1'b1) begin
-        host_resp.push_back(bresp);
-        host_resp_cycle.push_back(cycle + host_stamp_offset);
-        host_posted--;
-      end
-    end
-  endtask
-
-  // Starts at the current falling edge, to offer two writes in adjacent cycles
   task automatic axil_post_write(input bit [15:0] addr, input bit [31:0] data,
                                  output longint accept);
-    bit aw_done = 0;
-    bit w_done = 0;
-    if (!host_monitor_on) begin
-      host_monitor_on = 1;
-      fork
-        host_response_monitor();
-      join_none
-    end
-    host_posted++;
-    awaddr  = addr;
-    awvalid = 1'b1;
-    wdata   = data;
-    wstrb   = 4'hF;
-    wvalid  = 1'b1;
-    bready  = 1'b1;
-    while (!(aw_done && w_done)) begin
-      @(posedge clk);
-      if (awvalid && awready) aw_done = 1;
-      if (wvalid && wready) w_done = 1;
-      accept = cycle + host_stamp_offset;
-      @(negedge clk);
-      if (aw_done) awvalid = 1'b0;
-      if (w_done) wvalid = 1'b0;
-    end
+    host_bind();
+    wg_axil_host_pkg::AxilHost::post_write(addr, data, accept);
   endtask
 
+  // Responses of posted writes not yet taken
+  function automatic int axil_responses();
+    return wg_axil_host_pkg::AxilHost::resp_queue.size();
+  endfunction
+
   task automatic axil_take_response(output bit [1:0] resp, output longint at);
-    while (host_resp.size() == 0) @(negedge clk);
-    resp = host_resp.pop_front();
-    at   = host_resp_cycle.pop_front();
-    if (host_posted == 0 && host_resp.size() == 0) bready = 1'b0;
+    host_bind();
+    wg_axil_host_pkg::AxilHost::take_response(resp, at);
   endtask
 
   // TABLE COMMANDS
@@ -178,45 +114,15 @@
                            input int count, input bit view, input bit [319:0] data, input int words,
                            output bit [1:0] resp, output tbl_status_e status,
                            output bit [319:0] rsp);
-    bit [31:0] value;
-    longint accept;
-    wr_cached(RegCmdTable, 32'(table_id));
-    wr_cached(RegCmdTable + 4, 32'(op));
-    wr_cached(RegCmdTable + 8, 32'(target));
-    wr_cached(RegCmdTable + 12, 32'(view));
-    wr_cached(RegCmdTable + 16, 32'(index));
-    if (op == TBL_FILL) wr_cached(RegCmdTable + 20, 32'(count));
-    for (int w = 0; w < words; w++) wr_cached(RegCmdData + 16'(4 * w), data[32*w+:32]);
-    axil_write(RegCmdGo, 32'h1, resp, accept);
-    rd(RegCmdStatus, value, accept);
-    status = tbl_status_e'(value[6:4]);
-    if (value[0] || !value[1]) begin
-      fail($sformatf("CMD_STATUS %h after the CMD_GO response: BUSY set or DONE clear", value));
-    end
-    rsp = '0;
-    if (op inside {TBL_READ, TBL_FIND}) begin
-      for (int w = 0; w < CmdWords; w++) begin
-        rd(RegCmdRsp + 16'(4 * w), value, accept);
-        rsp[32*w+:32] = value;
-      end
-    end
+    host_bind();
+    wg_axil_host_pkg::AxilHost::table_cmd(table_id, op, target, index, count, view, data, words,
+                                          resp, status, rsp);
+    host_report();
   endtask
 
   task automatic table_ok(input int table_id, input tbl_op_e op, input int target, input int index,
                           input int count, input bit [319:0] data, input int words);
-    bit [1:0] resp;
-    tbl_status_e status;
-    bit [319:0] rsp;
-    table_cmd(table_id, op, target, index, count, 0, data, words, resp, status, rsp);
-    if (resp != RespOkay || status != ST_OK) begin
-      fail($sformatf(
-           "table %0d op %0d target %0d index %0d: response %0d status %0d",
-           table_id,
-           op,
-           target,
-           index,
-           resp,
-           status
-           ));
-    end
+    host_bind();
+    wg_axil_host_pkg::AxilHost::table_ok(table_id, op, target, index, count, data, words);
+    host_report();
   endtask

@@ -46,7 +46,7 @@
 
   // A write cut by a reset must never be answered
   always @(posedge clk) begin
-    if (corner_no_bresp && bvalid === 1'b1 && eth_tready[0] !== 1'b1)
+    if (corner_no_bresp && u_axil.bvalid === 1'b1 && eth_tready[0] !== 1'b1)
       fail("write response for a write cut by the reset");
   end
 
@@ -294,7 +294,7 @@
   task automatic corner_writer_stop();
     corner_writer_on = 0;
     while (corner_writer_busy) @(posedge clk);
-    reg_cache.delete();
+    host_cache_clear();
   endtask
 
   // ACTIVATION ON A BOUNDARY AND MID-SLOT
@@ -600,7 +600,7 @@
       end
       corner_watch_flip(act, s, boundary, reach);
     end
-    reg_cache.delete();
+    host_cache_clear();
 
     run_until(cycle + longint'(traffic_cycles));
     drain_traffic();
@@ -785,7 +785,7 @@
         default: ;
       endcase
     end
-    reg_cache.delete();
+    host_cache_clear();
 
     // Write-only rows: a write of 0 changes nothing
     wr_expect(RegEpochCmd, 32'h0, RespOkay, "EPOCH_CMD no-op");
@@ -1005,7 +1005,7 @@
     expect_read(AddrIrqStatus, 32'h0, RespOkay, "IRQ_STATUS after refused commands");
     wr(AddrIrqEnable, 32'h0);
     irq_free = 0;
-    reg_cache.delete();
+    host_cache_clear();
   endtask
 
   // Log ring registers with the engine off
@@ -1449,20 +1449,20 @@
     bit aw_done = 0;
     bit w_done = 0;
     @(negedge clk);
-    awaddr  = addr;
-    awvalid = 1'b1;
-    wdata   = data;
-    wstrb   = 4'hF;
-    wvalid  = 1'b1;
-    bready  = 1'b1;
+    u_axil.awaddr  = addr;
+    u_axil.awvalid = 1'b1;
+    u_axil.wdata   = data;
+    u_axil.wstrb   = 4'hF;
+    u_axil.wvalid  = 1'b1;
+    u_axil.bready  = 1'b1;
     while (!(aw_done && w_done)) begin
       @(posedge clk);
-      if (awvalid && awready) aw_done = 1;
-      if (wvalid && wready) w_done = 1;
+      if (u_axil.awvalid && u_axil.awready) aw_done = 1;
+      if (u_axil.wvalid && u_axil.wready) w_done = 1;
       accept = cycle;
       @(negedge clk);
-      if (aw_done) awvalid = 1'b0;
-      if (w_done) wvalid = 1'b0;
+      if (aw_done) u_axil.awvalid = 1'b0;
+      if (w_done) u_axil.wvalid = 1'b0;
     end
   endtask
 
@@ -1612,7 +1612,7 @@
     corner_no_bresp = 1;
     action = random_action();
     reset_release_held(3 + $urandom_range(6), action);
-    bready = 1'b0;
+    u_axil.bready = 1'b0;
     reset_state_check("reset with a command in flight");
     test_lookup(random_request(), 1);
 
@@ -1641,7 +1641,7 @@
         $display("reset in DRAIN with a held write, cycle %0d", cycle);
         action = random_action();
         reset_release_held(3 + $urandom_range(6), action);
-        bready = 1'b0;
+        u_axil.bready = 1'b0;
         reset_state_check("reset in DRAIN");
         expect_read(RegDefaultAction + 12, 32'h0, RespOkay,
                     "SAFE_ACTION after a reset cut its held write");
@@ -2450,7 +2450,7 @@
     foreach (l_keys[i]) label_insert(1, l_keys[i], labels[l_keys[i]]);
 
     // Flip to view 1, and the insert of X written in DRAIN kicks K and M right after it
-    reg_cache.delete();
+    host_cache_clear();
     wr(RegCmdTable, 32'd1);
     wr(RegCmdTable + 4, 32'(TBL_INSERT));
     for (int w = 0; w < 7; w++)
@@ -2484,7 +2484,7 @@
       $display("insert written in cycle %0d of DRAIN answered %0d cycles after the flip",
                go_accept, answered - boundary);
     end
-    reg_cache.delete();
+    host_cache_clear();
 
     // The chain: X in p, a K moved into q, M moved into v
     bucket_keys(0, bp, keys);

@@ -85,23 +85,6 @@ module wg_top_harness
   can_fields_t [NumCan-1:0] can_rec = '0;
   logic [NumPorts-1:0] desc_valid;
   desc_t [NumPorts-1:0] desc;
-  logic [15:0] awaddr;
-  logic awvalid;
-  logic awready;
-  logic [31:0] wdata;
-  logic [3:0] wstrb;
-  logic wvalid;
-  logic wready;
-  logic [1:0] bresp;
-  logic bvalid;
-  logic bready;
-  logic [15:0] araddr;
-  logic arvalid;
-  logic arready;
-  logic [31:0] rdata;
-  logic [1:0] rresp;
-  logic rvalid;
-  logic rready;
   logic [3:0] m_awid;
   logic [63:0] m_awaddr;
   logic [7:0] m_awlen;
@@ -119,6 +102,12 @@ module wg_top_harness
   logic m_bvalid;
   logic m_bready;
   logic [NumIrq-1:0] irq;
+  longint cycle = 0;
+
+  wg_axil_if u_axil (
+      .clk_i  (clk),
+      .cycle_i(cycle)
+  );
 
   wg_top #(
       .Build(Build)
@@ -138,23 +127,23 @@ module wg_top_harness
       .can_rec_i(can_rec),
       .desc_valid_o(desc_valid),
       .desc_o(desc),
-      .s_axil_awaddr_i(awaddr),
-      .s_axil_awvalid_i(awvalid),
-      .s_axil_awready_o(awready),
-      .s_axil_wdata_i(wdata),
-      .s_axil_wstrb_i(wstrb),
-      .s_axil_wvalid_i(wvalid),
-      .s_axil_wready_o(wready),
-      .s_axil_bresp_o(bresp),
-      .s_axil_bvalid_o(bvalid),
-      .s_axil_bready_i(bready),
-      .s_axil_araddr_i(araddr),
-      .s_axil_arvalid_i(arvalid),
-      .s_axil_arready_o(arready),
-      .s_axil_rdata_o(rdata),
-      .s_axil_rresp_o(rresp),
-      .s_axil_rvalid_o(rvalid),
-      .s_axil_rready_i(rready),
+      .s_axil_awaddr_i(u_axil.awaddr),
+      .s_axil_awvalid_i(u_axil.awvalid),
+      .s_axil_awready_o(u_axil.awready),
+      .s_axil_wdata_i(u_axil.wdata),
+      .s_axil_wstrb_i(u_axil.wstrb),
+      .s_axil_wvalid_i(u_axil.wvalid),
+      .s_axil_wready_o(u_axil.wready),
+      .s_axil_bresp_o(u_axil.bresp),
+      .s_axil_bvalid_o(u_axil.bvalid),
+      .s_axil_bready_i(u_axil.bready),
+      .s_axil_araddr_i(u_axil.araddr),
+      .s_axil_arvalid_i(u_axil.arvalid),
+      .s_axil_arready_o(u_axil.arready),
+      .s_axil_rdata_o(u_axil.rdata),
+      .s_axil_rresp_o(u_axil.rresp),
+      .s_axil_rvalid_o(u_axil.rvalid),
+      .s_axil_rready_i(u_axil.rready),
       .m_axi_awid_o(m_awid),
       .m_axi_awaddr_o(m_awaddr),
       .m_axi_awlen_o(m_awlen),
@@ -176,7 +165,6 @@ module wg_top_harness
 
   // TESTBENCH STATE
 
-  longint cycle = 0;
   int errors = 0;
   Model model;
   Frame frames[$];
@@ -642,7 +630,7 @@ module wg_top_harness
     if (!port_open && cycle > 2) begin
       if (desc_valid !== '0) fail("descriptor while the ports are closed");
       if (can_ready !== '0 || eth_tready !== '0) fail("ports open unevenly");
-      if (rst_n && (awready === 1'b1 || arready === 1'b1)) begin
+      if (rst_n && (u_axil.awready === 1'b1 || u_axil.arready === 1'b1)) begin
         fail("AXI4-Lite ready before initialization ends");
       end
     end else if (port_open) begin
@@ -1223,7 +1211,7 @@ module wg_top_harness
     @(negedge clk);
     rst_n = 1'b0;
     scoreboard_reset();
-    reg_cache.delete();
+    host_cache_clear();
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -1924,15 +1912,15 @@ module wg_top_harness
       $display("TEST FAILED: no scenario of that name");
       $fatal(1);
     end
-    awvalid = 0;
-    wvalid  = 0;
-    bready  = 0;
-    arvalid = 0;
-    rready  = 0;
-    awaddr  = '0;
-    wdata   = '0;
-    wstrb   = '0;
-    araddr  = '0;
+    u_axil.awvalid = 0;
+    u_axil.wvalid  = 0;
+    u_axil.bready  = 0;
+    u_axil.arvalid = 0;
+    u_axil.rready  = 0;
+    u_axil.awaddr  = '0;
+    u_axil.wdata   = '0;
+    u_axil.wstrb   = '0;
+    u_axil.araddr  = '0;
     for (int c = 0; c < 3; c++) begin
       delay_min[c] = 1 << 30;
       delay_max[c] = 0;

@@ -35,23 +35,6 @@ module tb_cex_arm_engine;
 
   logic clk;
   logic rst_n;
-  logic [15:0] awaddr;
-  logic awvalid;
-  logic awready;
-  logic [31:0] wdata;
-  logic [3:0] wstrb;  // the host model's, the port itself is tied high
-  logic wvalid;
-  logic wready;
-  logic [1:0] bresp;
-  logic bvalid;
-  logic bready;  // the host model's, the port itself is tied high
-  logic [15:0] araddr;
-  logic arvalid;
-  logic arready;
-  logic [31:0] rdata;
-  logic [1:0] rresp;
-  logic rvalid;
-  logic rready;  // the host model's, the port itself is tied high
 
   wg_top #(
       .Build(Build)
@@ -71,22 +54,22 @@ module tb_cex_arm_engine;
       .can_rec_i       ('0),
       .desc_valid_o    (),
       .desc_o          (),
-      .s_axil_awaddr_i (awaddr),
-      .s_axil_awvalid_i(awvalid),
-      .s_axil_awready_o(awready),
-      .s_axil_wdata_i  (wdata),
+      .s_axil_awaddr_i (u_axil.awaddr),
+      .s_axil_awvalid_i(u_axil.awvalid),
+      .s_axil_awready_o(u_axil.awready),
+      .s_axil_wdata_i  (u_axil.wdata),
       .s_axil_wstrb_i  (4'hF),
-      .s_axil_wvalid_i (wvalid),
-      .s_axil_wready_o (wready),
-      .s_axil_bresp_o  (bresp),
-      .s_axil_bvalid_o (bvalid),
+      .s_axil_wvalid_i (u_axil.wvalid),
+      .s_axil_wready_o (u_axil.wready),
+      .s_axil_bresp_o  (u_axil.bresp),
+      .s_axil_bvalid_o (u_axil.bvalid),
       .s_axil_bready_i (1'b1),
-      .s_axil_araddr_i (araddr),
-      .s_axil_arvalid_i(arvalid),
-      .s_axil_arready_o(arready),
-      .s_axil_rdata_o  (rdata),
-      .s_axil_rresp_o  (rresp),
-      .s_axil_rvalid_o (rvalid),
+      .s_axil_araddr_i (u_axil.araddr),
+      .s_axil_arvalid_i(u_axil.arvalid),
+      .s_axil_arready_o(u_axil.arready),
+      .s_axil_rdata_o  (u_axil.rdata),
+      .s_axil_rresp_o  (u_axil.rresp),
+      .s_axil_rvalid_o (u_axil.rvalid),
       .s_axil_rready_i (1'b1),
       .m_axi_awid_o    (),
       .m_axi_awaddr_o  (),
@@ -112,6 +95,11 @@ module tb_cex_arm_engine;
 
   longint unsigned cycle = 0;
   int unsigned errors = 0;
+
+  wg_axil_if u_axil (
+      .clk_i  (clk),
+      .cycle_i(cycle)
+  );
 
   initial begin
     clk = 1'b0;
@@ -252,12 +240,12 @@ module tb_cex_arm_engine;
     longint unsigned taken;
 
     host_stamp_offset = 1;
-    awaddr  = '0;
-    awvalid = 1'b0;
-    wdata   = '0;
-    wvalid  = 1'b0;
-    araddr  = '0;
-    arvalid = 1'b0;
+    u_axil.awaddr  = '0;
+    u_axil.awvalid = 1'b0;
+    u_axil.wdata   = '0;
+    u_axil.wvalid  = 1'b0;
+    u_axil.araddr  = '0;
+    u_axil.arvalid = 1'b0;
     make_boot_crc();
     without_entry = boot_crc;
     with_entry = boot_crc;

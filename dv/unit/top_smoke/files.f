@@ -1,3 +1,5 @@
 -f rtl/wg_rtl.f
 dv/model/wg_ref_pkg.sv
+dv/top/wg_axil_if.sv
+dv/top/wg_axil_host_pkg.sv
 dv/unit/top_smoke/tb_top_smoke.sv

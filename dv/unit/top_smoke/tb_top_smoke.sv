@@ -82,23 +82,12 @@ module tb_top_smoke;
   can_fields_t [NumCan-1:0] can_rec;
   logic [NumPorts-1:0] desc_valid;
   desc_t [NumPorts-1:0] desc;
-  logic [15:0] awaddr;
-  logic awvalid;
-  logic awready;
-  logic [31:0] wdata;
-  logic [3:0] wstrb;
-  logic wvalid;
-  logic wready;
-  logic [1:0] bresp;
-  logic bvalid;
-  logic bready;  // the host model's, the port itself is tied high
-  logic [15:0] araddr;
-  logic arvalid;
-  logic arready;
-  logic [31:0] rdata;
-  logic [1:0] rresp;
-  logic rvalid;
-  logic rready;  // the host model's, the port itself is tied high
+
+  wg_axil_if u_axil (
+      .clk_i  (clk),
+      .cycle_i(cycle)
+  );
+
   logic m_awvalid;
   logic m_wvalid;
   logic m_bready;
@@ -122,22 +111,22 @@ module tb_top_smoke;
       .can_rec_i       (can_rec),
       .desc_valid_o    (desc_valid),
       .desc_o          (desc),
-      .s_axil_awaddr_i (awaddr),
-      .s_axil_awvalid_i(awvalid),
-      .s_axil_awready_o(awready),
-      .s_axil_wdata_i  (wdata),
-      .s_axil_wstrb_i  (wstrb),
-      .s_axil_wvalid_i (wvalid),
-      .s_axil_wready_o (wready),
-      .s_axil_bresp_o  (bresp),
-      .s_axil_bvalid_o (bvalid),
+      .s_axil_awaddr_i (u_axil.awaddr),
+      .s_axil_awvalid_i(u_axil.awvalid),
+      .s_axil_awready_o(u_axil.awready),
+      .s_axil_wdata_i  (u_axil.wdata),
+      .s_axil_wstrb_i  (u_axil.wstrb),
+      .s_axil_wvalid_i (u_axil.wvalid),
+      .s_axil_wready_o (u_axil.wready),
+      .s_axil_bresp_o  (u_axil.bresp),
+      .s_axil_bvalid_o (u_axil.bvalid),
       .s_axil_bready_i (1'b1),
-      .s_axil_araddr_i (araddr),
-      .s_axil_arvalid_i(arvalid),
-      .s_axil_arready_o(arready),
-      .s_axil_rdata_o  (rdata),
-      .s_axil_rresp_o  (rresp),
-      .s_axil_rvalid_o (rvalid),
+      .s_axil_araddr_i (u_axil.araddr),
+      .s_axil_arvalid_i(u_axil.arvalid),
+      .s_axil_arready_o(u_axil.arready),
+      .s_axil_rdata_o  (u_axil.rdata),
+      .s_axil_rresp_o  (u_axil.rresp),
+      .s_axil_rvalid_o (u_axil.rvalid),
       .s_axil_rready_i (1'b1),
       .m_axi_awid_o    (),
       .m_axi_awaddr_o  (),
@@ -684,13 +673,13 @@ module tb_top_smoke;
     eth_tvalid = '0;
     can_valid = '0;
     can_rec = '0;
-    awaddr = '0;
-    awvalid = 1'b0;
-    wdata = '0;
-    wstrb = '0;
-    wvalid = 1'b0;
-    araddr = '0;
-    arvalid = 1'b0;
+    u_axil.awaddr = '0;
+    u_axil.awvalid = 1'b0;
+    u_axil.wdata = '0;
+    u_axil.wstrb = '0;
+    u_axil.wvalid = 1'b0;
+    u_axil.araddr = '0;
+    u_axil.arvalid = 1'b0;
     model_globals[0] = '0;
     model_globals[1] = '0;
     policy_view[0] = 1'b0;
@@ -701,26 +690,26 @@ module tb_top_smoke;
     rst_n = 1'b1;
 
     // Access offered during initialization, taken in the open cycle
-    araddr = RegId;
-    arvalid = 1'b1;
-    awaddr = RegMaxFrame;
-    awvalid = 1'b1;
-    wdata = 32'd2000;
-    wstrb = 4'hF;
-    wvalid = 1'b1;
+    u_axil.araddr = RegId;
+    u_axil.arvalid = 1'b1;
+    u_axil.awaddr = RegMaxFrame;
+    u_axil.awvalid = 1'b1;
+    u_axil.wdata = 32'd2000;
+    u_axil.wstrb = 4'hF;
+    u_axil.wvalid = 1'b1;
     aw_cycle = 0;
     ar_cycle = 0;
-    while (arvalid || awvalid) begin
-      if (arvalid && arready) ar_cycle = cycle;
-      if (awvalid && awready && wready) aw_cycle = cycle;
-      if (eth_tready[0] !== 1'b1 && (arready || awready || wready)) begin
+    while (u_axil.arvalid || u_axil.awvalid) begin
+      if (u_axil.arvalid && u_axil.arready) ar_cycle = cycle;
+      if (u_axil.awvalid && u_axil.awready && u_axil.wready) aw_cycle = cycle;
+      if (eth_tready[0] !== 1'b1 && (u_axil.arready || u_axil.awready || u_axil.wready)) begin
         fatal("slave ready before the open cycle");
       end
       @(negedge clk);
-      if (ar_cycle != 0) arvalid = 1'b0;
+      if (ar_cycle != 0) u_axil.arvalid = 1'b0;
       if (aw_cycle != 0) begin
-        awvalid = 1'b0;
-        wvalid  = 1'b0;
+        u_axil.awvalid = 1'b0;
+        u_axil.wvalid  = 1'b0;
       end
     end
     if (ar_cycle != open_cycle || aw_cycle != open_cycle) begin
@@ -731,10 +720,10 @@ module tb_top_smoke;
            open_cycle
            ));
     end
-    while (!rvalid) @(negedge clk);
-    if (rdata != 32'h5747_4143 || rresp != RespOkay) fail("ID read in the open cycle");
-    while (!bvalid) @(negedge clk);
-    if (bresp != RespOkay) fail("write in the open cycle refused");
+    while (!u_axil.rvalid) @(negedge clk);
+    if (u_axil.rdata != 32'h5747_4143 || u_axil.rresp != RespOkay) fail("ID read in the open cycle");
+    while (!u_axil.bvalid) @(negedge clk);
+    if (u_axil.bresp != RespOkay) fail("write in the open cycle refused");
     @(negedge clk);
     $display("open in cycle %0d, first accesses served", open_cycle);
     rd_expect(RegMaxFrame, 32'd2000);
