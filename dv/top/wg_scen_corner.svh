@@ -2522,13 +2522,13 @@
 
   task automatic scenario_corner();
     case (scenario)
-      ScenStep: scenario_step();
-      ScenRegs: scenario_regs();
-      ScenEccWinner: scenario_ecc_winner();
-      ScenActCorner: scenario_act_corner();
-      ScenResetCorner: scenario_reset_corner();
-      ScenRepair: scenario_repair();
-      ScenCuckooFlip: scenario_cuckoo_flip();
+      ScenStep: `WG_SCENARIO(scenario_step())
+      ScenRegs: `WG_SCENARIO(scenario_regs())
+      ScenEccWinner: `WG_SCENARIO(scenario_ecc_winner())
+      ScenActCorner: `WG_SCENARIO(scenario_act_corner())
+      ScenResetCorner: `WG_SCENARIO(scenario_reset_corner())
+      ScenRepair: `WG_SCENARIO(scenario_repair())
+      ScenCuckooFlip: `WG_SCENARIO(scenario_cuckoo_flip())
       default: fail($sformatf("scenario %0d is not written yet", scenario));
     endcase
   endtask

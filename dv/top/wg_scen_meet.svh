@@ -747,8 +747,8 @@
 
   task automatic scenario_meet_dispatch();
     case (scenario)
-      ScenWalkEntry: scenario_walk_entry();
-      ScenMeet: scenario_meet();
+      ScenWalkEntry: `WG_SCENARIO(scenario_walk_entry())
+      ScenMeet: `WG_SCENARIO(scenario_meet())
       default: fail($sformatf("scenario %0d is not written yet", scenario));
     endcase
   endtask

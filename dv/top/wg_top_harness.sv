@@ -217,6 +217,17 @@ module wg_top_harness
   `include "dv/top/wg_axil_host.svh"
   `include "dv/top/wg_policy_setup.svh"
 
+  // Under Verilator each scenario runs in a process of its own. Every task a scenario
+  // calls is inlined into the calling process, and each process becomes one C++ function,
+  // so this keeps every function to one scenario and the C++ compile in bounds. The default
+  // simulator calls the scenario in place, because a new process would move its random
+  // seeds.
+`ifdef VERILATOR
+`define WG_SCENARIO(call) fork call; join
+`else
+`define WG_SCENARIO(call) call;
+`endif
+
   // FAILURE REPORT
 
   function automatic void fail(string message);
@@ -1951,26 +1962,26 @@ module wg_top_harness
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     case (scenario)
-      ScenE2e: scenario_e2e();
-      ScenAllPorts: scenario_all_ports();
-      ScenFlipSweep: scenario_flip_sweep();
-      ScenProtect: scenario_protect();
-      ScenRandomInit: scenario_random_init();
-      ScenOverrun: scenario_overrun();
-      ScenHost: scenario_host();
-      ScenEcc: scenario_ecc();
-      ScenLog: scenario_log();
-      ScenIrq: scenario_irq();
-      ScenLogUe: scenario_log_ue();
+      ScenE2e: `WG_SCENARIO(scenario_e2e())
+      ScenAllPorts: `WG_SCENARIO(scenario_all_ports())
+      ScenFlipSweep: `WG_SCENARIO(scenario_flip_sweep())
+      ScenProtect: `WG_SCENARIO(scenario_protect())
+      ScenRandomInit: `WG_SCENARIO(scenario_random_init())
+      ScenOverrun: `WG_SCENARIO(scenario_overrun())
+      ScenHost: `WG_SCENARIO(scenario_host())
+      ScenEcc: `WG_SCENARIO(scenario_ecc())
+      ScenLog: `WG_SCENARIO(scenario_log())
+      ScenIrq: `WG_SCENARIO(scenario_irq())
+      ScenLogUe: `WG_SCENARIO(scenario_log_ue())
       ScenStep, ScenRegs, ScenEccWinner, ScenActCorner, ScenResetCorner, ScenRepair, ScenCuckooFlip:
       scenario_corner();
-      ScenPolicerAccuracy: scenario_policer_accuracy();
-      ScenPolicerShared: scenario_policer_shared();
-      ScenPolicerRmw: scenario_policer_rmw();
-      ScenFrameEnd: scenario_frame_end();
-      ScenEccRmw: scenario_ecc_rmw();
+      ScenPolicerAccuracy: `WG_SCENARIO(scenario_policer_accuracy())
+      ScenPolicerShared: `WG_SCENARIO(scenario_policer_shared())
+      ScenPolicerRmw: `WG_SCENARIO(scenario_policer_rmw())
+      ScenFrameEnd: `WG_SCENARIO(scenario_frame_end())
+      ScenEccRmw: `WG_SCENARIO(scenario_ecc_rmw())
       ScenWalkEntry, ScenMeet: scenario_meet_dispatch();
-      ScenReset: scenario_reset();
+      ScenReset: `WG_SCENARIO(scenario_reset())
       default: fail($sformatf("no scenario %0d", scenario));
     endcase
     log_final();
@@ -1990,5 +2001,7 @@ module wg_top_harness
     for (int i = 0; i < text.len(); i++) data.push_back(text[i]);
     return crc32(data);
   endfunction
+
+`undef WG_SCENARIO
 
 endmodule
