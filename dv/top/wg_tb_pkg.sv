@@ -335,4 +335,19 @@ package wg_tb_pkg;
     return mask.bits;
   endfunction
 
+  // FAILURE REPORT
+  // The harness counts its errors and reports each one here. A package function that
+  // touches no module variable stays out of line under Verilator, which otherwise copies
+  // the report into every one of several thousand calls.
+
+  function automatic void report_failure(string message, longint cycle, int errors,
+                                         int max_errors);
+    if (errors == 1) $display("TEST FAILED: %s (cycle %0d)", message, cycle);
+    else $display("ERROR: %s (cycle %0d)", message, cycle);
+    if (errors >= max_errors) begin
+      $display("TEST FAILED: stopping after %0d errors", errors);
+      $fatal(1);
+    end
+  endfunction
+
 endpackage

@@ -232,12 +232,7 @@ module wg_top_harness
 
   function automatic void fail(string message);
     errors++;
-    if (errors == 1) $display("TEST FAILED: %s (cycle %0d)", message, cycle);
-    else $display("ERROR: %s (cycle %0d)", message, cycle);
-    if (errors >= MaxErrors) begin
-      $display("TEST FAILED: stopping after %0d errors", errors);
-      $fatal(1);
-    end
+    report_failure(message, cycle, errors, MaxErrors);
   endfunction
 
   function automatic string desc_text(desc_t d);
