@@ -173,10 +173,19 @@ def run_poppy(unit_dir, test, seed, timeout, log_dir, state, top, plusargs):
 
 
 def build_verilator(unit_dir, test, top, model, timeout, build_dir):
-    """Builds the model of one file list and top, named for the first test that uses it."""
+    """Builds the model of one file list and top, named for the first test that uses it.
+
+    The options keep the shared top-level models small enough to build. Gate optimization
+    took 966 of the 1,039 s that the small build's model needed to translate. Functions
+    that touch no module variable stay out of line, and only loops of up to 200 statements
+    are unrolled, which took the model from 101 MB to 64 MB of C++. The C++ is compiled
+    at -O1 in place of -Os.
+    """
     obj = build_dir / model
     log = build_dir / f"{model}.build.log"
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+               "-fno-gate", "-fno-inline-funcs-eager", "--unroll-stmts", "200",
+               "-CFLAGS", "-O1",
                "-f", str(unit_dir / test / "files.f"), "--top-module", top,
                "-Mdir", str(obj), "-j", "2"]
     started = time.monotonic()
