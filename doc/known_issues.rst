@@ -27,15 +27,13 @@ Verification not run yet
    * - item
      - reason
    * - line and branch coverage
-     - coverage is measured under Verilator, and the top-level tests do not
-       run there yet. Verilator inlines every scenario's tasks into the
-       shared top-level model, and the large build's model took 33 minutes
-       to translate into 259 MB of C++ without finishing its compile. One
-       host process for every host access, or a scenario group chosen at
-       compile time for Verilator, would shrink it. The five directed
-       top-level tests were built and passed under Verilator
+     - coverage is measured under Verilator and has not been measured yet.
+       Every top-level test now builds and passes there
        (``make vtest-top``), and the unit tests were not all run there
        since the policers and the log were added
+   * - ``make vtest-top`` in CI
+     - it takes about 65 minutes from a clean build folder, 33 of them
+       building the two shared models, twice a CI run of 30 minutes
    * - formal proofs at the top level
      - the proofs cover the calendar, the release line, the epoch
        controller, the ACL scan and one lemma of the policer walk as units.
@@ -79,12 +77,48 @@ Weaknesses of the tests
        small build, so a renamed instance makes them fail, not pass
    * - the arm-walk length is measured by polling ``EPOCH_STATE``
      - each figure can be a dozen cycles over the true length
+   * - top-level runs under Verilator
+     - each scenario runs in a process of its own there and draws its own
+       random numbers, so the same checks meet other traffic than under the
+       simulator. Verilator has two states only, so the checks for unknown
+       values (an unknown ``desc_valid``, the ``=== 1'b1`` tests of the host
+       handshakes) cannot fail there
    * - reset in mid-traffic and the new units
      - ``top_reset`` resets during a walk, a trie fill, DRAIN and SYNC, and
        last with a reservation, checks, CAN lookups and log writes in
        flight, then reads the policer state and counters back. The CAN
        lookups in flight at that reset are not required to hit a rule, so a
        counter update in flight is likely but not assured
+
+Verilator
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - reason
+   * - a module task is copied into every call
+     - Verilator keeps a task out of line only if it touches no module
+       variable, and stops with ``IMPURE`` on ``/*verilator no_inline_task*/``
+       in a task that waits on the module's clock. The small build's model
+       did not finish translating in 31 minutes this way. The host
+       transactions and table commands are therefore static methods of one
+       class on the host port interface ``wg_axil_if``, the harness reports
+       failures through a package function, and each scenario runs in a
+       process of its own under Verilator, which makes it a C++ function of
+       its own. ``program_policy``, ``activate`` and ``bring_up`` are still
+       copied into each of about 30 calls
+   * - gate optimization, eager inlining of functions and long unrolls are
+       off for every Verilator model
+     - in a translation with ``--stats``, gate optimization took 966 of the
+       1,039 s that the small build's model needed. With it off, and with pure functions kept
+       out of line and loops over 200 statements left rolled, the model
+       translates in 31 s into 58 MB of C++ instead of 101 MB. The options
+       are set in one place, ``build_verilator`` in ``tools/run_tests.py``
+   * - the host port handle is copied before every wait
+     - Verilator evaluates an event control on a static virtual interface
+       handle before the testbench sets it, and stops on the null handle
 
 Design notes
 ------------

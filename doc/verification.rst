@@ -833,10 +833,12 @@ What was run
        counterexample, run after the two-step moves; the epoch model was
        last run before them (147,776 states)
    * - ``vtest-top``
-     - the five directed top-level testbenches built in 805 s together and
-       their seven runs passed. The shared model of the large build took
-       33 minutes to translate into 259 MB of C++ and did not finish
-       compiling, and the small build's model was not built
+     - all 85 runs passed. The models were built one at a time with two
+       compile jobs: the small build's shared model in 721 s (31 s to
+       translate, 58 MB of C++), the large build's in 1,263 s (38 s, 68 MB)
+       and the five directed ones in 827 s together. The runs took
+       1,094 s two at a time. The run was made in two parts, the small
+       build's tests and then the rest
 
 Not run: ``vtest`` over the unit tests, coverage, ``formal-slow``, the
 netlist checks and layout (``make pnr``).

@@ -107,9 +107,17 @@ shared testbenches (large and small build) with its scenario and settings
 given as plusargs in its folder. `make model` runs the two protocol models,
 `make formal-slow` runs the ACL scan's proof (about 9 minutes), and
 `make synth` synthesizes the large build; these run outside CI. `make vtest`
-runs the tests under Verilator. It stays outside CI because Verilator
-inlines every scenario's tasks into the shared top-level model: the large
-build's model took 33 minutes to translate into 259 MB of C++ and did not
-finish compiling, so the top-level tests do not yet run under Verilator. The specification is
+runs the tests under Verilator, and `make vtest-top` runs only the top-level
+ones. The top-level tests of one build share one model and the five directed
+top-level testbenches have one each, so `make vtest-top` builds seven models.
+Run with two jobs on a shared machine (in two parts, the small build's tests
+and then the rest), which builds the models one at a time with two compile
+jobs, the small build's model took 12 minutes (58 MB of C++), the large build's 21 minutes
+(68 MB) and the five directed models 14 minutes together, with at most 2 GB
+for each compiler process. The 85 runs then took 18 minutes, two at a time, so
+`make vtest-top` takes about 65 minutes from a clean build folder. That is about
+six CI runs of today and twice a CI run of 30 minutes, so it stays outside
+CI. How the testbenches are kept small enough for Verilator is noted in
+[doc/known_issues.rst](doc/known_issues.rst). The specification is
 [doc/interface.rst](doc/interface.rst), and the tools behind each step and
 their versions are listed in [tools/README.rst](tools/README.rst).
