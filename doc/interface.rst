@@ -2045,8 +2045,9 @@ record only when ``LOG_CTRL.ENABLE`` is 1 in the event's cycle.
        uncorrectable word
    * - 28-31
      - the action word applied: the decision's action (the safe action for a
-       safe decision), the safe action of the epoch active in the due cycle
-       for an overrun, 0 for the other causes
+       safe decision), the overrun descriptor's safe action for an overrun
+       (so of the epoch active in the cycle before the due cycle), 0 for the
+       other causes
 
 .. list-table:: Event cycle
    :header-rows: 1
