@@ -53,7 +53,6 @@ module tb_frame_end
     return due - 1 - ((due - 1 - DecPhase) % SlotCycles);
   endfunction
 
-
   // DUT
 
   logic clk;
@@ -160,7 +159,6 @@ module tb_frame_end
   int unsigned n_both_ports;
   int unsigned n_spill;
   logic worst;  // a port reuses entries as fast as the release line allows
-  longint unsigned worst_start;
   longint unsigned last_dec[NumEth];
   logic [ChargeSpan-2:0] chg_taken;  // acceptance of the cycles before, newest at bit 0
   int unsigned chg_refused;
@@ -537,7 +535,6 @@ module tb_frame_end
     n_same_cycle = 0;
     n_spill = 0;
     worst = 1'b0;
-    worst_start = 0;
     for (int p = 0; p < NumEth; p++) begin
       last_dec[p] = 0;
       head[p] = 0;
@@ -567,7 +564,6 @@ module tb_frame_end
     // completes late in its lookup window, and the policer and the counters refuse as long as
     // they may.
     worst = 1'b1;
-    worst_start = cycle;
     chg_taken = '1;
     chg_refused = 0;
     cnt_refused = 0;
