@@ -16,7 +16,22 @@ None are known.
 Departures from the specification or the requirements
 -----------------------------------------------------
 
-None are known.
+None has been seen in a test. One rule is not shown to hold at the worst
+case:
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - reason
+   * - a charge applied less than 64 cycles after the frame end or the
+       decision, whichever is later
+     - with the policer refusing charges as long as its issue rule allows
+       and every port sending, a frame-end send can wait up to 60 cycles
+       for its grant in the large build (``wg_frame_end`` in the
+       microarchitecture), and then waits in the policer's charge FIFO.
+       The tests check the 64 cycles only at the frame-end unit's output,
+       and no test or proof covers the whole path at that worst case
 
 Verification not run yet
 ------------------------
@@ -160,6 +175,15 @@ Design notes
        watches it. The refusal bounds it rests on are asserted in
        ``wg_policer`` and ``wg_rule_counters`` in simulation only, and the
        policer's are enumerated from its issue rule, not proved on its RTL
+   * - the frame-end unit's shared register for late closes holds one
+       close
+     - a charged decision that matches no waiting record gives its
+       reservation back through this register, which the charge arbiter
+       serves as one of its sources, so at the policer's worst it can wait
+       about 11 x 13 cycles while a new late decision can come every slot
+       (16 cycles). ``LateCloseFree_A`` watches for an overwrite. No test
+       drives late decisions at that rate, and no argument like the spill
+       register's shows it cannot happen
    * - a decision is matched to its frame by the 4-bit release handle
      - a decision later than three reuses of its entry would match a newer
        frame. Lookups are late by at most two calendar rounds, far less
