@@ -28,6 +28,11 @@ def parse_args():
     parser.add_argument("--simulator", choices=["poppy", "verilator"], default="poppy")
     parser.add_argument("--unit-dir", type=Path, default=UNIT_DIR)
     parser.add_argument("--known-failing", type=Path, default=KNOWN_FAILING)
+    parser.add_argument("--coverage", action="store_true",
+                        help="Verilator only: build with line and user coverage, each run writing "
+                             "<test>.<seed>.dat beside its log")
+    parser.add_argument("--add-files", type=Path, action="append", default=[],
+                        help="Verilator only: a file list added to every build (may be repeated)")
     parser.add_argument("--seed", type=int, action="append",
                         help="run this seed in place of the seeds file (may be repeated)")
     parser.add_argument("tests", nargs="*", help="run only these tests")
@@ -172,13 +177,17 @@ def run_poppy(unit_dir, test, seed, timeout, log_dir, state, top, plusargs):
     return judge(log, code, timed_out), log, time.monotonic() - started
 
 
-def build_verilator(unit_dir, test, top, model, timeout, build_dir):
+def build_verilator(unit_dir, test, top, model, timeout, build_dir, coverage, add_files):
     """Builds the model of one file list and top, named for the first test that uses it."""
     obj = build_dir / model
     log = build_dir / f"{model}.build.log"
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
                "-f", str(unit_dir / test / "files.f"), "--top-module", top,
                "-Mdir", str(obj), "-j", "2"]
+    if coverage:
+        command += ["--coverage-line", "--coverage-user"]
+    for path in add_files:
+        command += ["-f", str(path)]
     started = time.monotonic()
     code, timed_out = run_logged(command, log, timeout)
     seconds = time.monotonic() - started
@@ -189,9 +198,15 @@ def build_verilator(unit_dir, test, top, model, timeout, build_dir):
     return None, log, seconds
 
 
-def run_verilator(test, seed, timeout, build_dir, state, top, model, plusargs):
+def run_verilator(test, seed, timeout, build_dir, state, top, model, plusargs, coverage):
     log = build_dir / f"{test}.{seed}.log"
     command = [str(build_dir / model / f"V{top}"), f"+verilator+seed+{seed}", *plusargs]
+
+    # A passing run must leave its own coverage file, so an old one is removed first.
+    data = build_dir / f"{test}.{seed}.dat"
+    if coverage:
+        data.unlink(missing_ok=True)
+        command.append(f"+verilator+coverage+file+{data}")
 
     # Verilator draws every variable without an initializer from its own seed, the
     # testbench's included; the module name and seed form do not apply.
@@ -199,15 +214,27 @@ def run_verilator(test, seed, timeout, build_dir, state, top, model, plusargs):
         command.append("+verilator+rand+reset+2")
     started = time.monotonic()
     code, timed_out = run_logged(command, log, timeout)
-    return judge(log, code, timed_out), log, time.monotonic() - started
+    error = judge(log, code, timed_out)
+    if error is None and coverage and not data.is_file():
+        error = f"no coverage file {data}"
+    return error, log, time.monotonic() - started
 
 
 def main():
     args = parse_args()
     os.chdir(Path(__file__).resolve().parent.parent)
 
+    if args.simulator != "verilator" and (args.coverage or args.add_files):
+        print("--coverage and --add-files need --simulator verilator")
+        return 1
+    for path in args.add_files:
+        if not path.is_file():
+            print(f"{path}: no such file list")
+            return 1
     if args.simulator == "poppy":
         log_dir = Path("build/test")
+    elif args.coverage:
+        log_dir = Path("build/vcov")
     else:
         log_dir = Path("build/vtest")
     log_dir.mkdir(parents=True, exist_ok=True)
@@ -269,7 +296,7 @@ def main():
         started = time.monotonic()
         with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
             builds = {m: pool.submit(build_verilator, args.unit_dir, names[0], tops[names[0]], m,
-                                     args.build_timeout, log_dir)
+                                     args.build_timeout, log_dir, args.coverage, args.add_files)
                       for m, names in users.items()}
             for model, future in builds.items():
                 error, log, seconds = future.result()
@@ -294,7 +321,8 @@ def main():
                                          states[test], tops[test], plusargs[test])
                 else:
                     future = pool.submit(run_verilator, test, seed, args.timeout, log_dir,
-                                         states[test], tops[test], models[test], plusargs[test])
+                                         states[test], tops[test], models[test], plusargs[test],
+                                         args.coverage)
                 futures[future] = (test, seed)
         for future in concurrent.futures.as_completed(futures):
             test, seed = futures[future]
