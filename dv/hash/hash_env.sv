@@ -429,7 +429,7 @@ module hash_env #(
       end
       if (!ue_reports.exists(int'(ue_evt.index))) ue_reports[int'(ue_evt.index)] = 0;
       ue_reports[int'(ue_evt.index)]++;
-      if (int'(dut.u_maint.state_q) == int'(dut.u_maint.MNT_CUCKOO)) kick_reports++;
+      if (dut.u_maint.state_q.name() == "MNT_CUCKOO") kick_reports++;
     end
   end
 
