@@ -276,6 +276,14 @@ module lookup_ctl_bench
   function automatic acl_res_t random_acl();
     acl_res_t res;
     res = {$urandom, $urandom};
+
+    // Half of the actions police through a policer of the pool, so that every seed draws
+    // each case of the policer check
+    if ($urandom_range(1) == 0) begin
+      res.action.permit = 1'b1;
+      res.action.police = 1'b1;
+      res.action.policer = PolicerW'($urandom_range(build_cfg(Build).num_policers - 1));
+    end
     return res;
   endfunction
 
