@@ -37,7 +37,8 @@ module tb_fv_calendar;
   );
 
   // STIMULUS
-  // Each port has its own load level, so queues run empty, full and overflowing.
+  // Each port has its own load level, drawn again every phase, so queues run empty, full and
+  // overflowing. Every port takes its turn at a heavy load, so each seed overflows each queue.
 
   function automatic lookup_req_t random_req();
     logic [$bits(lookup_req_t)-1:0] bits;
@@ -45,9 +46,19 @@ module tb_fv_calendar;
     return lookup_req_t'(bits);
   endfunction
 
+  localparam int unsigned PhaseCycles = 4000;
+
   int unsigned load[NumPorts];
+  int unsigned stimulus_cycle = 0;
 
   always @(negedge clk) begin
+    if (stimulus_cycle % PhaseCycles == 0) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if ((stimulus_cycle / PhaseCycles) % NumPorts == p) load[p] = $urandom_range(300, 900);
+        else load[p] = $urandom_range(2, 40);
+      end
+    end
+    stimulus_cycle++;
     for (int p = 0; p < NumPorts; p++) begin
       req_valid[p] <= $urandom_range(0, 999) < load[p];
       req[p] <= random_req();
@@ -79,11 +90,11 @@ module tb_fv_calendar;
   // SEQUENCE
 
   initial begin
+    int untriggered;
     rst_n = 1'b0;
     req_valid = '0;
     tests = 0;
     for (int p = 0; p < NumPorts; p++) begin
-      load[p] = $urandom_range(2, 40);
       dispatches[p] = 0;
       overflows[p] = 0;
       longest_waits[p] = 0;
@@ -91,15 +102,18 @@ module tb_fv_calendar;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (Cycles) @(negedge clk);
+    untriggered = -1;
     for (int p = 0; p < NumPorts; p++) begin
       $display("port %0d: %0d dispatches, %0d overflows, %0d at the longest wait", p,
                dispatches[p], overflows[p], longest_waits[p]);
-      if (dispatches[p] == 0 || overflows[p] == 0 || longest_waits[p] == 0) begin
-        $display("TEST FAILED: port %0d left a property untriggered", p);
-        $finish;
-      end
+      if (untriggered < 0 && (dispatches[p] == 0 || overflows[p] == 0 || longest_waits[p] == 0))
+        untriggered = p;
     end
-    if (tests == 0) begin
+
+    // A $finish under Verilator lets the process run on to its next wait, so it comes last
+    if (untriggered >= 0) begin
+      $display("TEST FAILED: port %0d left a property untriggered", untriggered);
+    end else if (tests == 0) begin
       $display("TEST FAILED: no test lookup taken");
     end else if (fail_count != 0) begin
       $display("TEST FAILED: %0d property failures", fail_count);
