@@ -59,7 +59,7 @@ include tools/tools.mk
 include tools/mutants.mk
 include tools/synth.mk
 
-.PHONY: ci check-tools lint lint-verilator lint-slang test vtest vtest-top elab formal formal-slow model check-rtl clean FORCE
+.PHONY: ci check-tools lint lint-verilator lint-slang test vtest vtest-top coverage coverage-report elab formal formal-slow model check-rtl clean FORCE
 
 # Lint, elaboration and the proofs run in parallel, then the tests and the
 # mutants, which use every core.
@@ -173,6 +173,77 @@ TOP_TESTS := $(sort $(notdir $(wildcard dv/unit/top_*))) walk_top cex_arm_engine
 vtest-top:
 	@command -v verilator >/dev/null || { echo "vtest-top: verilator not found"; exit 1; }
 	$(SIM_TEST_RUNNER) --simulator verilator --jobs $(NPROC) --timeout $(TEST_TIMEOUT) $(TOP_TESTS)
+
+# COVERAGE
+# Every test of COVERAGE_TESTS is built under Verilator with line and user
+# coverage and the cover points of dv/cover bound in, and every run writes its
+# own data. coverage-report merges the data of build/vcov with a census model
+# of wg_top, run for no cycle with its counts set to zero, so every point of
+# the RTL is counted and a line that no test builds is missed. The report
+# takes line and branch points of rtl/*.sv apart, drops the lines of
+# dv/cover/exclusions.txt and lists the plan's cover points. It fails on a
+# missing tool or file, an unparsed line, an exclusion or cover point that
+# matches nothing and a figure below COVERAGE_FLOOR. COVERAGE_TARGET is the
+# required figure it compares with. The floor sits under the figure of the
+# unit tests alone, so a loss fails while the top-level tests stay out.
+
+COVERAGE_DIR := $(BUILD_DIR)/coverage
+COVERAGE_TARGET ?= 90
+COVERAGE_FLOOR ?= 85
+COVERAGE_JOBS ?= $(NPROC)
+COVERAGE_TESTS ?= $(filter-out $(TOP_TESTS),$(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f))))
+COVERAGE_CENSUS_BUILD ?= BUILD_SMALL
+COVERAGE_FILES := dv/cover/cover.f
+COVERAGE_SCOPE ?= $(words $(COVERAGE_TESTS)) tests of dv/unit
+
+coverage:
+	@command -v verilator >/dev/null || { echo "coverage: verilator not found"; exit 1; }
+	@rm -f $(BUILD_DIR)/vcov/*.dat
+	@status=0; start=$$SECONDS; \
+	$(SIM_TEST_RUNNER) --simulator verilator --coverage --add-files $(COVERAGE_FILES) \
+	  --jobs $(COVERAGE_JOBS) --timeout $(TEST_TIMEOUT) $(COVERAGE_TESTS) || status=1; \
+	echo "coverage: tests $$((SECONDS - start)) s"; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	if [ $$status -ne 0 ]; then echo "coverage: FAILED"; else echo "coverage: passed"; fi; \
+	exit $$status
+
+coverage-report:
+	@for tool in verilator verilator_coverage python3; do \
+	  command -v $$tool >/dev/null || { echo "coverage: $$tool not found"; exit 1; }; \
+	done
+	@for file in $(COVERAGE_FILES) dv/cover/exclusions.txt dv/cover/cover_points.txt; do \
+	  test -f $$file || { echo "coverage: $$file missing"; exit 1; }; \
+	done
+	@rm -rf $(COVERAGE_DIR); mkdir -p $(COVERAGE_DIR)
+	@status=0; start=$$SECONDS; \
+	value="$(call build_value,$(COVERAGE_CENSUS_BUILD))"; \
+	[ -n "$$value" ] || { echo "coverage: $(COVERAGE_CENSUS_BUILD) not found in $(PKG_FILE)"; exit 1; }; \
+	verilator --binary -Wno-fatal --coverage-line --coverage-user -f $(RTL_LIST) -f $(COVERAGE_FILES) \
+	  --top-module wg_top -GBuild=$$value -Mdir $(COVERAGE_DIR)/census -j 2 \
+	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" > $(COVERAGE_DIR)/census.build.log 2>&1 \
+	  || { tail -n 20 $(COVERAGE_DIR)/census.build.log; echo "coverage: census model failed to build"; exit 1; }; \
+	$(COVERAGE_DIR)/census/Vwg_top +verilator+coverage+file+$(COVERAGE_DIR)/census.raw.dat \
+	  > $(COVERAGE_DIR)/census.log 2>&1 || { echo "coverage: census model failed"; exit 1; }; \
+	sed -E "s/^(C '.*') [0-9]+$$/\1 0/" $(COVERAGE_DIR)/census.raw.dat > $(COVERAGE_DIR)/census.dat; \
+	echo "coverage: census $$((SECONDS - start)) s"; start=$$SECONDS; \
+	runs=$$(ls $(BUILD_DIR)/vcov/*.dat 2>/dev/null | wc -l); \
+	[ "$$runs" -gt 0 ] || { echo "coverage: no run left coverage data"; exit 1; }; \
+	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(BUILD_DIR)/vcov/*.dat $(COVERAGE_DIR)/census.dat \
+	  > $(COVERAGE_DIR)/merge.log 2>&1 || { cat $(COVERAGE_DIR)/merge.log; echo "coverage: merge failed"; exit 1; }; \
+	for type in line branch; do \
+	  verilator_coverage --filter-type $$type --write-info $(COVERAGE_DIR)/$$type.info \
+	    $(COVERAGE_DIR)/merged.dat > $(COVERAGE_DIR)/$$type.log 2>&1 \
+	    || { cat $(COVERAGE_DIR)/$$type.log; echo "coverage: $$type data not written"; exit 1; }; \
+	done; \
+	python3 dv/scripts/coverage_report.py --line-info $(COVERAGE_DIR)/line.info \
+	  --branch-info $(COVERAGE_DIR)/branch.info --data $(COVERAGE_DIR)/merged.dat \
+	  --exclusions dv/cover/exclusions.txt --cover-points dv/cover/cover_points.txt \
+	  --target $(COVERAGE_TARGET) --minimum $(COVERAGE_FLOOR) --runs $$runs \
+	  --scope "Runs of $(COVERAGE_SCOPE), census of wg_top in $(COVERAGE_CENSUS_BUILD)." \
+	  > $(COVERAGE_DIR)/report.txt || status=1; \
+	cat $(COVERAGE_DIR)/report.txt; \
+	echo "coverage: merge and report $$((SECONDS - start)) s, report in $(COVERAGE_DIR)/report.txt"; \
+	exit $$status
 
 # FORMAL
 # Each proof runs in its own folder, and sby exits 0 only when every task of
