@@ -18,6 +18,24 @@ Departures from the specification or the requirements
 
 None are known.
 
+Targets not met
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - reason
+   * - line coverage is 88.3% of ``rtl/*.sv``, below the required 90%
+     - ``make coverage`` runs the unit tests only, because the top-level
+       tests do not build under Verilator in reasonable time yet. The
+       host port and ``wg_top`` are counted at zero through the census.
+       Branch coverage is 90.7% and meets the figure. 16 of the 135 cover
+       points of the plan are missed, all but one of them (a frame end
+       during reset) in the host port or ``wg_top``. The run takes about
+       44 minutes with two jobs on a shared machine, nearly all of it C++
+       compilation of the 36 models, so it stays outside CI
+
 Verification not run yet
 ------------------------
 
@@ -26,16 +44,6 @@ Verification not run yet
 
    * - item
      - reason
-   * - line and branch coverage
-     - coverage is measured under Verilator, and the top-level tests do not
-       run there yet. Verilator inlines every scenario's tasks into the
-       shared top-level model, and the large build's model took 33 minutes
-       to translate into 259 MB of C++ without finishing its compile. One
-       host process for every host access, or a scenario group chosen at
-       compile time for Verilator, would shrink it. The five directed
-       top-level tests were built and passed under Verilator
-       (``make vtest-top``), and the unit tests were not all run there
-       since the policers and the log were added
    * - formal proofs at the top level
      - the proofs cover the calendar, the release line, the epoch
        controller, the ACL scan and one lemma of the policer walk as units.
@@ -79,6 +87,16 @@ Weaknesses of the tests
        small build, so a renamed instance makes them fail, not pass
    * - the arm-walk length is measured by polling ``EPOCH_STATE``
      - each figure can be a dozen cycles over the true length
+   * - cover points met by free unit stimulus
+     - a few points of the plan are hit at unit level by benches that drive
+       a block more freely than ``wg_top`` does. ``fv_calendar`` changes the
+       epoch at random, which is where a test lookup meets a flip, so that
+       point has not been seen with a real flip under Verilator
+   * - the coverage census is of the small build
+     - lines that only the large build generates count only where a unit
+       test builds the large build (``acl_scan_large``, ``trie_large``,
+       ``policer_large`` and the large halves of ``lookup_ctl`` and
+       ``log_rec``)
    * - reset in mid-traffic and the new units
      - ``top_reset`` resets during a walk, a trie fill, DRAIN and SYNC, and
        last with a reservation, checks, CAN lookups and log writes in

@@ -15,7 +15,7 @@ checks ran, prints ``TEST FAILED`` with the reason on the first mismatch,
 and has a cycle watchdog. A missing input file, an unparsed line or a
 time-out is a failure. Randomness comes from ``$urandom`` seeded by the
 seed, and each test lists its fixed seeds. Every testbench is written for
-the simulator and for Verilator, which will measure coverage.
+the simulator and for Verilator, which measures coverage.
 
 Every test lives in ``dv/unit/<test>`` with its file list. A test that draws
 random numbers has a ``seeds`` file (seeds 1, 2 and 3, or 1 and 2 for the
@@ -690,41 +690,188 @@ Targets
        whole frame through on any positive balance. At 1,000 Mb/s the error
        is -36 bytes (-0.03%) with 64-byte frames
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of ``rtl/*.sv`` under
+Verilator. Every test of ``COVERAGE_TESTS`` is built with ``--coverage-line``
+and ``--coverage-user`` and the bind files of ``dv/cover``, and each run
+writes its own data file. ``make coverage-report`` then merges the data of
+every run with a census of ``wg_top`` (the small build, run for no cycle,
+every count set to zero) using ``verilator_coverage``. The census lists
+every point of the RTL, so a line that no test builds counts as missed
+instead of dropping out of the total. The benches and models are not
+instrumented, and the report (``dv/scripts/coverage_report.py``) counts
+``rtl/*.sv`` only. It gives the hit and total lines and branches of every
+file and of the whole RTL, each exclusion with its reason and the points it
+removes, and the state of every cover point of the plan.
+
+Verilator counts two kinds of points with ``--coverage-line``, and
+``verilator_coverage --filter-type line`` and ``--filter-type branch`` write
+each kind into its own lcov file:
+
+* A line point counts the entries of a block: a process, the body of a
+  ``case`` item (``default`` included) and each arm of an
+  ``if``/``else if``/``else`` chain. A line is covered when a line point
+  whose span holds it was entered at least once, and the line figure is
+  taken over these lines. A continuous assignment carries no line point, so
+  a module of assignments only (``wg_hash_func``) has no point at all.
+* A branch point is one side of a decision that stands alone. A plain
+  ``if``, with or without an ``else``, gives two, one for the condition
+  true and one for false, so an ``if`` without ``else`` must also be seen
+  not taken. A conditional operator ``?:`` gives two as well, in a process
+  or a continuous assignment. The arms of an ``else if`` chain and the items
+  of a ``case`` are line points, not branch points. The branch figure is
+  taken over branch points.
+
+Every instance and every build adds to the same source line, and a loop
+adds every iteration to one point. The required figure is 90% for each
+(``COVERAGE_TARGET``). The target fails on a failed test, a missing tool or
+file, a run that left no data, an unparsed line of the data, an exclusion
+or cover point that matches nothing, and a figure under ``COVERAGE_FLOOR``
+(85%). The floor sits under the figure of the unit tests alone, so a loss
+fails while the top-level tests do not run under Verilator.
+
+Exclusions are listed in ``dv/cover/exclusions.txt`` by file and the text of
+their first and last line, each with a reason. Three kinds are excluded:
+checker logic under ``ifndef SYNTHESIS`` (in ``wg_calendar``,
+``wg_host_read`` and ``wg_top``), constant functions that run only at
+elaboration for a ``localparam``, which Verilator counts but never executes,
+and the ``default`` of four state machines whose ``case`` lists every state
+of the enum. They remove 128 points, eight of them hit (the calendar's
+wait-bound checker). ``wg_fakeram_tile`` is built only with ``WG_FAKERAM``
+for synthesis and has no point in simulation.
+
+Four unit tests failed under Verilator, each by a fault of its bench, and
+pass now. Verilator stopped with an internal error on an enum item reached
+through the hierarchy in the hash environment, ``lookup_ctl`` drew too few
+policer checks to meet every case on two seeds, ``frame_end`` wrote single
+bits of its port inputs after clearing them in the same process, which
+Verilator did not apply, and ``fv_calendar`` left a port at a light load for
+the whole run on one seed. The unit tests alone, all 36 on their seeds (76
+runs, all passing), give:
+
+.. list-table::
+   :header-rows: 1
+
+   * - measure
+     - hit of total
+     - figure
+   * - lines of ``rtl/*.sv``
+     - 2,008 of 2,274
+     - 88.3%
+   * - branches of ``rtl/*.sv``
+     - 2,106 of 2,321
+     - 90.7%
+   * - cover points of the plan
+     - 119 of 135
+     -
+
+The line figure is below the required 90% and the branch figure meets it.
+Almost all missed lines are in the host port (``wg_host_*`` besides
+``wg_host_log``) and ``wg_top``, which only the top-level tests build and
+which are counted at zero through the census. Every other unit is at 85% or
+more of its lines; the lowest are ``wg_crc_walk`` (85.4% of lines) and
+``wg_frame_end`` (85.4% of branches). The runs were made with the runner's
+command of ``make coverage`` in batches of four to eight tests, and the
+report with ``make coverage-report``. With two jobs on a machine shared with
+other work, the 36 models took 39 minutes to build (20 to 200 s each, almost
+all of it C++ compilation), the runs 2.7 minutes, the census 2.1 minutes and
+the merge and report 4 s, about 44 minutes in all. That is too long for CI,
+which stays within half an hour, so ``make coverage`` runs outside it.
+
 Cover points
 ------------
 
-Coverage will count 90% of the RTL's lines and branches under Verilator,
-every exclusion with a reason, and these cover points. It is not measured
-yet, so the list below is the plan.
+Each item of the plan is one or more cover properties in a bind file of
+``dv/cover`` (one file per bound module, with the properties on the bound
+module's own signals) or a ``WG_COVER`` point of the RTL
+(``wg_log_master``, ``wg_log_rec``). ``dv/cover/cover_points.txt`` names
+the property of each item, and the report prints each as hit, with its
+count summed over every instance, or missed. Because the census binds every
+file into ``wg_top``, a property named there but absent from the data fails
+the report. A few items are read as follows:
 
-* activation time on a boundary and at each phase of a slot;
-* step forward and step backward across a pending activation;
-* late arm in HELD and in WALK, walk reject, disarm in HELD, WALK and ARMED;
-* shadow write held in DRAIN, refused while locked;
-* each of the five insert cases, ``ST_FULL``, ``ST_PROTECT``, a cuckoo move
-  during a flip;
-* uncorrectable word before, at and after the ACL winner, in a label, in a
-  route table and in the trie; trie fault and invalid root;
-* full key queue, overrun, lost header;
-* orphan frame end, missing frame end, open-header timeout, timeout off,
-  frame end in the cycle of the next header, frame end during reset;
-* policer check and charge less than 64 cycles apart in both orders, check
-  that exceeds, CAN check, reservation released by a close, saturating
-  reservation after a repair, uncorrectable policer state, configuration
-  and counter word;
-* full log FIFO, full ring, an error response with several writes
-  outstanding, four writes outstanding, AW and W each stalled (the
-  ``WG_COVER`` points of ``wg_log_master``), ring wrap, ``ENABLE`` cleared
-  with records queued, a reset with writes outstanding;
-* an event meeting a pending event of its source, events of several ports
-  in one cycle (``wg_log_rec``);
-* each record cause written through ``wg_top``;
-* every interrupt cause raised on its own line, masked and cleared;
-* W1C against a set, counter clear against an event, read and write of one
-  register in one cycle, access in the open cycle, reset in mid-frame;
-* every parse flag, zero, one and two tags, zero to three IPv6 extension
-  headers, each CAN kind;
-* a test lookup across a flip.
+* the activation time lies at phase ``p`` of a slot when the look-ahead
+  compare first holds, while ARMED, in the cycle of phase ``p - 1``, and on
+  a boundary when it first holds at phase 15;
+* a step across a pending activation is a jump of more than 64 ns in one
+  cycle that reaches the time while ARMED, and a step backward is any fall
+  of the time while ARMED;
+* a move during a flip is a write of the kick engine within 128 cycles of
+  the epoch change, which covers DRAIN and the insert it held;
+* an uncorrectable word before the ACL winner is one in a lower lane of
+  the winning row or in an earlier row than a matching one, and one after
+  it is in a higher lane or a later row; one at the winner is its action
+  word;
+* the saturating reservation is a charge whose release is larger than the
+  reservation, which is floored at zero;
+* the insert cases are the six rows of the insert table of the
+  specification (the first leaves the table unchanged) and an insert with
+  no free slot, which starts the kick search.
+
+In the unit run above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - plan item
+     - hit
+     - missed
+   * - activation time on a boundary and at each phase of a slot
+     - 16 of 16
+     - none
+   * - step forward and step backward across a pending activation
+     - 2 of 2
+     - none
+   * - late arm in HELD and in WALK, walk reject, disarm in HELD, WALK and ARMED
+     - 8 of 8
+     - none
+   * - shadow write held in DRAIN, refused while locked
+     - 0 of 4
+     - ``ShadowWriteHeld``, ``ShadowWriteRefused``, ``CmdHeldInDrain``, ``CmdRefusedLocked``
+   * - each insert case, ``ST_FULL``, ``ST_PROTECT``, a cuckoo move during a flip
+     - 9 of 10
+     - ``StatusProtect``
+   * - uncorrectable word before, at and after the ACL winner, in a label, in a route table and in the trie; trie fault and invalid root
+     - 8 of 8
+     - none
+   * - full key queue, overrun, lost header
+     - 3 of 3
+     - none
+   * - orphan and missing frame end, open-header timeout, timeout off, frame end with the next header and during reset
+     - 5 of 6
+     - ``EndDuringReset``
+   * - policer check and charge within 64 cycles in both orders, exceed, CAN check, close, floored reservation, uncorrectable state, configuration and counter word
+     - 9 of 9
+     - none
+   * - full log FIFO, full ring, error with several writes outstanding, four outstanding, AW and W stalled, ring wrap, ``ENABLE`` cleared with records queued, reset with writes outstanding
+     - 9 of 9
+     - none
+   * - an event meeting a pending event, events of several ports in one cycle
+     - 2 of 2
+     - none
+   * - each record cause written through ``wg_top``
+     - 0 of 6
+     - ``RecordDeny``, ``RecordExceed``, ``RecordSafe``, ``RecordOverrun``, ``RecordLost``, ``RecordUe``
+   * - every interrupt cause raised on its own line, masked and cleared
+     - 30 of 30
+     - none
+   * - W1C against a set, counter clear against an event, read and write of one register in one cycle, access in the open cycle, reset in mid-frame
+     - 1 of 5
+     - ``ClearMeetsEvent``, ``ReadWriteOneCycle``, ``AccessInOpenCycle``, ``ResetInFrame``
+   * - every parse flag, zero, one and two tags, zero to three IPv6 extension headers, each CAN kind
+     - 16 of 16
+     - none
+   * - a test lookup across a flip
+     - 1 of 1
+     - none
+
+Every missed point lies in the host port or needs ``wg_top``, apart from a
+frame end during reset, which no unit bench drives. Some points are hit at
+unit level by stimulus that is freer than the block's own environment.
+``fv_calendar`` changes the epoch at random, which is how a test lookup
+meets a flip there, and ``irq`` raises and clears every cause directly.
 
 Formal
 ------
@@ -837,7 +984,12 @@ What was run
        their seven runs passed. The shared model of the large build took
        33 minutes to translate into 259 MB of C++ and did not finish
        compiling, and the small build's model was not built
+   * - ``coverage`` test step over the 36 unit tests, in batches, then
+       ``coverage-report``
+     - every unit test passed under Verilator with coverage (76 runs),
+       after four bench fixes; lines 88.3%, branches 90.7%, 119 of 135
+       cover points hit (see Coverage)
 
-Not run: ``vtest`` over the unit tests, coverage, ``formal-slow``, the
+Not run: ``coverage`` with the top-level tests, ``formal-slow``, the
 netlist checks and layout (``make pnr``).
 

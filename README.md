@@ -91,8 +91,10 @@ These and other open points are listed in
 | arm walk under minimum-size frames, scrub and host writes | longest 45,018 cycles (large) and 10,938 cycles (small); the specified ACT_TIME lead is 250 us and 60 us | none | `make test` (top_all_ports_act, top_all_ports_act_small) |
 | synthesis, large build, slow corner | 518,227 cells and 427 macros, estimated slack +480 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
 | mutants | 40 rows: 35 killed, 3 proved equivalent, 2 waived | every row killed, equivalent or waived (at most two) | `make mutants` |
+| line and branch coverage of `rtl/*.sv`, unit tests only | lines 88.3%, branches 90.7%; 119 of 135 cover points of the plan hit | 90% of lines and of branches | `make coverage` (test step in batches, then `make coverage-report`) |
 
-Layout (`make pnr`), coverage and the netlist checks have not been run.
+Layout (`make pnr`) and the netlist checks have not been run, and coverage
+has not been measured with the top-level tests.
 
 ## Checks
 
@@ -110,6 +112,12 @@ given as plusargs in its folder. `make model` runs the two protocol models,
 runs the tests under Verilator. It stays outside CI because Verilator
 inlines every scenario's tasks into the shared top-level model: the large
 build's model took 33 minutes to translate into 259 MB of C++ and did not
-finish compiling, so the top-level tests do not yet run under Verilator. The specification is
+finish compiling, so the top-level tests do not yet run under Verilator.
+`make coverage` runs the unit tests under Verilator with line coverage and
+the cover points of `dv/cover`, and reports the line and branch figures of
+`rtl/*.sv` per file and in total against the required 90%, with every
+exclusion and its reason (see the coverage section of the test plan). It
+took about 44 minutes with two jobs, nearly all of it compiling the 36
+models, so it also stays outside CI. The specification is
 [doc/interface.rst](doc/interface.rst), and the tools behind each step and
 their versions are listed in [tools/README.rst](tools/README.rst).
