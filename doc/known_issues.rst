@@ -34,7 +34,8 @@ Targets not met
        points of the plan are missed, all but one of them (a frame end
        during reset) in the host port or ``wg_top``. The run takes about
        44 minutes with two jobs on a shared machine, nearly all of it C++
-       compilation of the 36 models, so it stays outside CI
+       compilation of the 36 models, so it stays outside CI. The figures
+       predate the shared round-robin arbiter and the trie package
 
 Verification not run yet
 ------------------------

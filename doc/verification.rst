@@ -783,7 +783,9 @@ policer checks to meet every case on two seeds, ``frame_end`` wrote single
 bits of its port inputs after clearing them in the same process, which
 Verilator did not apply, and ``fv_calendar`` left a port at a light load for
 the whole run on one seed. The unit tests alone, all 36 on their seeds (76
-runs, all passing), give:
+runs, all passing), give the figures below. They were measured before the
+shared round-robin arbiter (with its unit test ``rr_arbiter``) and the trie
+package came in, and the tree of both has not been measured yet.
 
 .. list-table::
    :header-rows: 1
