@@ -813,8 +813,18 @@ command of ``make coverage`` in batches of four to eight tests, and the
 report with ``make coverage-report``. With two jobs on a machine shared with
 other work, the 36 models took 39 minutes to build (20 to 200 s each, almost
 all of it C++ compilation), the runs 2.7 minutes, the census 2.1 minutes and
-the merge and report 4 s, about 44 minutes in all. That is too long for CI,
-which stays within half an hour, so ``make coverage`` runs outside it.
+the merge and report 4 s, about 44 minutes in all.
+
+One ``make coverage COVERAGE_JOBS=2`` was then run end to end on the tree
+with the shared arbiter, the trie package and the Verilator build options of
+the top-level bench work, over 37 unit tests (``rr_arbiter`` added). It
+took 40 minutes: 2,209 s to build the 37 models, 113 s of runs, 85 s for
+the census and 1 s to merge and report. It gave lines 88.2% (2,005 of
+2,273), branches 90.8% (2,096 of 2,309) and the same 119 cover points, and
+it failed, because the three runs of ``eth_parser_hint`` stop on
+``KeepFull_A`` under the new build options (see the known issues) and left
+no data. That is too long for CI, which stays within half an hour, so
+``make coverage`` runs outside it.
 
 Cover points
 ------------

@@ -117,7 +117,7 @@ finish compiling, so the top-level tests do not yet run under Verilator.
 the cover points of `dv/cover`, and reports the line and branch figures of
 `rtl/*.sv` per file and in total against the required 90%, with every
 exclusion and its reason (see the coverage section of the test plan). It
-took about 44 minutes with two jobs, nearly all of it compiling the 36
-models, so it also stays outside CI. The specification is
+took 40 minutes with two jobs, nearly all of it compiling the 37 models,
+so it also stays outside CI. The specification is
 [doc/interface.rst](doc/interface.rst), and the tools behind each step and
 their versions are listed in [tools/README.rst](tools/README.rst).
