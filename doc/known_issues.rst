@@ -44,8 +44,8 @@ Targets not met
        Branch coverage is 90.7% and meets the figure. 16 of the 135 cover
        points of the plan are missed, all but one of them (a frame end
        during reset) in the host port or ``wg_top``. The run takes about
-       44 minutes with two jobs on a shared machine, nearly all of it C++
-       compilation of the 36 models, so it stays outside CI. The figures
+       40 minutes with two jobs on a shared machine, nearly all of it C++
+       compilation of the 37 models, so it stays outside CI. The figures
        predate the shared round-robin arbiter and the trie package
 
 Verification not run yet
