@@ -11,7 +11,18 @@ MACsec-aware classification) is outside this block so far.
 Failing tests
 -------------
 
-None are known.
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - reason
+   * - ``eth_parser_hint`` under Verilator
+     - every seed stops at 85 ps on ``KeepFull_A`` of ``wg_eth_parser`` since
+       the Verilator builds use ``-fno-gate``, ``-fno-inline-funcs-eager``,
+       ``--unroll-stmts 200`` and ``-O1``. It passed under Verilator with
+       the earlier options on the same RTL and bench, and it passes under
+       the simulator, so it is not listed in ``dv/known_failing.txt``, which
+       both simulators read. The cause is not found yet
 
 Departures from the specification or the requirements
 -----------------------------------------------------
@@ -33,6 +44,25 @@ case:
        The tests check the 64 cycles only at the frame-end unit's output,
        and no test or proof covers the whole path at that worst case
 
+Targets not met
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - reason
+   * - line coverage is 88.3% of ``rtl/*.sv``, below the required 90%
+     - ``make coverage`` runs the unit tests only, because the top-level
+       tests do not build under Verilator in reasonable time yet. The
+       host port and ``wg_top`` are counted at zero through the census.
+       Branch coverage is 90.7% and meets the figure. 16 of the 135 cover
+       points of the plan are missed, all but one of them (a frame end
+       during reset) in the host port or ``wg_top``. The run takes about
+       40 minutes with two jobs on a shared machine, nearly all of it C++
+       compilation of the 37 models, so it stays outside CI. The figures
+       predate the shared round-robin arbiter and the trie package
+
 Verification not run yet
 ------------------------
 
@@ -41,11 +71,6 @@ Verification not run yet
 
    * - item
      - reason
-   * - line and branch coverage
-     - coverage is measured under Verilator and has not been measured yet.
-       Every top-level test now builds and passes there
-       (``make vtest-top``), and the unit tests were not all run there
-       since the policers and the log were added
    * - ``make vtest-top`` in CI
      - it takes about 65 minutes from a clean build folder, 33 of them
        building the two shared models, twice a CI run of 30 minutes
@@ -113,6 +138,16 @@ Weaknesses of the tests
        simulator. Verilator has two states only, so the checks for unknown
        values (an unknown ``desc_valid``, the ``=== 1'b1`` tests of the host
        handshakes) cannot fail there
+   * - cover points met by free unit stimulus
+     - a few points of the plan are hit at unit level by benches that drive
+       a block more freely than ``wg_top`` does. ``fv_calendar`` changes the
+       epoch at random, which is where a test lookup meets a flip, so that
+       point has not been seen with a real flip under Verilator
+   * - the coverage census is of the small build
+     - lines that only the large build generates count only where a unit
+       test builds the large build (``acl_scan_large``, ``trie_large``,
+       ``policer_large`` and the large halves of ``lookup_ctl`` and
+       ``log_rec``)
    * - reset in mid-traffic and the new units
      - ``top_reset`` resets during a walk, a trie fill, DRAIN and SYNC, and
        last with a reservation, checks, CAN lookups and log writes in

@@ -91,8 +91,10 @@ These and other open points are listed in
 | arm walk under minimum-size frames, scrub and host writes | longest 45,018 cycles (large) and 10,938 cycles (small); the specified ACT_TIME lead is 250 us and 60 us | none | `make test` (top_all_ports_act, top_all_ports_act_small) |
 | synthesis, large build, slow corner | 518,227 cells and 427 macros, estimated slack +480 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
 | mutants | 40 rows: 35 killed, 3 proved equivalent, 2 waived | every row killed, equivalent or waived (at most two) | `make mutants` |
+| line and branch coverage of `rtl/*.sv`, unit tests only, before the shared arbiter and the trie package | lines 88.3%, branches 90.7%; 119 of 135 cover points of the plan hit | 90% of lines and of branches | `make coverage` (test step in batches, then `make coverage-report`) |
 
-Layout (`make pnr`), coverage and the netlist checks have not been run.
+Layout (`make pnr`) and the netlist checks have not been run, and coverage
+has not been measured with the top-level tests.
 
 ## Checks
 
@@ -118,6 +120,12 @@ for each compiler process. The 85 runs then took 18 minutes, two at a time, so
 `make vtest-top` takes about 65 minutes from a clean build folder. That is about
 six CI runs of today and twice a CI run of 30 minutes, so it stays outside
 CI. How the testbenches are kept small enough for Verilator is noted in
-[doc/known_issues.rst](doc/known_issues.rst). The specification is
+[doc/known_issues.rst](doc/known_issues.rst).
+`make coverage` runs the unit tests under Verilator with line coverage and
+the cover points of `dv/cover`, and reports the line and branch figures of
+`rtl/*.sv` per file and in total against the required 90%, with every
+exclusion and its reason (see the coverage section of the test plan). It
+took 40 minutes with two jobs, nearly all of it compiling the 37 models,
+so it also stays outside CI. The specification is
 [doc/interface.rst](doc/interface.rst), and the tools behind each step and
 their versions are listed in [tools/README.rst](tools/README.rst).
