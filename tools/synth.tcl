@@ -1,7 +1,8 @@
 proc usage {message} {
   puts stderr "synth.tcl: $message"
   puts stderr "usage: gatesyn tools/synth.tcl -platform DIR -top T -out DIR -sdc FILE\
-    \[-param NAME=VALUE\].. \[-define NAME\].. \[-f LIST\].. \[-threads N\] \[-effort E\] \[-goal G\] \[-aim SHARE\] \[FILE..\]"
+    \[-param NAME=VALUE\].. \[-define NAME\].. \[-f LIST\].. \[-threads N\] \[-effort E\] \[-goal G\] \[-aim SHARE\]\
+    \[-stages DIR\] \[-reference FILE\] \[FILE..\]"
   exit 2
 }
 
@@ -19,6 +20,8 @@ set threads 2
 set effort medium
 set goal balanced
 set aim 1
+set stages_dir ""
+set reference ""
 
 for {set i 0} {$i < [llength $argv]} {incr i} {
   set word [lindex $argv $i]
@@ -34,6 +37,8 @@ for {set i 0} {$i < [llength $argv]} {incr i} {
     -effort   { set effort [lindex $argv [incr i]] }
     -goal     { set goal [lindex $argv [incr i]] }
     -aim      { set aim [lindex $argv [incr i]] }
+    -stages   { set stages_dir [lindex $argv [incr i]] }
+    -reference { set reference [lindex $argv [incr i]] }
     default {
       if {[string match -* $word]} { usage "unknown option $word" }
       lappend sources $word
@@ -107,6 +112,15 @@ read_rtl {*}$read_options {*}$files
 
 read_sdc $sdc_file
 
+# EQUIVALENCE REFERENCE
+# The reference is written from the same reading of the sources, with the
+# macros as black boxes whose pins eqcheck compares.
+
+if {$reference ne ""} {
+  file mkdir [file dirname $reference]
+  write_reference -findings $reference.findings $reference
+}
+
 # AIM
 # Synthesis trades every picosecond it is given for area, so with the whole
 # period as its aim the estimate shows little spare time whatever the logic
@@ -118,7 +132,9 @@ set_layout_estimate -figures [list aim $aim]
 # SYNTHESIS
 
 set start [clock milliseconds]
-synthesize -effort $effort -goal $goal
+set synth_options [list -effort $effort -goal $goal]
+if {$stages_dir ne ""} { lappend synth_options -stages $stages_dir }
+synthesize {*}$synth_options
 set seconds [expr {([clock milliseconds] - $start) / 1000.0}]
 
 # REPORTS

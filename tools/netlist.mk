@@ -1,0 +1,178 @@
+# Netlist checks: eqcheck against the RTL, and Poppy runs of the small build's
+# netlist with the ASAP7 cell models.
+
+GATES_DIR ?= $(BUILD_DIR)/gates
+EQ_BUDGET ?= 1800
+EQ_THREADS ?= 2
+EQ_JOB := python3 tools/eq_job.py
+
+# LIBRARIES
+# The cells that synthesis reads, and the fakeram macros, which have no
+# function and are compared at their pins.
+
+EQ_LIB_DIR := $(ASAP7_PLATFORM)/lib/NLDM
+EQ_CELL_LIBS := $(addprefix $(EQ_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+  INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+EQ_MACRO_LIBS = $(sort $(wildcard $(EQ_LIB_DIR)/fakeram*.lib $(EQ_LIB_DIR)/fakeregfile*.lib))
+
+# Cells of the layout that hold no logic
+EQ_IGNORED_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
+  DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R \
+  DECAPx10_ASAP7_75t_R
+
+# Every clock of a unit; the decoder has none
+EQ_CLOCKS ?= clk_i
+EQ_CLOCKS_wg_secded_dec :=
+eq_clocks = $(if $(filter undefined,$(origin EQ_CLOCKS_$1)),$(EQ_CLOCKS),$(EQ_CLOCKS_$1))
+
+.PHONY: eq-units eq-netlist eq-top-small eq-top-large gates-small gates-large \
+  gate-sim-smoke gate-sim-reset
+
+# SYNTHESIS FOR EQUIVALENCE
+# As synth-units, with the stages that guide the proof and the reference
+# written from the same reading of the sources. Neither changes the netlist.
+
+define gates_run
+	@command -v gatesyn >/dev/null || { echo "gates: gatesyn not found"; exit 1; }
+	@test -d "$(EQ_LIB_DIR)" || { echo "gates: set FLOW_HOME or ASAP7_PLATFORM"; exit 1; }
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@echo "gates $1: $(@D)"
+	@start=$$(date +%s); \
+	if gatesyn $(SYNTH_SCRIPT) -platform $(ASAP7_PLATFORM) -top $2 -out $(@D) \
+	     -sdc $3 -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) -goal $(SYNTH_GOAL) -aim $(SYNTH_AIM) \
+	     -stages $(@D)/stages -reference $(@D)/ref.v \
+	     $(addprefix -param ,$4) -f $(RTL_LIST) $5 > $(@D)/synth.log 2>&1; then \
+	  echo "wall_seconds $$(( $$(date +%s) - start ))" > $(@D)/run_time.txt; \
+	else \
+	  tail -n 40 $(@D)/synth.log; echo "gates $1: FAILED"; exit 1; \
+	fi
+endef
+
+$(GATES_DIR)/units/%/summary.tsv: $(SYNTH_DEPS) tools/netlist.mk
+	$(call gates_run,$*,$(call synth_top,$*),$(or $(SYNTH_SDC_$*),$(SYNTH_SDC)),$(SYNTH_PARAMS_$*),$(SYNTH_UNIT_EXTRA))
+
+$(GATES_DIR)/top_small/summary.tsv: $(SYNTH_DEPS) tools/netlist.mk
+	$(call gates_run,wg_top small,wg_top,$(SYNTH_SDC),Build=wg_pkg::BUILD_SMALL,$(SYNTH_UNLISTED))
+
+$(GATES_DIR)/top_large/summary.tsv: $(SYNTH_DEPS) tools/netlist.mk
+	$(call gates_run,wg_top large,wg_top,$(SYNTH_SDC),Build=wg_pkg::BUILD_LARGE,$(SYNTH_UNLISTED))
+
+gates-small: $(GATES_DIR)/top_small/summary.tsv
+gates-large: $(GATES_DIR)/top_large/summary.tsv
+
+# EQUIVALENCE JOBS
+# eq_job writes the job, copies its inputs one folder below its own and
+# records unit, cells, result and seconds. Only exit 0 counts as a pass, so
+# the tables below fail on any other row.
+
+eq_run = $(EQ_JOB) --work $1 --name $2 --top $3 --reference $4 --netlist $5 \
+  $(if $6,--stages $6) $(addprefix --clock ,$7) \
+  $(addprefix --lib ,$(EQ_CELL_LIBS) $(EQ_MACRO_LIBS)) $(addprefix --ignore-cell ,$(EQ_IGNORED_CELLS)) \
+  --budget $(EQ_BUDGET) --threads $(EQ_THREADS)
+
+$(GATES_DIR)/units/%/eq/result.tsv: $(GATES_DIR)/units/%/summary.tsv tools/eq_job.py
+	@command -v eqcheck >/dev/null || { echo "eq: eqcheck not found"; exit 1; }
+	@$(call eq_run,$(@D),$*,$(call synth_top,$*),$(<D)/ref.v,$(<D)/$(call synth_top,$*).v,$(<D)/stages,$(call eq_clocks,$*))
+
+$(GATES_DIR)/top_%/eq/result.tsv: $(GATES_DIR)/top_%/summary.tsv tools/eq_job.py
+	@command -v eqcheck >/dev/null || { echo "eq: eqcheck not found"; exit 1; }
+	@$(call eq_run,$(@D),wg_top_$*,wg_top,$(<D)/ref.v,$(<D)/wg_top.v,$(<D)/stages,$(EQ_CLOCKS))
+
+eq_table = ( \
+	printf '%-22s %9s %-16s %8s\n' unit cells result seconds; \
+	failed=0; \
+	for row in $1; do \
+	  if [ -f $$row ]; then \
+	    awk -F'\t' '{ printf "%-22s %9d %-16s %8d\n", $$1, $$2, $$3, $$4 }' $$row; \
+	    grep -q '	equivalent	' $$row || failed=1; \
+	  else \
+	    echo "$$row: missing"; failed=1; \
+	  fi; \
+	done; \
+	exit $$failed ) > $2.tmp; status=$$?; mv $2.tmp $2; cat $2; exit $$status
+
+# Each unit runs on; the table then fails if any row is not a pass
+eq-units:
+	@for unit in $(SYNTH_UNITS); do \
+	  $(MAKE) --no-print-directory $(GATES_DIR)/units/$$unit/eq/result.tsv || true; \
+	done
+	@$(call eq_table,$(foreach unit,$(SYNTH_UNITS),$(GATES_DIR)/units/$(unit)/eq/result.tsv),$(GATES_DIR)/eq_units.txt)
+
+eq-top-small: $(GATES_DIR)/top_small/eq/result.tsv
+	@$(call eq_table,$<,$(GATES_DIR)/eq_top_small.txt)
+
+eq-top-large: $(GATES_DIR)/top_large/eq/result.tsv
+	@$(call eq_table,$<,$(GATES_DIR)/eq_top_large.txt)
+
+# ANY NETLIST
+# A routed netlist (6_final.v of the layout flow, say) against the RTL of a
+# synthesis job: make eq-netlist EQ_UNIT=wg_calendar EQ_NETLIST=FILE.
+# EQ_UNIT=top_small or top_large takes the top's reference. The stages of
+# that synthesis are the hints.
+
+EQ_UNIT ?=
+EQ_NETLIST ?=
+EQ_NAME ?= $(EQ_UNIT)_$(basename $(notdir $(EQ_NETLIST)))
+eq_unit_dir = $(if $(filter top_%,$1),$(GATES_DIR)/$1,$(GATES_DIR)/units/$1)
+eq_unit_top = $(if $(filter top_%,$1),wg_top,$(call synth_top,$1))
+
+eq-netlist:
+	@test -n "$(EQ_UNIT)" -a -n "$(EQ_NETLIST)" || { echo "eq-netlist: set EQ_UNIT and EQ_NETLIST"; exit 1; }
+	@test -f "$(EQ_NETLIST)" || { echo "eq-netlist: $(EQ_NETLIST) not found"; exit 1; }
+	@command -v eqcheck >/dev/null || { echo "eq: eqcheck not found"; exit 1; }
+	@$(MAKE) --no-print-directory $(call eq_unit_dir,$(EQ_UNIT))/summary.tsv
+	@$(call eq_run,$(GATES_DIR)/netlists/$(EQ_NAME),$(EQ_NAME),$(call eq_unit_top,$(EQ_UNIT)),$(call eq_unit_dir,$(EQ_UNIT))/ref.v,$(EQ_NETLIST),$(call eq_unit_dir,$(EQ_UNIT))/stages,$(call eq_clocks,$(EQ_UNIT)))
+	@$(call eq_table,$(GATES_DIR)/netlists/$(EQ_NAME)/result.tsv,$(GATES_DIR)/netlists/$(EQ_NAME).txt)
+
+# NETLIST SIMULATION
+# The small build's netlist runs in Poppy, four-state and from X, with the
+# platform's RVT cell models (timing off) and the fakeram models of dv/. The
+# netlist's module is renamed, and dv/netlist/wg_top_netlist.sv gives it the
+# name and parameter of the RTL top, so benches run on it unchanged.
+
+GATE_CELL_DIR := $(ASAP7_PLATFORM)/verilog/stdcell
+GATE_CELL_MODELS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
+GATE_RAM_MODELS = $(sort $(wildcard dv/models/fakeram*.sv))
+GATE_PACKAGES = $(shell sed -nE '/^[[:space:]]*rtl\/.*_pkg\.sv[[:space:]]*$$/p' $(RTL_LIST))
+GATE_SIM_DIR := $(GATES_DIR)/top_small/sim
+GATE_SIM_FLAGS := -nospecify
+
+$(GATE_SIM_DIR)/wg_top_gates.v: $(GATES_DIR)/top_small/summary.tsv
+	@mkdir -p $(@D)
+	@sed -E 's/^module wg_top([[:space:]]*\()/module wg_top_gates\1/' $(<D)/wg_top.v > $@
+	@grep -q '^module wg_top_gates' $@ || { echo "gate-sim: no module wg_top in $(<D)/wg_top.v"; exit 1; }
+
+$(GATE_SIM_DIR)/netlist.f: $(GATE_SIM_DIR)/wg_top_gates.v tools/netlist.mk
+	@test -f "$(GATE_CELL_DIR)/empty.v" || { echo "gate-sim: no cell models in $(GATE_CELL_DIR)"; exit 1; }
+	@{ echo "+incdir+."; \
+	  for file in $(GATE_PACKAGES); do echo $$file; done; \
+	  for file in $(GATE_CELL_MODELS); do echo "-v $$file"; done; \
+	  for file in $(GATE_RAM_MODELS); do echo $$file; done; \
+	  echo $<; \
+	  echo dv/netlist/wg_top_netlist.sv; } > $@
+
+# gate_sim name, top, bench files, plusargs
+define gate_sim
+	@command -v poppy >/dev/null || { echo "gate-sim: poppy not found"; exit 1; }
+	@echo "gate-sim $1: $(GATE_SIM_DIR)/$1.log"
+	@start=$$(date +%s); \
+	poppy sim $(GATE_SIM_FLAGS) -f $(GATE_SIM_DIR)/netlist.f $3 --top $2 --seed 1 $4 \
+	  > $(GATE_SIM_DIR)/$1.log 2>&1; status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 0 ] && grep -q 'TEST PASSED' $(GATE_SIM_DIR)/$1.log && \
+	   ! grep -q 'TEST FAILED' $(GATE_SIM_DIR)/$1.log; then \
+	  printf '%s\tpassed\t%d\n' $1 $$seconds > $(GATE_SIM_DIR)/$1.result; \
+	  echo "gate-sim $1: passed in $$seconds s"; \
+	else \
+	  printf '%s\tfailed\t%d\n' $1 $$seconds > $(GATE_SIM_DIR)/$1.result; \
+	  grep -m 20 'TEST FAILED\|ERROR\|rror:' $(GATE_SIM_DIR)/$1.log; \
+	  echo "gate-sim $1: FAILED (exit $$status) after $$seconds s"; exit 1; \
+	fi
+endef
+
+gate-sim-smoke: $(GATE_SIM_DIR)/netlist.f
+	$(call gate_sim,top_smoke,tb_top_smoke,dv/model/wg_ref_pkg.sv dv/unit/top_smoke/tb_top_smoke.sv,)
+
+gate-sim-reset: $(GATE_SIM_DIR)/netlist.f
+	$(call gate_sim,netlist_reset,tb_netlist_reset,dv/netlist/tb_netlist_reset.sv,)
