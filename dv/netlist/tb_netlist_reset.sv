@@ -1,0 +1,204 @@
+// Reset of the small build from an unknown state, with every control output checked for X and Z.
+module tb_netlist_reset;
+  import wg_pkg::*;
+
+  localparam build_e Build = BUILD_SMALL;
+  localparam int unsigned NumEth = num_eth(Build);
+  localparam int unsigned NumCan = build_cfg(Build).num_can;
+  localparam int unsigned NumPorts = num_ports(Build);
+  localparam int unsigned ResetCycles = 16;
+  localparam int unsigned AfterOpen = 400;  // cycles checked past the open cycle
+  localparam int unsigned OpenLimit = 40000;
+
+  // DUT
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+
+  logic [NumEth-1:0] eth_tready;
+  logic [NumCan-1:0] can_ready;
+  logic [NumPorts-1:0] desc_valid;
+  desc_t [NumPorts-1:0] desc;
+  logic awready;
+  logic wready;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic arready;
+  logic [31:0] rdata;
+  logic [1:0] rresp;
+  logic rvalid;
+  logic m_awvalid;
+  logic m_wvalid;
+  logic m_wlast;
+  logic m_bready;
+  logic [NumIrq-1:0] irq;
+
+  // Every input but the reset is idle and known from the start
+  wg_top #(
+      .Build(Build)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .eth_tdata_i     ('0),
+      .eth_tkeep_i     ('0),
+      .eth_tlast_i     ('0),
+      .eth_tvalid_i    ('0),
+      .eth_tready_o    (eth_tready),
+      .eth_fe_valid_i  ('0),
+      .eth_fe_bytes_i  ('0),
+      .eth_fe_fcs_ok_i ('0),
+      .can_valid_i     ('0),
+      .can_ready_o     (can_ready),
+      .can_rec_i       ('0),
+      .desc_valid_o    (desc_valid),
+      .desc_o          (desc),
+      .s_axil_awaddr_i ('0),
+      .s_axil_awvalid_i(1'b0),
+      .s_axil_awready_o(awready),
+      .s_axil_wdata_i  ('0),
+      .s_axil_wstrb_i  ('0),
+      .s_axil_wvalid_i (1'b0),
+      .s_axil_wready_o (wready),
+      .s_axil_bresp_o  (bresp),
+      .s_axil_bvalid_o (bvalid),
+      .s_axil_bready_i (1'b1),
+      .s_axil_araddr_i ('0),
+      .s_axil_arvalid_i(1'b0),
+      .s_axil_arready_o(arready),
+      .s_axil_rdata_o  (rdata),
+      .s_axil_rresp_o  (rresp),
+      .s_axil_rvalid_o (rvalid),
+      .s_axil_rready_i (1'b1),
+      .m_axi_awid_o    (),
+      .m_axi_awaddr_o  (),
+      .m_axi_awlen_o   (),
+      .m_axi_awsize_o  (),
+      .m_axi_awburst_o (),
+      .m_axi_awvalid_o (m_awvalid),
+      .m_axi_awready_i (1'b1),
+      .m_axi_wdata_o   (),
+      .m_axi_wstrb_o   (),
+      .m_axi_wlast_o   (m_wlast),
+      .m_axi_wvalid_o  (m_wvalid),
+      .m_axi_wready_i  (1'b1),
+      .m_axi_bid_i     ('0),
+      .m_axi_bresp_i   ('0),
+      .m_axi_bvalid_i  (1'b0),
+      .m_axi_bready_o  (m_bready),
+      .irq_o           (irq)
+  );
+
+  // CLOCK
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  initial begin
+    cycle = 0;
+    forever begin
+      @(posedge clk);
+      cycle <= cycle + 1;
+    end
+  end
+
+  // CONTROL OUTPUTS
+
+  typedef struct {
+    string name;
+    logic [63:0] value;
+    logic [63:0] known;  // bits that must not be X or Z
+    logic [63:0] low_in_reset;  // bits the reset holds low
+  } control_t;
+
+  function automatic logic [63:0] ones(int unsigned width);
+    return (64'd1 << width) - 64'd1;
+  endfunction
+
+  function automatic void gather(ref control_t controls[$]);
+    controls.delete();
+    controls.push_back('{"eth_tready_o", 64'(eth_tready), ones(NumEth), ones(NumEth)});
+    controls.push_back('{"can_ready_o", 64'(can_ready), ones(NumCan), ones(NumCan)});
+    controls.push_back('{"desc_valid_o", 64'(desc_valid), ones(NumPorts), ones(NumPorts)});
+    controls.push_back('{"s_axil_awready_o", 64'(awready), 64'd1, 64'd1});
+    controls.push_back('{"s_axil_wready_o", 64'(wready), 64'd1, 64'd1});
+    controls.push_back('{"s_axil_bvalid_o", 64'(bvalid), 64'd1, 64'd1});
+    controls.push_back('{"s_axil_arready_o", 64'(arready), 64'd1, 64'd1});
+    controls.push_back('{"s_axil_rvalid_o", 64'(rvalid), 64'd1, 64'd1});
+    controls.push_back('{"m_axi_awvalid_o", 64'(m_awvalid), 64'd1, 64'd1});
+    controls.push_back('{"m_axi_wvalid_o", 64'(m_wvalid), 64'd1, 64'd1});
+    controls.push_back('{"m_axi_bready_o", 64'(m_bready), 64'd1, 64'd0});
+    controls.push_back('{"irq_o", 64'(irq), ones(NumIrq), ones(NumIrq)});
+  endfunction
+
+  int unsigned errors = 0;
+  int unsigned reports = 0;
+
+  task automatic fail(string what);
+    errors++;
+    if (reports < 40) begin
+      reports++;
+      $display("TEST FAILED: %s (cycle %0d)", what, cycle);
+    end
+  endtask
+
+  task automatic check_controls(input logic in_reset);
+    control_t controls[$];
+    gather(controls);
+    foreach (controls[i]) begin
+      for (int unsigned b = 0; b < 64; b++) begin
+        if (controls[i].known[b] && $isunknown(controls[i].value[b])) begin
+          fail($sformatf("%s[%0d] is %b", controls[i].name, b, controls[i].value[b]));
+        end else if (in_reset && controls[i].low_in_reset[b] && controls[i].value[b] !== 1'b0) begin
+          fail($sformatf("%s[%0d] is %b in reset", controls[i].name, b, controls[i].value[b]));
+        end
+      end
+    end
+  endtask
+
+  // SEQUENCE
+  // The reset input is unknown until just before the first clock edge, as at
+  // power-up, so assertions of the RTL are already disabled at that edge.
+
+  initial begin
+    longint unsigned release_cycle;
+    longint unsigned open_cycle;
+    logic open_seen;
+
+    rst_n = 1'bx;
+    #2 rst_n = 1'b0;
+    @(negedge clk);
+    for (int unsigned c = 1; c < ResetCycles; c++) begin
+      check_controls(1'b1);
+      @(negedge clk);
+    end
+    rst_n = 1'b1;
+    release_cycle = cycle;
+
+    // Known from the first cycle after release, through the open cycle
+    open_seen = 1'b0;
+    open_cycle = 0;
+    @(negedge clk);
+    while (!(open_seen && cycle >= open_cycle + AfterOpen) && cycle < release_cycle + OpenLimit) begin
+      check_controls(1'b0);
+      if (!open_seen && eth_tready[0] === 1'b1) begin
+        open_seen  = 1'b1;
+        open_cycle = cycle;
+        $display("open cycle %0d, %0d cycles after release", cycle, cycle - release_cycle);
+      end
+      @(negedge clk);
+    end
+    if (!open_seen) fail($sformatf("ports not open %0d cycles after release", OpenLimit));
+    $display("controls checked in %0d cycles after release", cycle - release_cycle);
+
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
