@@ -71,6 +71,7 @@ def main():
     parser.add_argument("--ignore-cell", action="append", default=[])
     parser.add_argument("--budget", type=int, default=1800, help="wall budget in seconds")
     parser.add_argument("--threads", type=int, default=2)
+    parser.add_argument("--rss-gb", type=int, default=0, help="memory budget in GB, 0 for none")
     args = parser.parse_args()
 
     # An x that the reference holds may be any value in the netlist
@@ -116,6 +117,10 @@ def main():
     lines += [
         "threads: %d" % args.threads,
         "budget_wall_s: %d" % args.budget,
+    ]
+    if args.rss_gb:
+        lines.append("budget_rss_gb: %d" % args.rss_gb)
+    lines += [
         "report_json: report.json",
         "log_file: eqcheck.log",
     ]

@@ -4,6 +4,8 @@
 GATES_DIR ?= $(BUILD_DIR)/gates
 EQ_BUDGET ?= 1800
 EQ_THREADS ?= 2
+# The small top took about 11 GB; the machine is shared
+EQ_RSS_GB ?= 14
 EQ_JOB := python3 tools/eq_job.py
 
 # LIBRARIES
@@ -49,6 +51,9 @@ define gates_run
 	fi
 endef
 
+# Kept, because the checks and the runs read the synthesis folders later
+.PRECIOUS: $(GATES_DIR)/units/%/summary.tsv $(GATES_DIR)/top_%/summary.tsv
+
 $(GATES_DIR)/units/%/summary.tsv: $(SYNTH_DEPS) tools/netlist.mk
 	$(call gates_run,$*,$(call synth_top,$*),$(or $(SYNTH_SDC_$*),$(SYNTH_SDC)),$(SYNTH_PARAMS_$*),$(SYNTH_UNIT_EXTRA))
 
@@ -69,7 +74,7 @@ gates-large: $(GATES_DIR)/top_large/summary.tsv
 eq_run = $(EQ_JOB) --work $1 --name $2 --top $3 --reference $4 --netlist $5 \
   $(if $6,--stages $6) $(addprefix --clock ,$7) \
   $(addprefix --lib ,$(EQ_CELL_LIBS) $(EQ_MACRO_LIBS)) $(addprefix --ignore-cell ,$(EQ_IGNORED_CELLS)) \
-  --budget $(EQ_BUDGET) --threads $(EQ_THREADS)
+  --budget $(EQ_BUDGET) --rss-gb $(EQ_RSS_GB) --threads $(EQ_THREADS)
 
 $(GATES_DIR)/units/%/eq/result.tsv: $(GATES_DIR)/units/%/summary.tsv tools/eq_job.py
 	@command -v eqcheck >/dev/null || { echo "eq: eqcheck not found"; exit 1; }
