@@ -11,7 +11,20 @@ MACsec-aware classification) is outside this block so far.
 Failing tests
 -------------
 
-None are known.
+No test of ``make test`` is known to fail. One netlist check fails:
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - what was seen
+   * - ``make eq-top-small``
+     - the equivalence check of the small build's whole netlist (368,229
+       cells, 137 macros) ended without an answer when its 1,800 s budget
+       ran out (exit 2), after using about 11 GB. This is no proof and no
+       counterexample. The units of ``synth-units`` are checked one by one
+       instead, as ``eq-units``, and the glue logic of ``wg_top`` outside
+       those units is proved by no check
 
 Departures from the specification or the requirements
 -----------------------------------------------------
@@ -45,9 +58,21 @@ Verification not run yet
        ``make formal-slow`` outside CI, and its cover of a hit among several
        matching rules is undecided. The frame-end unit, the rule counters,
        the policers and the log have no proof of their own
-   * - layout, routed-netlist equivalence and the netlist test from X
+   * - layout and routed-netlist equivalence
      - ``make pnr`` has not been run. Synthesis of the large build was
-       timed by its estimate before placement only (``make synth``)
+       timed by its estimate before placement only (``make synth``). The
+       routed netlists of nine units from the layout flow under
+       development were proved equal to their RTL (``make eq-netlist``).
+       The other five units and the whole top have no routed netlist yet
+   * - equivalence of the large build's netlist
+     - ``make eq-top-large`` has not been run. The small build's whole
+       netlist (368,229 cells) ran out of its 1,800 s budget and took
+       about 11 GB (below), and the large one has 518,227 cells, so the
+       large build is covered only unit by unit
+   * - netlist simulation of the large build and of other top-level tests
+     - only ``top_smoke`` and the reset bench ran on a netlist, the small
+       build's. The harness tests reach into the design by hierarchical
+       names or were not tried
 
 Weaknesses of the tests
 -----------------------
@@ -79,6 +104,26 @@ Weaknesses of the tests
        small build, so a renamed instance makes them fail, not pass
    * - the arm-walk length is measured by polling ``EPOCH_STATE``
      - each figure can be a dozen cycles over the true length
+   * - fakeram models of the netlist runs
+     - the netlist runs use the models of ``dv/models``, not the platform's
+       behavioural Verilog of the macros. The platform's model ORs each
+       written word into the old one, so a word written 0xf0 and then 0x0f
+       from an unwritten start reads ``xxxxxxff``, and it drives X on
+       ``rd_out`` while ``ce_in`` is low. Our models write plainly, give X
+       on the read port during a write, and hold ``rd_out`` while
+       ``ce_in`` is low, so the netlist runs would not notice logic that
+       used a macro's output in a cycle after no read
+   * - netlist runs without timing
+     - the cell models run with their timing off, and they are the
+       typical-corner files of the platform, whose functions match the
+       slow-corner cells that synthesis maps to. The runs check function
+       and reset, not timing
+   * - values the RTL leaves open
+     - the reference of the small build names 50 places where the RTL
+       gives x (reads past the end of a word or table, such as
+       ``read_word`` of a RAM with a row count that is not a power of two).
+       The equivalence jobs then let any value pass there
+       (``golden_x: dont_care``), so these places are not compared
    * - reset in mid-traffic and the new units
      - ``top_reset`` resets during a walk, a trie fill, DRAIN and SYNC, and
        last with a reservation, checks, CAN lookups and log writes in

@@ -809,6 +809,59 @@ own copy of the tree and runs the row's test. The table records 35 rows
 killed, three shown equivalent (two with eqy, one with eqy and the proof
 ``policer_walk_drop``) and two waived, each with its reason.
 
+Netlist checks
+--------------
+
+Synthesis is checked in two ways. Each unit's netlist is proved equal to
+its RTL by an equivalence check, and the small build's whole netlist is
+simulated with the ASAP7 cell models of the platform (timing off) and the
+fakeram models of ``dv/models``. The checker's job, options and libraries
+are described in ``tools/README.rst``. The macros are compared at their
+pins, and only a proof counts. A run that ends without an answer, for
+example when its time budget is spent, is a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - make target
+     - what passes
+   * - equivalence, unit by unit
+     - ``eq-units``
+     - every job of ``synth-units`` proved equal to its RTL; the table goes to
+       ``build/gates/eq_units.txt``
+   * - equivalence, whole small build
+     - ``eq-top-small``
+     - the netlist of ``wg_top`` (``BUILD_SMALL``) proved equal to its RTL
+   * - equivalence of another netlist
+     - ``eq-netlist EQ_UNIT=<job> EQ_NETLIST=<file>``
+     - a routed netlist proved equal to the RTL of its synthesis job
+   * - ``top_smoke`` on the netlist
+     - ``gate-sim-smoke``
+     - the directed test passes unchanged on the small build's netlist
+   * - reset from X
+     - ``gate-sim-reset``
+     - ``tb_netlist_reset`` passes on the netlist
+
+``top_smoke`` was chosen because it reaches into the design by no
+hierarchical name. The netlist keeps the RTL's ports, and
+``dv/netlist/wg_top_netlist.sv`` gives it the RTL's module name and
+``Build`` parameter, so the testbench is compiled as it is.
+
+``tb_netlist_reset`` starts the netlist with every register and memory
+unknown (four states, no random start). The reset input is unknown until
+just before the first clock edge, then low for 16 cycles, then released.
+Every other input is idle and known. During reset every ready and valid
+output, ``desc_valid_o`` and ``irq_o`` must be low, and ``m_axi_bready_o``
+known. From the first cycle after release, each of these must be known
+(neither X nor Z) in every cycle, through the open cycle and 400 cycles
+past it. The checked outputs are ``eth_tready_o``, ``can_ready_o``,
+``desc_valid_o``, ``irq_o``, the AXI4-Lite ``awready``, ``wready``,
+``bvalid``, ``arready`` and ``rvalid``, and the AXI4 master's ``awvalid``,
+``wvalid`` and ``bready``. The bench fails if the ports have not opened
+40,000 cycles after release. With the reset held unknown throughout, the
+same bench reported 12,875 unknown values in 300 cycles, so it can fail.
+
 What was run
 ------------
 
@@ -838,6 +891,29 @@ What was run
        33 minutes to translate into 259 MB of C++ and did not finish
        compiling, and the small build's model was not built
 
-Not run: ``vtest`` over the unit tests, coverage, ``formal-slow``, the
-netlist checks and layout (``make pnr``).
+   * - ``gates-small``
+     - small build, 368,229 cells and 137 macros, estimated slack +470 ps
+       at 2.5 ns, in 352 s
+   * - ``gate-sim-reset``
+     - passed on the small build's netlist in 38 s. The ports opened 8,195
+       cycles after release, and the controls were known in all 8,595
+       cycles checked
+   * - ``gate-sim-smoke``
+     - ``top_smoke`` passed on the small build's netlist in 203 s
+   * - ``eq-units``
+     - all 14 jobs proved equal, from 250 cells in 2 s (``wg_epoch_ctrl``)
+       to 109,164 cells in 96 s (``wg_calendar``); the longest took 162 s
+       (``wg_hash_table_k128``, 80 macros compared at their pins)
+   * - ``eq-netlist``
+     - the routed netlists of nine units from the layout flow under
+       development (``wg_can_keygen``, ``wg_timebase``, ``wg_lookup_ctl``,
+       ``wg_host_regs``, ``wg_release``, ``wg_hash_table_k35``,
+       ``wg_epoch_ctrl``, ``wg_eth_parser``, ``wg_resolve``) proved equal.
+       A copy of the ``wg_epoch_ctrl`` netlist with one AND gate turned
+       into an OR gate was found not equivalent
+   * - ``eq-top-small``
+     - no answer: the budget of 1,800 s ran out, with about 11 GB in use
+
+Not run: ``vtest`` over the unit tests, coverage, ``formal-slow``,
+``eq-top-large`` and layout (``make pnr``).
 
