@@ -23,6 +23,14 @@ EQ_IGNORED_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R
   DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R DECAPx6_ASAP7_75t_R \
   DECAPx10_ASAP7_75t_R
 
+# UNITS
+# The jobs of synth-units, and the other units that wg_top instantiates,
+# with their own default parameters.
+
+EQ_MORE_UNITS := wg_frame_end wg_irq wg_log_master wg_log_rec wg_policer wg_rst_sync \
+  wg_rule_counters
+EQ_UNITS := $(SYNTH_UNITS) $(EQ_MORE_UNITS)
+
 # Every clock of a unit; the decoder has none
 EQ_CLOCKS ?= clk_i
 EQ_CLOCKS_wg_secded_dec :=
@@ -54,13 +62,13 @@ endef
 # Kept, because the checks and the runs read the synthesis folders later
 .PRECIOUS: $(GATES_DIR)/units/%/summary.tsv $(GATES_DIR)/top_%/summary.tsv
 
-$(GATES_DIR)/units/%/summary.tsv: $(SYNTH_DEPS) tools/netlist.mk
+$(GATES_DIR)/units/%/summary.tsv: $(SYNTH_DEPS)
 	$(call gates_run,$*,$(call synth_top,$*),$(or $(SYNTH_SDC_$*),$(SYNTH_SDC)),$(SYNTH_PARAMS_$*),$(SYNTH_UNIT_EXTRA))
 
-$(GATES_DIR)/top_small/summary.tsv: $(SYNTH_DEPS) tools/netlist.mk
+$(GATES_DIR)/top_small/summary.tsv: $(SYNTH_DEPS)
 	$(call gates_run,wg_top small,wg_top,$(SYNTH_SDC),Build=wg_pkg::BUILD_SMALL,$(SYNTH_UNLISTED))
 
-$(GATES_DIR)/top_large/summary.tsv: $(SYNTH_DEPS) tools/netlist.mk
+$(GATES_DIR)/top_large/summary.tsv: $(SYNTH_DEPS)
 	$(call gates_run,wg_top large,wg_top,$(SYNTH_SDC),Build=wg_pkg::BUILD_LARGE,$(SYNTH_UNLISTED))
 
 gates-small: $(GATES_DIR)/top_small/summary.tsv
@@ -99,10 +107,10 @@ eq_table = ( \
 
 # Each unit runs on; the table then fails if any row is not a pass
 eq-units:
-	@for unit in $(SYNTH_UNITS); do \
+	@for unit in $(EQ_UNITS); do \
 	  $(MAKE) --no-print-directory $(GATES_DIR)/units/$$unit/eq/result.tsv || true; \
 	done
-	@$(call eq_table,$(foreach unit,$(SYNTH_UNITS),$(GATES_DIR)/units/$(unit)/eq/result.tsv),$(GATES_DIR)/eq_units.txt)
+	@$(call eq_table,$(foreach unit,$(EQ_UNITS),$(GATES_DIR)/units/$(unit)/eq/result.tsv),$(GATES_DIR)/eq_units.txt)
 
 eq-top-small: $(GATES_DIR)/top_small/eq/result.tsv
 	@$(call eq_table,$<,$(GATES_DIR)/eq_top_small.txt)
