@@ -22,9 +22,11 @@ No test of ``make test`` is known to fail. One netlist check fails:
      - the equivalence check of the small build's whole netlist (368,229
        cells, 137 macros) ended without an answer when its 1,800 s budget
        ran out (exit 2), after using about 11 GB. This is no proof and no
-       counterexample. The units of ``synth-units`` are checked one by one
-       instead, as ``eq-units``, and the glue logic of ``wg_top`` outside
-       those units is proved by no check
+       counterexample. The units that ``wg_top`` instantiates are checked one
+       by one instead (``eq-units``), but at the parameters of the
+       synthesis jobs or their own defaults, not at those ``wg_top`` gives
+       them. The hash table is checked at two of its five parameter sets,
+       and the logic of ``wg_top`` between the units is proved by no check
 
 Departures from the specification or the requirements
 -----------------------------------------------------

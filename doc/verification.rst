@@ -828,8 +828,9 @@ example when its time budget is spent, is a failure.
      - what passes
    * - equivalence, unit by unit
      - ``eq-units``
-     - every job of ``synth-units`` proved equal to its RTL; the table goes to
-       ``build/gates/eq_units.txt``
+     - every job of ``synth-units``, and every other unit that ``wg_top``
+       instantiates at its default parameters, proved equal to its RTL; the
+       table goes to ``build/gates/eq_units.txt``
    * - equivalence, whole small build
      - ``eq-top-small``
      - the netlist of ``wg_top`` (``BUILD_SMALL``) proved equal to its RTL
@@ -901,8 +902,8 @@ What was run
    * - ``gate-sim-smoke``
      - ``top_smoke`` passed on the small build's netlist in 203 s
    * - ``eq-units``
-     - all 14 jobs proved equal, from 250 cells in 2 s (``wg_epoch_ctrl``)
-       to 109,164 cells in 96 s (``wg_calendar``); the longest took 162 s
+     - all 21 jobs proved equal, from 5 cells in 2 s (``wg_rst_sync``) to
+       109,164 cells in 96 s (``wg_calendar``); the longest took 162 s
        (``wg_hash_table_k128``, 80 macros compared at their pins)
    * - ``eq-netlist``
      - the routed netlists of nine units from the layout flow under

@@ -91,7 +91,7 @@ These and other open points are listed in
 | arm walk under minimum-size frames, scrub and host writes | longest 45,018 cycles (large) and 10,938 cycles (small); the specified ACT_TIME lead is 250 us and 60 us | none | `make test` (top_all_ports_act, top_all_ports_act_small) |
 | synthesis, large build, slow corner | 518,227 cells and 427 macros, estimated slack +480 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
 | synthesis, small build, slow corner | 368,229 cells and 137 macros, estimated slack +470 ps at 2.5 ns (synthesis aimed at 2.05 ns) | none | `make gates-small` (estimate before placement) |
-| netlist equal to its RTL, unit by unit | the 14 jobs of `synth-units` proved equal (250 to 109,164 cells, 2 to 162 s each) | every routed netlist equal to its RTL | `make eq-units` |
+| netlist equal to its RTL, unit by unit | the 14 jobs of `synth-units` and the 7 other units of `wg_top` proved equal (5 to 109,164 cells, 2 to 162 s each) | every routed netlist equal to its RTL | `make eq-units` |
 | routed netlists equal to their RTL | 9 units routed by the layout flow under development proved equal (411 to 56,098 cells) | as above | `make eq-netlist` |
 | small build's whole netlist equal to its RTL | no answer after the 1,800 s budget (a failure, see doc/known_issues.rst) | as above | `make eq-top-small` |
 | small build's netlist runs a top-level test | `top_smoke` passed on the netlist (203 s) | one top-level test passes | `make gate-sim-smoke` |
