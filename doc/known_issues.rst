@@ -11,7 +11,7 @@ MACsec-aware classification) is outside this block so far.
 Failing tests
 -------------
 
-No test of ``make test`` is known to fail. One netlist check fails:
+No test of ``make test`` is known to fail. Two netlist checks fail:
 
 .. list-table::
    :header-rows: 1
@@ -27,6 +27,11 @@ No test of ``make test`` is known to fail. One netlist check fails:
        synthesis jobs or their own defaults, not at those ``wg_top`` gives
        them. The hash table is checked at two of its five parameter sets,
        and the logic of ``wg_top`` between the units is proved by no check
+   * - ``make eq-top-large``
+     - the same check of the large build's whole netlist (520,606 cells,
+       427 macros) also ended without an answer after 1,800 s (exit 2),
+       using up to about 3.5 GB. The large build is covered unit by unit
+       only, as above
 
 Departures from the specification or the requirements
 -----------------------------------------------------
@@ -66,11 +71,6 @@ Verification not run yet
        routed netlists of nine units from the layout flow under
        development were proved equal to their RTL (``make eq-netlist``).
        The other five units and the whole top have no routed netlist yet
-   * - equivalence of the large build's netlist
-     - ``make eq-top-large`` has not been run. The small build's whole
-       netlist (368,229 cells) ran out of its 1,800 s budget and took
-       about 11 GB (below), and the large one has 518,227 cells, so the
-       large build is covered only unit by unit
    * - netlist simulation of the large build and of other top-level tests
      - only ``top_smoke`` and the reset bench ran on a netlist, the small
        build's. The harness tests reach into the design by hierarchical

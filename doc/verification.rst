@@ -831,9 +831,10 @@ example when its time budget is spent, is a failure.
      - every job of ``synth-units``, and every other unit that ``wg_top``
        instantiates at its default parameters, proved equal to its RTL; the
        table goes to ``build/gates/eq_units.txt``
-   * - equivalence, whole small build
-     - ``eq-top-small``
-     - the netlist of ``wg_top`` (``BUILD_SMALL``) proved equal to its RTL
+   * - equivalence, whole top
+     - ``eq-top-small``, ``eq-top-large``
+     - the netlist of ``wg_top`` (small or large build) proved equal to its
+       RTL
    * - equivalence of another netlist
      - ``eq-netlist EQ_UNIT=<job> EQ_NETLIST=<file>``
      - a routed netlist proved equal to the RTL of its synthesis job
@@ -914,7 +915,12 @@ What was run
        into an OR gate was found not equivalent
    * - ``eq-top-small``
      - no answer: the budget of 1,800 s ran out, with about 11 GB in use
+   * - ``gates-large``
+     - large build, 520,606 cells and 427 macros, estimated slack +500 ps
+       at 2.5 ns, in 264 s
+   * - ``eq-top-large``
+     - no answer: the budget of 1,800 s ran out, with about 3.5 GB in use
 
-Not run: ``vtest`` over the unit tests, coverage, ``formal-slow``,
-``eq-top-large`` and layout (``make pnr``).
+Not run: ``vtest`` over the unit tests, coverage, ``formal-slow`` and
+layout (``make pnr``).
 

@@ -93,12 +93,12 @@ These and other open points are listed in
 | synthesis, small build, slow corner | 368,229 cells and 137 macros, estimated slack +470 ps at 2.5 ns (synthesis aimed at 2.05 ns) | none | `make gates-small` (estimate before placement) |
 | netlist equal to its RTL, unit by unit | the 14 jobs of `synth-units` and the 7 other units of `wg_top` proved equal (5 to 109,164 cells, 2 to 162 s each) | every routed netlist equal to its RTL | `make eq-units` |
 | routed netlists equal to their RTL | 9 units routed by the layout flow under development proved equal (411 to 56,098 cells) | as above | `make eq-netlist` |
-| small build's whole netlist equal to its RTL | no answer after the 1,800 s budget (a failure, see doc/known_issues.rst) | as above | `make eq-top-small` |
+| whole netlist equal to its RTL | no answer after the 1,800 s budget for either build (a failure, see doc/known_issues.rst) | as above | `make eq-top-small`, `make eq-top-large` |
 | small build's netlist runs a top-level test | `top_smoke` passed on the netlist (203 s) | one top-level test passes | `make gate-sim-smoke` |
 | small build's netlist leaves reset from X | every control output known from the first cycle after release through the open cycle (8,195 cycles after release) and 400 cycles more | every control output known | `make gate-sim-reset` |
 | mutants | 40 rows: 35 killed, 3 proved equivalent, 2 waived | every row killed, equivalent or waived (at most two) | `make mutants` |
 
-Layout (`make pnr`) and coverage have not been run, and the large build's netlist was checked unit by unit only.
+Layout (`make pnr`) and coverage have not been run, and the whole netlist of either build was proved equal to its RTL only unit by unit.
 
 ## Checks
 
