@@ -102,6 +102,11 @@ module hash_env #(
   localparam int unsigned MoveRead = 4;
   localparam int unsigned MoveClear = 8;
 
+  // Maintenance state of a kick search, given by its code. With the enum item named through
+  // the instance, Verilator 5.052 either stops with an internal error or builds a model in
+  // which the comparison never holds.
+  localparam int unsigned MaintCuckoo = 10;
+
   always @(posedge clk) cycle <= cycle + 1;
 
   function automatic void fail(string msg);
@@ -429,7 +434,7 @@ module hash_env #(
       end
       if (!ue_reports.exists(int'(ue_evt.index))) ue_reports[int'(ue_evt.index)] = 0;
       ue_reports[int'(ue_evt.index)]++;
-      if (int'(dut.u_maint.state_q) == int'(dut.u_maint.MNT_CUCKOO)) kick_reports++;
+      if (int'(dut.u_maint.state_q) == MaintCuckoo) kick_reports++;
     end
   end
 
@@ -442,9 +447,9 @@ module hash_env #(
   int unsigned accepted = 0;
   int unsigned responses = 0;
 
-  bit reset_seen = 1'b0;  // reset low at the last falling edge too
+  bit reset_seen = 1'b0;  // reset low at the last rising edge too
 
-  always @(negedge clk) begin
+  always @(posedge clk) begin
     if (!rst_n) begin
       if (cmd_ready && reset_seen) fail("command ready in reset");
       reset_seen = 1'b1;
@@ -459,25 +464,20 @@ module hash_env #(
 
   // HOST DRIVER
 
+  wg_tbl_host #(
+      .Name(Name)
+  ) u_host (
+      .clk_i      (clk),
+      .cmd_valid_o(cmd_valid),
+      .cmd_ready_i(cmd_ready),
+      .cmd_o      (cmd),
+      .rsp_valid_i(rsp_valid),
+      .rsp_i      (rsp)
+  );
+
   task automatic send(input tbl_cmd_t request, input longint unsigned timeout,
                       output tbl_rsp_t reply);
-    longint unsigned start;
-    @(negedge clk);
-    cmd_valid = 1'b1;
-    cmd = request;
-    start = cycle;
-    while (!cmd_ready) begin
-      @(negedge clk);
-      if (cycle - start > timeout) fail("command never accepted");
-    end
-    @(negedge clk);
-    cmd_valid = 1'b0;
-    cmd = '0;
-    while (!rsp_valid) begin
-      @(negedge clk);
-      if (cycle - start > timeout) fail($sformatf("no response to op %s", request.op.name()));
-    end
-    reply = rsp;
+    u_host.send(request, timeout, reply);
     commands_done++;
     if ($test$plusargs("verbose")) begin
       $display("%s: %0d op %s key %0h data %0h -> %s %0h", Name, cycle, request.op.name(),
@@ -633,8 +633,7 @@ module hash_env #(
     poison_on = 1'b0;
     @(negedge clk);
     rst_n = 1'b0;
-    cmd_valid = 1'b0;
-    cmd = '0;
+    u_host.withdraw();
     wait_cycles(3);
     if (cmd_ready || rsp_valid || res_valid) fail("outputs active in reset");
     rst_n = 1'b1;
@@ -1003,8 +1002,6 @@ module hash_env #(
     lkp_valid = 1'b0;
     lkp_key = '0;
     lkp_epoch = 1'b0;
-    cmd_valid = 1'b0;
-    cmd = '0;
     wait_cycles(3);
     rst_n = 1'b1;
     wait_init();

@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/wg_pkg.sv
 rtl/wg_secded_pkg.sv
+rtl/wg_trie_pkg.sv
 rtl/wg_hash_pkg.sv
 rtl/wg_secded_enc.sv
 rtl/wg_secded_dec.sv
@@ -28,4 +29,5 @@ rtl/wg_trie_decide.sv
 rtl/wg_trie_checksum.sv
 rtl/wg_trie_maint.sv
 rtl/wg_trie.sv
+dv/common/wg_tbl_host.sv
 dv/unit/walk_tables/tb_walk_tables.sv
