@@ -20,7 +20,8 @@ No test of ``make test`` is known to fail. Two netlist checks fail:
      - what was seen
    * - ``make eq-top-small``
      - the equivalence check of the small build's whole netlist (368,229
-       cells, 137 macros) ended without an answer when its 1,800 s budget
+       cells, 137 macros, before the round-robin arbiter was added) ended
+       without an answer when its 1,800 s budget
        ran out (exit 2), after using about 11 GB. This is no proof and no
        counterexample. The units that ``wg_top`` instantiates are checked one
        by one instead (``eq-units``), but at the parameters of the

@@ -938,17 +938,17 @@ What was run
        compiling, and the small build's model was not built
 
    * - ``gates-small``
-     - small build, 368,229 cells and 137 macros, estimated slack +470 ps
-       at 2.5 ns, in 352 s
+     - small build, 367,895 cells and 137 macros, estimated slack +474 ps
+       at 2.5 ns, in 137 s
    * - ``gate-sim-reset``
-     - passed on the small build's netlist in 38 s. The ports opened 8,195
+     - passed on the small build's netlist in 22 s. The ports opened 8,195
        cycles after release, and the controls were known in all 8,595
        cycles checked
    * - ``gate-sim-smoke``
-     - ``top_smoke`` passed on the small build's netlist in 203 s
+     - ``top_smoke`` passed on the small build's netlist in 70 s
    * - ``eq-units``
-     - all 21 jobs proved equal, from 5 cells in 2 s (``wg_rst_sync``) to
-       109,164 cells in 96 s (``wg_calendar``); the longest took 162 s
+     - all 21 jobs proved equal, from 5 cells in 1 s (``wg_rst_sync``) to
+       109,164 cells in 43 s (``wg_calendar``); the longest took 68 s
        (``wg_hash_table_k128``, 80 macros compared at their pins)
    * - ``eq-netlist``
      - the routed netlists of nine units from the layout flow under
@@ -964,6 +964,11 @@ What was run
        at 2.5 ns, in 264 s
    * - ``eq-top-large``
      - no answer: the budget of 1,800 s ran out, with about 3.5 GB in use
+
+The rows of ``eq-top-small``, ``gates-large``, ``eq-top-large`` and
+``eq-netlist`` were run on the RTL before the round-robin arbiter and the
+trie package were added (the small netlist then had 368,229 cells). The
+other netlist rows were run again after.
 
 Not run: ``vtest`` over the unit tests, coverage, ``formal-slow`` and
 layout (``make pnr``).
