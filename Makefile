@@ -59,6 +59,7 @@ LINT_JOBS = $(foreach t,$(LINT_TOPS),$(call top_variants,$t))
 include tools/tools.mk
 include tools/mutants.mk
 include tools/synth.mk
+include tools/netlist.mk
 
 .PHONY: ci check-tools lint lint-verilator lint-slang test vtest vtest-top coverage coverage-report elab formal formal-slow model policer-stall check-rtl clean FORCE
 

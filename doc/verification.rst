@@ -1100,6 +1100,61 @@ is kept with the test that catches it in the table of ``mutants.rst``.
 row's test. The table records 36 rows killed, three shown equivalent (two with eqy, one with eqy and the proof
 ``policer_walk_drop``) and two waived, each with its reason.
 
+Netlist checks
+--------------
+
+Synthesis is checked in two ways. Each unit's netlist is proved equal to
+its RTL by an equivalence check, and the small build's whole netlist is
+simulated with the ASAP7 cell models of the platform (timing off) and the
+fakeram models of ``dv/models``. The checker's job, options and libraries
+are described in ``tools/README.rst``. The macros are compared at their
+pins, and only a proof counts. A run that ends without an answer, for
+example when its time budget is spent, is a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - make target
+     - what passes
+   * - equivalence, unit by unit
+     - ``eq-units``
+     - every job of ``synth-units``, and every other unit that ``wg_top``
+       instantiates at its default parameters, proved equal to its RTL; the
+       table goes to ``build/gates/eq_units.txt``
+   * - equivalence, whole top
+     - ``eq-top-small``, ``eq-top-large``
+     - the netlist of ``wg_top`` (small or large build) proved equal to its
+       RTL
+   * - equivalence of another netlist
+     - ``eq-netlist EQ_UNIT=<job> EQ_NETLIST=<file>``
+     - a routed netlist proved equal to the RTL of its synthesis job
+   * - ``top_smoke`` on the netlist
+     - ``gate-sim-smoke``
+     - the directed test passes unchanged on the small build's netlist
+   * - reset from X
+     - ``gate-sim-reset``
+     - ``tb_netlist_reset`` passes on the netlist
+
+``top_smoke`` was chosen because it reaches into the design by no
+hierarchical name. The netlist keeps the RTL's ports, and
+``dv/netlist/wg_top_netlist.sv`` gives it the RTL's module name and
+``Build`` parameter, so the testbench is compiled as it is.
+
+``tb_netlist_reset`` starts the netlist with every register and memory
+unknown (four states, no random start). The reset input is unknown until
+just before the first clock edge, then low for 16 cycles, then released.
+Every other input is idle and known. During reset every ready and valid
+output, ``desc_valid_o`` and ``irq_o`` must be low, and ``m_axi_bready_o``
+known. From the first cycle after release, each of these must be known
+(neither X nor Z) in every cycle, through the open cycle and 400 cycles
+past it. The checked outputs are ``eth_tready_o``, ``can_ready_o``,
+``desc_valid_o``, ``irq_o``, the AXI4-Lite ``awready``, ``wready``,
+``bvalid``, ``arready`` and ``rvalid``, and the AXI4 master's ``awvalid``,
+``wvalid`` and ``bready``. The bench fails if the ports have not opened
+40,000 cycles after release. With the reset held unknown throughout, the
+same bench reported 12,875 unknown values in 300 cycles, so it can fail.
+
 What was run
 ------------
 
@@ -1141,6 +1196,39 @@ What was run
        after four bench fixes; lines 88.3%, branches 90.7%, 119 of 135
        cover points hit (see Coverage)
 
-Not run: ``coverage`` with the top-level tests, ``formal-slow``, the
-netlist checks and layout (``make pnr``).
+   * - ``gates-small``
+     - small build, 367,895 cells and 137 macros, estimated slack +474 ps
+       at 2.5 ns, in 137 s
+   * - ``gate-sim-reset``
+     - passed on the small build's netlist in 22 s. The ports opened 8,195
+       cycles after release, and the controls were known in all 8,595
+       cycles checked
+   * - ``gate-sim-smoke``
+     - ``top_smoke`` passed on the small build's netlist in 70 s
+   * - ``eq-units``
+     - all 21 jobs proved equal, from 5 cells in 1 s (``wg_rst_sync``) to
+       109,164 cells in 43 s (``wg_calendar``); the longest took 68 s
+       (``wg_hash_table_k128``, 80 macros compared at their pins)
+   * - ``eq-netlist``
+     - the routed netlists of nine units from the layout flow under
+       development (``wg_can_keygen``, ``wg_timebase``, ``wg_lookup_ctl``,
+       ``wg_host_regs``, ``wg_release``, ``wg_hash_table_k35``,
+       ``wg_epoch_ctrl``, ``wg_eth_parser``, ``wg_resolve``) proved equal.
+       A copy of the ``wg_epoch_ctrl`` netlist with one AND gate turned
+       into an OR gate was found not equivalent
+   * - ``eq-top-small``
+     - no answer: the budget of 1,800 s ran out, with about 11 GB in use
+   * - ``gates-large``
+     - large build, 520,606 cells and 427 macros, estimated slack +500 ps
+       at 2.5 ns, in 264 s
+   * - ``eq-top-large``
+     - no answer: the budget of 1,800 s ran out, with about 3.5 GB in use
+
+The rows of ``eq-top-small``, ``gates-large``, ``eq-top-large`` and
+``eq-netlist`` were run on the RTL before the round-robin arbiter and the
+trie package were added (the small netlist then had 368,229 cells). The
+other netlist rows were run again after.
+
+Not run: ``coverage`` with the top-level tests, ``formal-slow`` and layout
+(``make pnr``).
 
