@@ -11,21 +11,7 @@ MACsec-aware classification) is outside this block so far.
 Failing tests
 -------------
 
-No test of ``make test`` is known to fail. One test fails under Verilator
-only, and two netlist checks fail:
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - reason
-   * - ``eth_parser_hint`` under Verilator
-     - every seed stops at 85 ps on ``KeepFull_A`` of ``wg_eth_parser`` since
-       the Verilator builds use ``-fno-gate``, ``-fno-inline-funcs-eager``,
-       ``--unroll-stmts 200`` and ``-O1``. It passed under Verilator with
-       the earlier options on the same RTL and bench, and it passes under
-       the simulator, so it is not listed in ``dv/known_failing.txt``, which
-       both simulators read. The cause is not found yet
+No test is known to fail. Two netlist checks fail:
 
 .. list-table::
    :header-rows: 1

@@ -89,12 +89,19 @@ module tb_eth_parser_hint;
 
     // Drive the snoop
     for (int unsigned beat = 0; beat < (length + 7) / 8; beat++) begin
+      logic [7:0] beat_keep;
+      logic [63:0] beat_data;
+
+      // Each beat is written whole, because Verilator kept only the last of several
+      // nonblocking writes to parts of one vector
+      for (int unsigned lane = 0; lane < 8; lane++) begin
+        beat_keep[lane] = (beat * 8 + lane < length);
+        beat_data[8*lane+:8] = (beat * 8 + lane < length) ? data[beat*8+lane] : 8'($urandom);
+      end
       tvalid <= 1'b1;
       tlast  <= (beat == (length + 7) / 8 - 1);
-      for (int unsigned lane = 0; lane < 8; lane++) begin
-        tkeep[lane] <= (beat * 8 + lane < length);
-        tdata[8*lane+:8] <= (beat * 8 + lane < length) ? data[beat*8+lane] : 8'($urandom);
-      end
+      tkeep  <= beat_keep;
+      tdata  <= beat_data;
       @(posedge clk);
       while (!tready) @(posedge clk);
     end
