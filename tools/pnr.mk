@@ -1,0 +1,113 @@
+# Layout with laypnr under the stock OpenROAD flow scripts, unit by unit.
+
+PNR_DIR ?= $(BUILD_DIR)/pnr
+PNR_CORES ?= 2
+PNR_CONFIG := pnr/config.mk
+PNR_VARIANT := base
+
+# UNITS
+# The synthesis jobs laid out one by one. The SECDED decoder has no clock of
+# its own and is laid out inside every RAM wrapper that uses it.
+
+PNR_UNITS ?= $(filter-out wg_secded_dec,$(SYNTH_UNITS))
+
+pnr_results = $(abspath $(PNR_DIR)/$1)/results/asap7/$1/$(PNR_VARIANT)
+pnr_reports = $(abspath $(PNR_DIR)/$1)/reports/asap7/$1/$(PNR_VARIANT)
+
+# The flow's synthesis is skipped: the netlist and constraints of synthesis
+# are put where the flow keeps its own, and make is told they are up to date.
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_DIR)/$1) FLOW_VARIANT=$(PNR_VARIANT) \
+	NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$$(command -v laypnr) \
+	PNR_ROOT=$(CURDIR) PNR_UNIT=$1 PNR_TOP=$(call synth_top,$1) \
+	PNR_NETLIST=$(abspath $(SYNTH_DIR)/units/$1/$(call synth_top,$1).v) \
+	-o $(call pnr_results,$1)/1_2_yosys.v -o $(call pnr_results,$1)/1_2_yosys.sdc
+
+PNR_FIGURE_NAMES := cells macros area_um2 die_um nets routed_nets wiring_faults drc setup_wc hold_bc setup_bc hold_wc wall_s
+
+.PHONY: pnr pnr-units
+
+# RUNS
+# The flow, the reading of its figures and the verdict are kept apart, so a
+# change to the report does not lay the unit out again.
+
+.PRECIOUS: $(PNR_DIR)/%/flow.done $(PNR_DIR)/%/figures.txt $(PNR_DIR)/%/verdict.txt
+
+$(PNR_DIR)/%/flow.done: $(SYNTH_DIR)/units/%/summary.tsv $(PNR_CONFIG) pnr/units/%.mk $(SYNTH_SDC)
+	@command -v laypnr >/dev/null || { echo "pnr: laypnr not found"; exit 1; }
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME has no flow Makefile"; exit 1; }
+	@rm -rf $(PNR_DIR)/$* && mkdir -p $(call pnr_results,$*)
+	@cp $(SYNTH_DIR)/units/$*/$(call synth_top,$*).v $(call pnr_results,$*)/1_2_yosys.v
+	@cp $(SYNTH_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
+	@echo "pnr $*: $(PNR_DIR)/$*"
+	@start=$$(date +%s); \
+	if ! $(call pnr_flow,$*) $(call pnr_results,$*)/6_final.v $(call pnr_results,$*)/6_final.sdc \
+	     > $(PNR_DIR)/$*/flow.log 2>&1; then \
+	  tail -n 40 $(PNR_DIR)/$*/flow.log; echo "pnr $*: flow FAILED"; exit 1; \
+	fi; \
+	echo "wall_s $$(( $$(date +%s) - start ))" > $@
+
+# A unit passes when every figure was read, all nets are routed, the router
+# and the wiring check find nothing, and no slack is negative at either corner.
+
+$(PNR_DIR)/%/figures.txt: $(PNR_DIR)/%/flow.done pnr/report.tcl
+	@rm -f $@ $(PNR_DIR)/$*/figures.part
+	@if ! PNR_FIGURES=$(abspath $(PNR_DIR)/$*/figures.part) $(call pnr_flow,$*) run \
+	     RUN_SCRIPT=$(abspath pnr/report.tcl) RUN_LOG_NAME_STEM=pnr_report > $(PNR_DIR)/$*/report.log 2>&1; then \
+	  tail -n 40 $(PNR_DIR)/$*/report.log; echo "pnr $*: report FAILED"; exit 1; \
+	fi
+	@if grep -E '^(Error|\[ERROR)' $(PNR_DIR)/$*/report.log; then echo "pnr $*: report FAILED"; exit 1; fi
+	@cat $< >> $(PNR_DIR)/$*/figures.part
+	@mv $(PNR_DIR)/$*/figures.part $@
+
+$(PNR_DIR)/%/verdict.txt: $(PNR_DIR)/%/figures.txt
+	@awk -v unit=$* -v names="$(PNR_FIGURE_NAMES)" ' \
+	  { value[$$1] = $$2 } \
+	  END { \
+	    bad = ""; n = split(names, list, " "); \
+	    for (i = 1; i <= n; i++) { \
+	      name = list[i]; \
+	      if (!(name in value)) { bad = bad " " name "-missing"; continue } \
+	      if (name != "die_um" && value[name] !~ /^-?[0-9]+(\.[0-9]+)?$$/) bad = bad " " name "-unread"; \
+	    } \
+	    if (bad == "") { \
+	      if (value["routed_nets"] != value["nets"] || value["nets"] == 0) bad = bad " unrouted"; \
+	      if (value["wiring_faults"] != 0) bad = bad " wiring"; \
+	      if (value["drc"] != 0) bad = bad " drc"; \
+	      if (value["setup_wc"] < 0) bad = bad " setup-WC"; \
+	      if (value["setup_bc"] < 0) bad = bad " setup-BC"; \
+	      if (value["hold_bc"] < 0) bad = bad " hold-BC"; \
+	      if (value["hold_wc"] < 0) bad = bad " hold-WC"; \
+	    } \
+	    print (bad == "" ? "met" : "missed" bad); \
+	  }' $< > $@
+	@echo "pnr $*: $$(cat $@)"
+
+# TABLE
+
+pnr_table = { \
+	printf '%-20s %8s %6s %10s %12s %9s %9s %9s %9s %5s %15s %6s  %s\n' unit cells macros area_um2 die_um setup_wc hold_bc setup_bc hold_wc drc routed wall_s verdict; \
+	for unit in $1; do \
+	  figures=$(PNR_DIR)/$$unit/figures.txt; verdict=$(PNR_DIR)/$$unit/verdict.txt; \
+	  if [ -f $$verdict ]; then \
+	    awk -v unit=$$unit -v verdict="$$(cat $$verdict)" '{ v[$$1] = $$2 } END { \
+	      printf "%-20s %8s %6s %10s %12s %9s %9s %9s %9s %5s %15s %6s  %s\n", unit, v["cells"], v["macros"], v["area_um2"], v["die_um"], \
+	        v["setup_wc"], v["hold_bc"], v["setup_bc"], v["hold_wc"], v["drc"], v["routed_nets"] "/" v["nets"], v["wall_s"], verdict }' $$figures; \
+	  else \
+	    printf '%-20s %s\n' $$unit 'no result (flow or report failed)'; \
+	  fi; \
+	done; } | tee $2
+
+pnr-units: 
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory $(PNR_DIR)/$$unit/verdict.txt || status=1; \
+	done; \
+	$(call pnr_table,$(PNR_UNITS),$(PNR_DIR)/summary.txt); \
+	for unit in $(PNR_UNITS); do \
+	  grep -qx met $(PNR_DIR)/$$unit/verdict.txt 2>/dev/null || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "pnr: FAILED"; else echo "pnr: passed"; fi; \
+	exit $$status
+
+pnr: pnr-units
