@@ -58,6 +58,7 @@ LINT_JOBS = $(foreach t,$(LINT_TOPS),$(call top_variants,$t))
 include tools/tools.mk
 include tools/mutants.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 .PHONY: ci check-tools lint lint-verilator lint-slang test vtest vtest-top elab formal formal-slow model check-rtl clean FORCE
 
