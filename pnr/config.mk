@@ -46,5 +46,6 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # A little hold margin at the fast corner covers the change from the
 # estimated to the extracted wires.
 export HOLD_SLACK_MARGIN ?= 5
+export POST_CTS_TCL = $(PNR_ROOT)/pnr/hold.tcl
 
 include $(PNR_ROOT)/pnr/units/$(PNR_UNIT).mk
