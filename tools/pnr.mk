@@ -25,7 +25,7 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 PNR_FIGURE_NAMES := cells macros area_um2 die_um nets routed_nets wiring_faults drc setup_wc hold_bc setup_bc hold_wc wall_s
 
-.PHONY: pnr pnr-units
+.PHONY: pnr pnr-units pnr-eq
 
 # RUNS
 # The flow, the reading of its figures and the verdict are kept apart, so a
@@ -110,4 +110,35 @@ pnr-units:
 	if [ $$status -ne 0 ]; then echo "pnr: FAILED"; else echo "pnr: passed"; fi; \
 	exit $$status
 
-pnr: pnr-units
+# The equivalence checks run even where a unit missed, and both must pass.
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-units || status=1; \
+	$(MAKE) --no-print-directory pnr-eq || status=1; \
+	exit $$status
+
+# EQUIVALENCE
+# Every routed netlist against the RTL of its unit, with the reference and
+# stages of the unit's synthesis for equivalence. A unit without a routed
+# netlist fails here as well.
+
+pnr-eq:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  netlist=$(PNR_DIR)/$$unit/results/asap7/$$unit/$(PNR_VARIANT)/6_final.v; \
+	  if [ ! -f $(PNR_DIR)/$$unit/flow.done ] || [ ! -f $$netlist ]; then \
+	    echo "pnr-eq $$unit: no routed netlist"; status=1; continue; \
+	  fi; \
+	  $(MAKE) --no-print-directory eq-netlist EQ_UNIT=$$unit EQ_NETLIST=$$netlist EQ_NAME=$${unit}_routed || status=1; \
+	done; \
+	{ printf '%-22s %9s %-16s %8s\n' unit cells result seconds; \
+	  for unit in $(PNR_UNITS); do \
+	    row=$(GATES_DIR)/netlists/$${unit}_routed/result.tsv; \
+	    if [ -f $$row ] && [ $$row -nt $(PNR_DIR)/$$unit/flow.done ]; then \
+	      awk -F'\t' '{ printf "%-22s %9d %-16s %8d\n", $$1, $$2, $$3, $$4 }' $$row; \
+	    else \
+	      printf '%-22s %s\n' $${unit}_routed 'not checked'; \
+	    fi; \
+	  done; } | tee $(PNR_DIR)/eq.txt; \
+	if [ $$status -ne 0 ]; then echo "pnr-eq: FAILED"; else echo "pnr-eq: passed"; fi; \
+	exit $$status
