@@ -119,8 +119,8 @@ pnr:
 
 # EQUIVALENCE
 # Every routed netlist against the RTL of its unit, with the reference and
-# stages of the unit's synthesis for equivalence. A unit without a routed
-# netlist fails here as well.
+# stages of the unit's synthesis for equivalence. A row newer than the
+# unit's layout is kept. A unit without a routed netlist fails here as well.
 
 pnr-eq:
 	@status=0; \
@@ -128,6 +128,10 @@ pnr-eq:
 	  netlist=$(PNR_DIR)/$$unit/results/asap7/$$unit/$(PNR_VARIANT)/6_final.v; \
 	  if [ ! -f $(PNR_DIR)/$$unit/flow.done ] || [ ! -f $$netlist ]; then \
 	    echo "pnr-eq $$unit: no routed netlist"; status=1; continue; \
+	  fi; \
+	  row=$(GATES_DIR)/netlists/$${unit}_routed/result.tsv; \
+	  if [ -f $$row ] && [ $$row -nt $(PNR_DIR)/$$unit/flow.done ]; then \
+	    grep -q '	equivalent	' $$row || status=1; continue; \
 	  fi; \
 	  $(MAKE) --no-print-directory eq-netlist EQ_UNIT=$$unit EQ_NETLIST=$$netlist EQ_NAME=$${unit}_routed || status=1; \
 	done; \
