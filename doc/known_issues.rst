@@ -31,7 +31,25 @@ No test of ``make test`` is known to fail. One netlist check fails:
 Departures from the specification or the requirements
 -----------------------------------------------------
 
-None are known.
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - what was seen
+   * - ``make pnr`` fails on the calendar (``wg_calendar``)
+     - the calendar (109,164 cells after synthesis, 17,653 port bits)
+       cannot close hold at its inputs under ``syn/wg_top.sdc``. The clock
+       tree puts 289 to 293 ps on its flops, and the inputs have a minimum
+       delay of zero, so each of about 32,700 input bits that goes straight
+       into a queue flop (``head_q``) needs some 290 ps of delay cells. The
+       best figures, after the clock tree with estimated wires, are setup
+       +402 ps and hold -272 ps (28,309 delay cells at the stock limit). The
+       second try with a budget of 60% of the cell count was still at
+       -270 ps when that budget ran out at 101,913 more delay cells, so the
+       unit has no routed layout. Setup is not the limit. The unit needs its port launch
+       modelled on a clock that follows the tree, because its drivers inside
+       ``wg_top`` hang on the same tree, or fewer input bits registered
+       directly. The clock and the budget were left as they are
 
 Verification not run yet
 ------------------------
@@ -60,12 +78,14 @@ Verification not run yet
        ``make formal-slow`` outside CI, and its cover of a hit among several
        matching rules is undecided. The frame-end unit, the rule counters,
        the policers and the log have no proof of their own
-   * - layout and routed-netlist equivalence
-     - ``make pnr`` has not been run. Synthesis of the large build was
-       timed by its estimate before placement only (``make synth``). The
-       routed netlists of nine units from the layout flow under
-       development were proved equal to their RTL (``make eq-netlist``).
-       The other five units and the whole top have no routed netlist yet
+   * - layout of the whole top and of seven units
+     - ``make pnr`` lays out the 13 clocked jobs of ``synth-units`` one by
+       one (``doc/layout.rst``). The whole large build (518,227 cells) was
+       timed by its synthesis estimate only (``make synth``). The frame-end
+       unit, the interrupt unit, the log master and builder, the policers,
+       the reset synchronizer and the rule counters have no synthesis job
+       of their own, so they have no layout either, and the logic of
+       ``wg_top`` between the units is laid out nowhere
    * - equivalence of the large build's netlist
      - ``make eq-top-large`` has not been run. The small build's whole
        netlist (368,229 cells) ran out of its 1,800 s budget and took
@@ -84,6 +104,15 @@ Weaknesses of the tests
 
    * - item
      - reason
+   * - each unit is laid out against the port budget, not against its
+       neighbours
+     - the inputs launch at the ideal clock edge, while the unit's own flops
+       sit behind its clock tree, so hold repair pads every input bit that
+       goes straight into a flop. The CAN key builder grows from 20,450 cells
+       after synthesis to 45,494 after layout this way, and the calendar
+       does not close at all. The trie meets setup at WC by only +10.3 ps,
+       on a path from ``cmd_i`` into its maintenance unit, which gains the
+       tree's delay the other way
    * - many policer checks are accepted either way
      - the specification lets a check and a charge of one policer less than
        64 cycles apart apply in either order. Where the two orders give

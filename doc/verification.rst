@@ -914,7 +914,13 @@ What was run
        into an OR gate was found not equivalent
    * - ``eq-top-small``
      - no answer: the budget of 1,800 s ran out, with about 11 GB in use
+   * - ``pnr``
+     - 12 of the 13 clocked jobs of ``synth-units`` routed with no design
+       rule fault and no negative slack at WC and BC, and their 12 routed
+       netlists proved equal to the RTL. It fails because the calendar
+       misses hold at its inputs (``layout.rst``). The 13 layouts took
+       78 minutes one after another on two cores
 
 Not run: ``vtest`` over the unit tests, coverage, ``formal-slow``,
-``eq-top-large`` and layout (``make pnr``).
+``eq-top-large`` and a layout of the whole top.
 
