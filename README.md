@@ -92,13 +92,14 @@ These and other open points are listed in
 | synthesis, large build, slow corner | 518,227 cells and 427 macros, estimated slack +480 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
 | synthesis, small build, slow corner | 368,229 cells and 137 macros, estimated slack +470 ps at 2.5 ns (synthesis aimed at 2.05 ns) | none | `make gates-small` (estimate before placement) |
 | netlist equal to its RTL, unit by unit | the 14 jobs of `synth-units` and the 7 other units of `wg_top` proved equal (5 to 109,164 cells, 2 to 162 s each) | every routed netlist equal to its RTL | `make eq-units` |
-| routed netlists equal to their RTL | 9 units routed by the layout flow under development proved equal (411 to 56,098 cells) | as above | `make eq-netlist` |
+| layout, unit by unit, WC and BC corners | 12 of the 13 clocked jobs of `synth-units` routed with every net wired, no design rule fault and no negative slack (411 to 76,016 cells; worst setup +10.3 ps at WC in the trie, worst hold +9.5 ps at BC in the resolve unit). The calendar misses hold by 272 ps at its inputs and has no routed layout (doc/known_issues.rst) | every net routed, no router design rule fault, no negative setup or hold slack at 400 MHz | `make pnr` (doc/layout.rst) |
+| routed netlists equal to their RTL | the 12 routed units proved equal (411 to 76,016 cells, 2 to 295 s each) | every routed netlist equal to its RTL | `make pnr` (pnr-eq) |
 | small build's whole netlist equal to its RTL | no answer after the 1,800 s budget (a failure, see doc/known_issues.rst) | as above | `make eq-top-small` |
 | small build's netlist runs a top-level test | `top_smoke` passed on the netlist (203 s) | one top-level test passes | `make gate-sim-smoke` |
 | small build's netlist leaves reset from X | every control output known from the first cycle after release through the open cycle (8,195 cycles after release) and 400 cycles more | every control output known | `make gate-sim-reset` |
 | mutants | 40 rows: 35 killed, 3 proved equivalent, 2 waived | every row killed, equivalent or waived (at most two) | `make mutants` |
 
-Layout (`make pnr`) and coverage have not been run, and the large build's netlist was checked unit by unit only.
+`make pnr` fails on the calendar, the whole top has no layout, coverage has not been run, and the large build's netlist was checked unit by unit only.
 
 ## Checks
 
@@ -111,8 +112,9 @@ latches, loops and undriven or multiply driven nets, the formal proofs, every
 unit and top-level test, and the mutants. A top-level test is one of two
 shared testbenches (large and small build) with its scenario and settings
 given as plusargs in its folder. `make model` runs the two protocol models,
-`make formal-slow` runs the ACL scan's proof (about 9 minutes), and
-`make synth` synthesizes the large build; these run outside CI. `make vtest`
+`make formal-slow` runs the ACL scan's proof (about 9 minutes),
+`make synth` synthesizes the large build and `make pnr` lays out and routes
+its units one by one ([doc/layout.rst](doc/layout.rst)). These run outside CI. `make vtest`
 runs the tests under Verilator. It stays outside CI because Verilator
 inlines every scenario's tasks into the shared top-level model: the large
 build's model took 33 minutes to translate into 259 MB of C++ and did not
