@@ -1,6 +1,5 @@
-# Layout of one unit on ASAP7 from its synthesized netlist. The make include
-# sets PNR_UNIT, PNR_TOP, PNR_NETLIST and PNR_ROOT, and each unit may override
-# the floorplan and placement below in pnr/units/<unit>.mk.
+# UNIT
+# PNR_UNIT, PNR_TOP, PNR_NETLIST and PNR_ROOT come from the make include.
 
 export PLATFORM = asap7
 export DESIGN_NICKNAME = $(PNR_UNIT)
@@ -26,6 +25,7 @@ export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PNR_MACRO_DIR)/lef/$(ma
 export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(PNR_MACRO_DIR)/lib/NLDM/$(macro).lib)
 
 # FLOORPLAN AND PLACEMENT
+# Defaults, which pnr/units/<unit>.mk overrides.
 
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO ?= 1
@@ -35,16 +35,16 @@ export MACRO_PLACE_HALO ?= 6 6
 export TNS_END_PERCENT ?= 100
 
 # PINS
-# The calendar and the key builders have over 10,000 port bits, more than
-# one layer pair at every second track holds. Pins take every track on two
-# layer pairs.
+# The calendar and the CAN key builder have over 10,000 port bits, more
+# than one layer pair at every second track holds, so pins take every track
+# on two layer pairs.
 
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
-# A little hold margin at the fast corner covers the change from the
-# estimated to the extracted wires.
+# HOLD
+# A little hold margin covers the change from estimated to extracted wires.
 export HOLD_SLACK_MARGIN ?= 5
 export POST_CTS_TCL = $(PNR_ROOT)/pnr/hold.tcl
 

@@ -1,5 +1,6 @@
-# Sign-off figures of a routed unit, read from the flow's final database with
-# extracted wires. Every figure goes to PNR_FIGURES as one name and value a line.
+# DESIGN
+# The final database with its extracted wires. Every figure goes to
+# PNR_FIGURES, one name and value a line.
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
