@@ -37,19 +37,20 @@ Departures from the specification or the requirements
    * - item
      - what was seen
    * - ``make pnr`` fails on the calendar (``wg_calendar``)
-     - the calendar (109,164 cells after synthesis, 17,653 port bits)
-       cannot close hold at its inputs under ``syn/wg_top.sdc``. The clock
-       tree puts 289 to 293 ps on its flops, and the inputs have a minimum
-       delay of zero, so each of about 32,700 input bits that goes straight
-       into a queue flop (``head_q``) needs some 290 ps of delay cells. The
-       best figures, after the clock tree with estimated wires, are setup
-       +402 ps and hold -272 ps (28,309 delay cells at the stock limit). The
-       second try with a budget of 60% of the cell count was still at
-       -270 ps when that budget ran out at 101,913 more delay cells, so the
-       unit has no routed layout. Setup is not the limit. The unit needs its port launch
-       modelled on a clock that follows the tree, because its drivers inside
-       ``wg_top`` hang on the same tree, or fewer input bits registered
-       directly. The clock and the budget were left as they are
+     - the calendar (109,164 cells after synthesis, 17,653 port bits) misses
+       hold at BC by 11.1 ps on outputs (``disp_req_o``) that flops drive
+       straight. Every net is routed, with no design rule fault, setup
+       +555 ps at WC and hold +40.2 ps at WC. Its ports are timed on a
+       virtual clock with a source latency of 290 ps, the insertion delay of
+       its tree at WC, because one latency serves both corners and the tree
+       takes only 153 to 169 ps at BC. A latency for each corner, or a
+       value between the two with the hold padding it then needs at WC,
+       would be the next try. With the ports on ``clk_i`` (launch at the
+       ideal edge), about 32,700 input bits that go straight into queue
+       flops (``head_q``) needed the whole 290 ps of padding, and hold was
+       -272 ps after the stock repair and -270 ps after 101,913 more delay
+       cells, when the flow stopped before routing (setup +402 ps after the
+       clock tree). The clock and the port budget were left as they are
 
 Verification not run yet
 ------------------------
@@ -110,7 +111,7 @@ Weaknesses of the tests
        sit behind its clock tree, so hold repair pads every input bit that
        goes straight into a flop. The CAN key builder grows from 20,450 cells
        after synthesis to 45,494 after layout this way, and the calendar
-       does not close at all. The trie meets setup at WC by only +10.3 ps,
+       closes only with its ports on a clock that follows its tree. The trie meets setup at WC by only +10.3 ps,
        on a path from ``cmd_i`` into its maintenance unit, which gains the
        tree's delay the other way
    * - many policer checks are accepted either way

@@ -30,6 +30,11 @@ file in ``pnr/units`` only sets its core utilization and placement density.
   straight into flops need about the clock insertion delay of padding at
   both corners, and the stock budget of 20% ran out on the lookup
   controller.
+- The calendar times its ports on a virtual copy of the clock with a
+  source latency of 290 ps (``WG_PORT_LATENCY_PS``), the insertion delay of
+  its tree at WC, because its drivers and loads inside ``wg_top`` hang on
+  the same tree. Synthesis and the other units time their ports on
+  ``clk_i``.
 - The figures are read from the final database with its extracted
   parasitics (``pnr/report.tcl``). A unit passes when every signal net with
   two pins or more has wires, the wiring check and the design rule check
@@ -45,7 +50,9 @@ The table is ``build/pnr/summary.txt`` of ``make pnr``. Cells count every
 placed instance but fillers and taps, macros, hold and port buffers
 included, and the area is that of the same instances. Slacks are in ps,
 from the extracted final layout. Wall times are for two cores on a machine
-shared with other work, from floorplan to the final report.
+shared with other work, from floorplan to the final report. The
+calendar's row is from its last try, run alone
+(``make build/pnr/wg_calendar/verdict.txt``).
 
 .. list-table::
    :header-rows: 1
@@ -111,17 +118,17 @@ shared with other work, from floorplan to the final report.
      - all 59,810
      - 295
    * - ``wg_calendar``
-     - no layout
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 147,185
+     - 0
+     - 19,766
+     - 198.1 x 198.1
+     - +555.0
+     - -11.1
+     - +762.3
+     - +40.2
+     - 0
+     - all 164,172
+     - 436
    * - ``wg_hash_table_k128``
      - 58,984
      - 80
@@ -235,13 +242,16 @@ first try, when hold repair stopped at the stock limit of delay cells. The
 second hold repair after the clock tree closed it, and the other units ran
 with it too.
 
-The calendar missed. Its inputs go straight into about 32,700 queue flops
-behind a clock tree of 290 ps, and with a minimum input delay of zero every
-one of them needs that much padding. Setup met with +402 ps after the clock
-tree. Hold was -272 ps after the stock repair and still -270 ps after
-101,913 more delay cells on the second try, when that budget ran out and
-the flow stopped before routing. The miss and its possible
-fixes are listed in ``known_issues.rst``.
+The calendar missed by 11.1 ps of hold at BC on its outputs
+(``disp_req_o``). Its inputs go straight into about 32,700 queue flops.
+With the port launch at the ideal clock edge, as for the other units, every
+one of them needed the whole insertion delay of its 290 ps tree as padding.
+Hold stayed at -272 ps after the stock repair and at -270 ps after 101,913
+more delay cells, and the flow stopped before routing. With the virtual
+port clock it routes completely with setup +555 ps and hold met at WC, but
+one latency serves both corners while its tree takes 153 to 169 ps at BC,
+so outputs fed straight from flops arrive up to 11 ps early there. The
+details are in ``known_issues.rst``.
 
 The whole top was not laid out. Neither were the units without a synthesis
 job of their own (frame end, interrupts, log, policers, reset synchronizer

@@ -918,8 +918,9 @@ What was run
      - 12 of the 13 clocked jobs of ``synth-units`` routed with no design
        rule fault and no negative slack at WC and BC, and their 12 routed
        netlists proved equal to the RTL. It fails because the calendar
-       misses hold at its inputs (``layout.rst``). The 13 layouts took
-       78 minutes one after another on two cores
+       misses hold at BC by 11.1 ps on outputs (``layout.rst``). The 13
+       layouts took 78 minutes one after another on two cores, and the
+       calendar's last try 8 minutes
 
 Not run: ``vtest`` over the unit tests, coverage, ``formal-slow``,
 ``eq-top-large`` and a layout of the whole top.

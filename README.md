@@ -92,7 +92,7 @@ These and other open points are listed in
 | synthesis, large build, slow corner | 518,227 cells and 427 macros, estimated slack +480 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
 | synthesis, small build, slow corner | 368,229 cells and 137 macros, estimated slack +470 ps at 2.5 ns (synthesis aimed at 2.05 ns) | none | `make gates-small` (estimate before placement) |
 | netlist equal to its RTL, unit by unit | the 14 jobs of `synth-units` and the 7 other units of `wg_top` proved equal (5 to 109,164 cells, 2 to 162 s each) | every routed netlist equal to its RTL | `make eq-units` |
-| layout, unit by unit, WC and BC corners | 12 of the 13 clocked jobs of `synth-units` routed with every net wired, no design rule fault and no negative slack (411 to 76,016 cells; worst setup +10.3 ps at WC in the trie, worst hold +9.5 ps at BC in the resolve unit). The calendar misses hold by 272 ps at its inputs and has no routed layout (doc/known_issues.rst) | every net routed, no router design rule fault, no negative setup or hold slack at 400 MHz | `make pnr` (doc/layout.rst) |
+| layout, unit by unit, WC and BC corners | 12 of the 13 clocked jobs of `synth-units` routed with every net wired, no design rule fault and no negative slack (411 to 76,016 cells; worst setup +10.3 ps at WC in the trie, worst hold +9.5 ps at BC in the resolve unit). The calendar routes completely with setup +555 ps but misses hold at BC by 11.1 ps on outputs (doc/known_issues.rst) | every net routed, no router design rule fault, no negative setup or hold slack at 400 MHz | `make pnr` (doc/layout.rst) |
 | routed netlists equal to their RTL | the 12 routed units proved equal (411 to 76,016 cells, 2 to 295 s each) | every routed netlist equal to its RTL | `make pnr` (pnr-eq) |
 | small build's whole netlist equal to its RTL | no answer after the 1,800 s budget (a failure, see doc/known_issues.rst) | as above | `make eq-top-small` |
 | small build's netlist runs a top-level test | `top_smoke` passed on the netlist (203 s) | one top-level test passes | `make gate-sim-smoke` |
