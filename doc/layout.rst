@@ -234,8 +234,8 @@ fault and no negative slack at either corner. The worst setup slack is
 +10.3 ps at WC in the trie, on a path from ``cmd_i`` into its maintenance
 unit, and every other unit keeps at least +230 ps. The worst hold slack is
 +9.5 ps at BC in the resolve unit, close to the 5 ps margin that hold repair
-aims at. The routed netlist of each of the 12 is proved equal to its RTL
-(``make pnr``, table ``build/pnr/eq.txt``).
+aims at. The routed netlists of all 13 units, the calendar's included,
+are proved equal to their RTL (``make pnr-eq``, table ``build/pnr/eq.txt``).
 
 The lookup controller missed hold by 59 ps at BC and 84 ps at WC on its
 first try, when hold repair stopped at the stock limit of delay cells. The

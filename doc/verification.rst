@@ -916,8 +916,8 @@ What was run
      - no answer: the budget of 1,800 s ran out, with about 11 GB in use
    * - ``pnr``
      - 12 of the 13 clocked jobs of ``synth-units`` routed with no design
-       rule fault and no negative slack at WC and BC, and their 12 routed
-       netlists proved equal to the RTL. It fails because the calendar
+       rule fault and no negative slack at WC and BC, and the routed netlists
+       of all 13, the calendar's included, proved equal to the RTL. It fails because the calendar
        misses hold at BC by 11.1 ps on outputs (``layout.rst``). The 13
        layouts took 78 minutes one after another on two cores, and the
        calendar's last try 8 minutes

@@ -93,7 +93,7 @@ These and other open points are listed in
 | synthesis, small build, slow corner | 368,229 cells and 137 macros, estimated slack +470 ps at 2.5 ns (synthesis aimed at 2.05 ns) | none | `make gates-small` (estimate before placement) |
 | netlist equal to its RTL, unit by unit | the 14 jobs of `synth-units` and the 7 other units of `wg_top` proved equal (5 to 109,164 cells, 2 to 162 s each) | every routed netlist equal to its RTL | `make eq-units` |
 | layout, unit by unit, WC and BC corners | 12 of the 13 clocked jobs of `synth-units` routed with every net wired, no design rule fault and no negative slack (411 to 76,016 cells; worst setup +10.3 ps at WC in the trie, worst hold +9.5 ps at BC in the resolve unit). The calendar routes completely with setup +555 ps but misses hold at BC by 11.1 ps on outputs (doc/known_issues.rst) | every net routed, no router design rule fault, no negative setup or hold slack at 400 MHz | `make pnr` (doc/layout.rst) |
-| routed netlists equal to their RTL | the 12 routed units proved equal (411 to 76,016 cells, 2 to 295 s each) | every routed netlist equal to its RTL | `make pnr` (pnr-eq) |
+| routed netlists equal to their RTL | all 13 routed units proved equal, the calendar included (411 to 147,185 cells, 1 to 295 s each) | every routed netlist equal to its RTL | `make pnr-eq` |
 | small build's whole netlist equal to its RTL | no answer after the 1,800 s budget (a failure, see doc/known_issues.rst) | as above | `make eq-top-small` |
 | small build's netlist runs a top-level test | `top_smoke` passed on the netlist (203 s) | one top-level test passes | `make gate-sim-smoke` |
 | small build's netlist leaves reset from X | every control output known from the first cycle after release through the open cycle (8,195 cycles after release) and 400 cycles more | every control output known | `make gate-sim-reset` |
