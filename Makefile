@@ -60,6 +60,7 @@ include tools/tools.mk
 include tools/mutants.mk
 include tools/synth.mk
 include tools/netlist.mk
+include tools/pnr.mk
 
 .PHONY: ci check-tools lint lint-verilator lint-slang test vtest vtest-top coverage coverage-report elab formal formal-slow model policer-stall check-rtl clean FORCE
 

@@ -72,6 +72,21 @@ Targets not met
        40 minutes with two jobs on a shared machine, nearly all of it C++
        compilation of the 37 models, so it stays outside CI. The figures
        predate the shared round-robin arbiter and the trie package
+   * - ``make pnr`` fails on the calendar (``wg_calendar``)
+     - the calendar (109,164 cells after synthesis, 17,653 port bits) misses
+       hold at BC by 11.1 ps on outputs (``disp_req_o``) that flops drive
+       straight. Every net is routed, with no design rule fault, setup
+       +555 ps at WC and hold +40.2 ps at WC. Its ports are timed on a
+       virtual clock with a source latency of 290 ps, the insertion delay of
+       its tree at WC, because one latency serves both corners and the tree
+       takes only 153 to 169 ps at BC. A latency for each corner, or a
+       value between the two with the hold padding it then needs at WC,
+       would be the next try. With the ports on ``clk_i`` (launch at the
+       ideal edge), about 32,700 input bits that go straight into queue
+       flops (``head_q``) needed the whole 290 ps of padding, and hold was
+       -272 ps after the stock repair and -270 ps after 101,913 more delay
+       cells, when the flow stopped before routing (setup +402 ps after the
+       clock tree). The clock and the port budget were left as they are
 
 Verification not run yet
 ------------------------
@@ -108,12 +123,14 @@ Verification not run yet
        ``fv_log_master``. The rule-counter proof
        sends only reads, so a host write racing an update is checked in
        ``rule_counters`` only
-   * - layout and routed-netlist equivalence
-     - ``make pnr`` has not been run. Synthesis of the large build was
-       timed by its estimate before placement only (``make synth``). The
-       routed netlists of nine units from the layout flow under
-       development were proved equal to their RTL (``make eq-netlist``).
-       The other five units and the whole top have no routed netlist yet
+   * - layout of the whole top and of seven units
+     - ``make pnr`` lays out the 13 clocked jobs of ``synth-units`` one by
+       one (``doc/layout.rst``). The whole large build (518,227 cells) was
+       timed by its synthesis estimate only (``make synth``). The frame-end
+       unit, the interrupt unit, the log master and builder, the policers,
+       the reset synchronizer and the rule counters have no synthesis job
+       of their own, so they have no layout either, and the logic of
+       ``wg_top`` between the units is laid out nowhere
    * - netlist simulation of the large build and of other top-level tests
      - only ``top_smoke`` and the reset bench ran on a netlist, the small
        build's. The harness tests reach into the design by hierarchical
@@ -127,6 +144,15 @@ Weaknesses of the tests
 
    * - item
      - reason
+   * - each unit is laid out against the port budget, not against its
+       neighbours
+     - the inputs launch at the ideal clock edge, while the unit's own flops
+       sit behind its clock tree, so hold repair pads every input bit that
+       goes straight into a flop. The CAN key builder grows from 20,450 cells
+       after synthesis to 45,494 after layout this way, and the calendar
+       closes only with its ports on a clock that follows its tree. The trie meets setup at WC by only +10.3 ps,
+       on a path from ``cmd_i`` into its maintenance unit, which gains the
+       tree's delay the other way
    * - many policer checks are accepted either way
      - the specification lets a check and a charge of one policer less than
        64 cycles apart apply in either order. Where the two orders give

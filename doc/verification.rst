@@ -1223,12 +1223,19 @@ What was run
        at 2.5 ns, in 264 s
    * - ``eq-top-large``
      - no answer: the budget of 1,800 s ran out, with about 3.5 GB in use
+   * - ``pnr``
+     - 12 of the 13 clocked jobs of ``synth-units`` routed with no design
+       rule fault and no negative slack at WC and BC, and the routed netlists
+       of all 13, the calendar's included, proved equal to the RTL. It fails because the calendar
+       misses hold at BC by 11.1 ps on outputs (``layout.rst``). The 13
+       layouts took 78 minutes one after another on two cores, and the
+       calendar's last try 8 minutes
 
 The rows of ``eq-top-small``, ``gates-large``, ``eq-top-large`` and
 ``eq-netlist`` were run on the RTL before the round-robin arbiter and the
 trie package were added (the small netlist then had 368,229 cells). The
 other netlist rows were run again after.
 
-Not run: ``coverage`` with the top-level tests, ``formal-slow`` and layout
-(``make pnr``).
+Not run: ``coverage`` with the top-level tests, ``formal-slow`` and a
+layout of the whole top.
 
