@@ -13,25 +13,36 @@ set port_min 0
 
 # PORT CLOCK
 # In the chip every port of a unit faces a flop of another unit on the same
-# clock tree. A layout of one unit may model that with WG_PORT_LATENCY_PS,
-# set by its layout settings to the insertion delay of its tree. The port
-# delays then count from a virtual copy of clk_i with that source latency.
-# Without it they count from clk_i, as in synthesis.
-
-set port_clock clk_i
-if {[info exists ::env(WG_PORT_LATENCY_PS)]} {
-  set port_clock port_clk
-  create_clock -name $port_clock -period $clock_period
-  set_clock_latency -source $::env(WG_PORT_LATENCY_PS) [get_clocks $port_clock]
-}
+# clock tree. A layout of one unit may model that with WG_PORT_REFERENCE, set
+# by its layout settings to the name of one of its own registers. The port
+# delays then count from the arrival of clk_i at that register's clock pin,
+# so they follow the tree at each corner, which one source latency cannot.
+# Without it they count from the ideal edge, as in synthesis.
 
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
-set_input_delay -clock $port_clock -max $port_max $data_inputs
-set_input_delay -clock $port_clock -min $port_min $data_inputs
-set_output_delay -clock $port_clock -max $port_max $data_outputs
-set_output_delay -clock $port_clock -min $port_min $data_outputs
+if {[info exists ::env(WG_PORT_REFERENCE)]} {
+  set reference_pins {}
+  foreach pin [all_registers -clock_pins] {
+    if {[string first $::env(WG_PORT_REFERENCE) [get_full_name $pin]] == 0} {
+      lappend reference_pins $pin
+    }
+  }
+  if {[llength $reference_pins] != 1} {
+    error "WG_PORT_REFERENCE $::env(WG_PORT_REFERENCE) names [llength $reference_pins] register clock pins, not one"
+  }
+  set reference_pin [lindex $reference_pins 0]
+  set_input_delay -clock clk_i -reference_pin $reference_pin -max $port_max $data_inputs
+  set_input_delay -clock clk_i -reference_pin $reference_pin -min $port_min $data_inputs
+  set_output_delay -clock clk_i -reference_pin $reference_pin -max $port_max $data_outputs
+  set_output_delay -clock clk_i -reference_pin $reference_pin -min $port_min $data_outputs
+} else {
+  set_input_delay -clock clk_i -max $port_max $data_inputs
+  set_input_delay -clock clk_i -min $port_min $data_inputs
+  set_output_delay -clock clk_i -max $port_max $data_outputs
+  set_output_delay -clock clk_i -min $port_min $data_outputs
+}
 
 # RESET
 # No path from rst_ni is timed. The port is asynchronous, its release is
