@@ -72,21 +72,6 @@ Targets not met
        40 minutes with two jobs on a shared machine, nearly all of it C++
        compilation of the 37 models, so it stays outside CI. The figures
        predate the shared round-robin arbiter and the trie package
-   * - ``make pnr`` fails on the calendar (``wg_calendar``)
-     - the calendar (109,164 cells after synthesis, 17,653 port bits) misses
-       hold at BC by 11.1 ps on outputs (``disp_req_o``) that flops drive
-       straight. Every net is routed, with no design rule fault, setup
-       +555 ps at WC and hold +40.2 ps at WC. Its ports are timed on a
-       virtual clock with a source latency of 290 ps, the insertion delay of
-       its tree at WC, because one latency serves both corners and the tree
-       takes only 153 to 169 ps at BC. A latency for each corner, or a
-       value between the two with the hold padding it then needs at WC,
-       would be the next try. With the ports on ``clk_i`` (launch at the
-       ideal edge), about 32,700 input bits that go straight into queue
-       flops (``head_q``) needed the whole 290 ps of padding, and hold was
-       -272 ps after the stock repair and -270 ps after 101,913 more delay
-       cells, when the flow stopped before routing (setup +402 ps after the
-       clock tree). The clock and the port budget were left as they are
 
 Verification not run yet
 ------------------------
@@ -149,10 +134,20 @@ Weaknesses of the tests
      - the inputs launch at the ideal clock edge, while the unit's own flops
        sit behind its clock tree, so hold repair pads every input bit that
        goes straight into a flop. The CAN key builder grows from 20,450 cells
-       after synthesis to 45,494 after layout this way, and the calendar
-       closes only with its ports on a clock that follows its tree. The trie meets setup at WC by only +10.3 ps,
-       on a path from ``cmd_i`` into its maintenance unit, which gains the
-       tree's delay the other way
+       after synthesis to 45,494 after layout this way. The calendar closes
+       only with its ports timed from a leaf of its own tree. The trie meets
+       setup at WC by only +10.3 ps, on a path from ``cmd_i`` into its
+       maintenance unit, which gains the tree's delay the other way
+   * - the calendar's port timing rests on one leaf of its tree
+     - ``make build/pnr/wg_calendar/verdict.txt`` meets hold by only +1.1 ps
+       at BC and +2.9 ps at WC, on input bits that go straight into queue
+       flops. Its ports are timed from the clock pin of ``phase_q[0]``,
+       which assumes that the flops of the neighbouring units inside
+       ``wg_top`` see the same arrival as that leaf. A tree of the whole top
+       with a different skew to those flops would move these slacks by the
+       difference. The other twelve units were not laid out again after
+       the change to ``syn/wg_top.sdc``, which leaves their constraints as
+       they were
    * - many policer checks are accepted either way
      - the specification lets a check and a charge of one policer less than
        64 cycles apart apply in either order. Where the two orders give

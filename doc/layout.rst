@@ -14,7 +14,8 @@ Flow
 through the stock OpenROAD flow scripts from floorplan to the final routed
 and extracted layout. Every unit uses the same configuration
 (``pnr/config.mk``) and the same constraints (``syn/wg_top.sdc``). A unit
-file in ``pnr/units`` only sets its core utilization and placement density.
+file in ``pnr/units`` sets its core utilization and placement density, and
+the calendar's also names the register that its ports are timed from.
 
 - The clock is 2.5 ns. Every input and output port has a maximum delay of
   30% of the period and a minimum delay of zero, and paths from ``rst_ni``
@@ -30,11 +31,13 @@ file in ``pnr/units`` only sets its core utilization and placement density.
   straight into flops need about the clock insertion delay of padding at
   both corners, and the stock budget of 20% ran out on the lookup
   controller.
-- The calendar times its ports on a virtual copy of the clock with a
-  source latency of 290 ps (``WG_PORT_LATENCY_PS``), the insertion delay of
-  its tree at WC, because its drivers and loads inside ``wg_top`` hang on
-  the same tree. Synthesis and the other units time their ports on
-  ``clk_i``.
+- The calendar times its ports from the arrival of ``clk_i`` at the clock
+  pin of one of its own registers, the first bit of its phase counter
+  (``WG_PORT_REFERENCE`` in ``pnr/units/wg_calendar.mk``, applied by
+  ``syn/wg_top.sdc`` with ``-reference_pin``). Its drivers and loads inside
+  ``wg_top`` hang on the same tree, and this launch point follows the tree
+  at each corner. Synthesis and the other units time their ports from the
+  ideal edge of ``clk_i``.
 - The figures are read from the final database with its extracted
   parasitics (``pnr/report.tcl``). A unit passes when every signal net with
   two pins or more has wires, the wiring check and the design rule check
@@ -52,7 +55,9 @@ included, and the area is that of the same instances. Slacks are in ps,
 from the extracted final layout. Wall times are for two cores on a machine
 shared with other work, from floorplan to the final report. The
 calendar's row is from its last try, run alone
-(``make build/pnr/wg_calendar/verdict.txt``).
+(``make build/pnr/wg_calendar/verdict.txt``) after the change of its port
+timing. The other rows were not run again after that change, which leaves
+their constraints as they were.
 
 .. list-table::
    :header-rows: 1
@@ -118,17 +123,17 @@ calendar's row is from its last try, run alone
      - all 59,810
      - 295
    * - ``wg_calendar``
-     - 147,185
+     - 144,939
      - 0
-     - 19,766
+     - 19,641
      - 198.1 x 198.1
-     - +555.0
-     - -11.1
-     - +762.3
-     - +40.2
+     - +619.7
+     - +1.1
+     - +796.5
+     - +2.9
      - 0
-     - all 164,172
-     - 436
+     - all 161,926
+     - 492
    * - ``wg_hash_table_k128``
      - 58,984
      - 80
@@ -229,29 +234,45 @@ calendar's row is from its last try, run alone
 What met and what missed
 ------------------------
 
-Twelve of the 13 units met. Each has every net routed, no design rule
-fault and no negative slack at either corner. The worst setup slack is
-+10.3 ps at WC in the trie, on a path from ``cmd_i`` into its maintenance
-unit, and every other unit keeps at least +230 ps. The worst hold slack is
-+9.5 ps at BC in the resolve unit, close to the 5 ps margin that hold repair
-aims at. The routed netlists of all 13 units, the calendar's included,
-are proved equal to their RTL (``make pnr-eq``, table ``build/pnr/eq.txt``).
+All 13 units met. Each has every net routed, no design rule fault and no
+negative slack at either corner. The worst setup slack is +10.3 ps at WC in
+the trie, on a path from ``cmd_i`` into its maintenance unit, and every
+other unit keeps at least +230 ps. The worst hold slack is +1.1 ps at BC in
+the calendar, on an input bit that goes straight into a queue flop, and the
+next is +9.5 ps at BC in the resolve unit. Both lie close to the 5 ps margin
+that hold repair aims at, because the extracted wires of the final layout
+differ a little from the estimate that the repair used. The routed netlists
+of all 13 units are proved equal to their RTL (``make pnr-eq``, table
+``build/pnr/eq.txt``), the calendar's again after its last layout.
 
 The lookup controller missed hold by 59 ps at BC and 84 ps at WC on its
 first try, when hold repair stopped at the stock limit of delay cells. The
 second hold repair after the clock tree closed it, and the other units ran
 with it too.
 
-The calendar missed by 11.1 ps of hold at BC on its outputs
-(``disp_req_o``). Its inputs go straight into about 32,700 queue flops.
-With the port launch at the ideal clock edge, as for the other units, every
-one of them needed the whole insertion delay of its 290 ps tree as padding.
-Hold stayed at -272 ps after the stock repair and at -270 ps after 101,913
-more delay cells, and the flow stopped before routing. With the virtual
-port clock it routes completely with setup +555 ps and hold met at WC, but
-one latency serves both corners while its tree takes 153 to 169 ps at BC,
-so outputs fed straight from flops arrive up to 11 ps early there. The
-details are in ``known_issues.rst``.
+The calendar took three tries, all on the same netlist of 109,164 cells.
+Its inputs go straight into about 32,700 queue flops (``head_q`` and
+``next_q``), and its outputs (``disp_req_o``) are partly driven straight
+from flops.
+
+- With the ports on the ideal edge of ``clk_i``, as for the other units,
+  every one of those input bits needed the whole insertion delay of its
+  290 ps tree as padding. Hold stayed at -272 ps after the stock repair and
+  at -270 ps after 101,913 more delay cells, and the flow stopped before
+  routing.
+- With the ports on a virtual copy of the clock with a source latency of
+  290 ps, the tree's delay at WC, it routed with setup +555 ps and hold
+  +40.2 ps at WC. The same latency also held at BC, where the tree takes
+  only 153 to 169 ps, so the outputs arrived up to 11.1 ps early there. A
+  per-corner latency is not available here, because the stock flow reads
+  one SDC for both corners and ``-min``/``-max`` or ``-early``/``-late`` on a
+  latency select the analysis, not the corner.
+- With the ports timed from the clock pin of ``phase_q[0]`` it met. That
+  pin is reached after 152 ps at BC and 246 to 268 ps at WC in the
+  extracted layout, and the queue flops of the worst paths after about
+  164 ps at BC, so the input bits still need some delay cells. Hold repair added 7,050 of them
+  after the clock tree and 2,244 after global routing, and the unit ended
+  with 144,939 cells.
 
 The whole top was not laid out. Neither were the units without a synthesis
 job of their own (frame end, interrupts, log, policers, reset synchronizer

@@ -1224,12 +1224,15 @@ What was run
    * - ``eq-top-large``
      - no answer: the budget of 1,800 s ran out, with about 3.5 GB in use
    * - ``pnr``
-     - 12 of the 13 clocked jobs of ``synth-units`` routed with no design
-       rule fault and no negative slack at WC and BC, and the routed netlists
-       of all 13, the calendar's included, proved equal to the RTL. It fails because the calendar
-       misses hold at BC by 11.1 ps on outputs (``layout.rst``). The 13
-       layouts took 78 minutes one after another on two cores, and the
-       calendar's last try 8 minutes
+     - all 13 clocked jobs of ``synth-units`` routed with no design rule
+       fault and no negative slack at WC and BC, and the routed netlists of
+       all 13 proved equal to the RTL (``layout.rst``). The 13 layouts took
+       78 minutes one after another on two cores. After its ports were
+       timed from a leaf of its own tree, the calendar alone was laid out
+       again (``make build/pnr/wg_calendar/verdict.txt``, 492 s, hold
+       +1.1 ps at BC, the same figures on two runs) and its routed netlist
+       proved equal again (``make pnr-eq PNR_UNITS=wg_calendar``, 55 s).
+       The other twelve were not run again
 
 The rows of ``eq-top-small``, ``gates-large``, ``eq-top-large`` and
 ``eq-netlist`` were run on the RTL before the round-robin arbiter and the

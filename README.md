@@ -92,17 +92,17 @@ These and other open points are listed in
 | synthesis, large build, slow corner | 518,227 cells and 427 macros, estimated slack +480 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
 | synthesis, small build, slow corner | 367,895 cells and 137 macros, estimated slack +474 ps at 2.5 ns (synthesis aimed at 2.05 ns) | none | `make gates-small` (estimate before placement) |
 | netlist equal to its RTL, unit by unit | the 14 jobs of `synth-units` and the 7 other units of `wg_top` proved equal (5 to 109,164 cells, 1 to 68 s each) | every routed netlist equal to its RTL | `make eq-units` |
-| layout, unit by unit, WC and BC corners | 12 of the 13 clocked jobs of `synth-units` routed with every net wired, no design rule fault and no negative slack (411 to 76,016 cells; worst setup +10.3 ps at WC in the trie, worst hold +9.5 ps at BC in the resolve unit). The calendar routes completely with setup +555 ps but misses hold at BC by 11.1 ps on outputs (doc/known_issues.rst) | every net routed, no router design rule fault, no negative setup or hold slack at 400 MHz | `make pnr` (doc/layout.rst) |
-| routed netlists equal to their RTL | all 13 routed units proved equal, the calendar included (411 to 147,185 cells, 1 to 295 s each) | every routed netlist equal to its RTL | `make pnr-eq` |
+| layout, unit by unit, WC and BC corners | all 13 clocked jobs of `synth-units` routed with every net wired, no design rule fault and no negative slack (411 to 144,939 cells; worst setup +10.3 ps at WC in the trie, worst hold +1.1 ps at BC in the calendar). The calendar was run again alone after its ports were timed from a leaf of its own tree, the other 12 were not | every net routed, no router design rule fault, no negative setup or hold slack at 400 MHz | `make pnr` (doc/layout.rst); the calendar alone `make build/pnr/wg_calendar/verdict.txt` |
+| routed netlists equal to their RTL | all 13 routed units proved equal, the calendar included (411 to 144,939 cells, 1 to 295 s each; the calendar again after its last layout, 55 s) | every routed netlist equal to its RTL | `make pnr-eq` (the calendar alone `make pnr-eq PNR_UNITS=wg_calendar`) |
 | whole netlist equal to its RTL | no answer after the 1,800 s budget for either build (a failure, see doc/known_issues.rst) | as above | `make eq-top-small`, `make eq-top-large` |
 | small build's netlist runs a top-level test | `top_smoke` passed on the netlist (70 s) | one top-level test passes | `make gate-sim-smoke` |
 | small build's netlist leaves reset from X | every control output known from the first cycle after release through the open cycle (8,195 cycles after release) and 400 cycles more | every control output known | `make gate-sim-reset` |
 | mutants | 40 rows: 35 killed, 3 proved equivalent, 2 waived | every row killed, equivalent or waived (at most two) | `make mutants` |
 | line and branch coverage of `rtl/*.sv`, unit tests only, before the shared arbiter and the trie package | lines 88.3%, branches 90.7%; 119 of 135 cover points of the plan hit | 90% of lines and of branches | `make coverage` (test step in batches, then `make coverage-report`) |
 
-`make pnr` fails on the calendar, the whole top has no layout, coverage has
-not been measured with the top-level tests, and the netlist of either build
-was proved equal to its RTL only unit by unit.
+The whole top has no layout, coverage has not been measured with the
+top-level tests, and the netlist of either build was proved equal to its RTL
+only unit by unit.
 
 ## Checks
 
