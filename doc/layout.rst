@@ -239,9 +239,9 @@ negative slack at either corner. The worst setup slack is +10.3 ps at WC in
 the trie, on a path from ``cmd_i`` into its maintenance unit, and every
 other unit keeps at least +230 ps. The worst hold slack is +1.1 ps at BC in
 the calendar, on an input bit that goes straight into a queue flop, and the
-next is +9.5 ps at BC in the resolve unit. Both lie close to the 5 ps margin
-that hold repair aims at, because the extracted wires of the final layout
-differ a little from the estimate that the repair used. The routed netlists
+next is +9.5 ps at BC in the resolve unit. The calendar's lies below the
+5 ps margin that hold repair aims at, because the extracted wires of the
+final layout differ a little from the estimate that the repair used. The routed netlists
 of all 13 units are proved equal to their RTL (``make pnr-eq``, table
 ``build/pnr/eq.txt``), the calendar's again after its last layout.
 
@@ -264,15 +264,16 @@ from flops.
   290 ps, the tree's delay at WC, it routed with setup +555 ps and hold
   +40.2 ps at WC. The same latency also held at BC, where the tree takes
   only 153 to 169 ps, so the outputs arrived up to 11.1 ps early there. A
-  per-corner latency is not available here, because the stock flow reads
-  one SDC for both corners and ``-min``/``-max`` or ``-early``/``-late`` on a
-  latency select the analysis, not the corner.
+  latency for each corner is not available here, because the stock flow
+  reads one SDC for both corners. On a latency, ``-min`` and ``-max`` select
+  the hold or setup analysis and ``-early`` and ``-late`` the early or late
+  arrival, at every corner alike.
 - With the ports timed from the clock pin of ``phase_q[0]`` it met. That
   pin is reached after 152 ps at BC and 246 to 268 ps at WC in the
   extracted layout, and the queue flops of the worst paths after about
-  164 ps at BC, so the input bits still need some delay cells. Hold repair added 7,050 of them
-  after the clock tree and 2,244 after global routing, and the unit ended
-  with 144,939 cells.
+  164 ps at BC, so the input bits still need some delay cells. Hold
+  repair added 7,050 of them after the clock tree and 2,244 after global
+  routing, and the unit ended with 144,939 cells.
 
 The whole top was not laid out. Neither were the units without a synthesis
 job of their own (frame end, interrupts, log, policers, reset synchronizer
