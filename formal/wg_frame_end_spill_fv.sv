@@ -158,7 +158,7 @@ module wg_frame_end_spill_fv
   // GRANT WAITS
   // Cycles that a port's request has waited for a grant
 
-  localparam int unsigned ChargeWait = (NumEth + 1) * (ChargeStall + 1);
+  localparam int unsigned ChargeWait = NumEth * (ChargeStall + 1);
   localparam int unsigned CountWait = NumEth * (CountStall + 1);
 
   logic [NumEth-1:0][7:0] chg_wait_q;

@@ -51,8 +51,6 @@ module wg_frame_end
 
   `include "wg_assert.svh"
 
-  localparam int unsigned ChgSources = NumEth + 1;  // ports, then the late close
-
   // One frame per release entry
   typedef struct packed {
     logic                busy;
@@ -99,13 +97,12 @@ module wg_frame_end
 
   // PER-PORT STATE
 
-  logic [ChgSources-1:0] chg_req;
-  pol_charge_t [ChgSources-1:0] chg_data;
-  logic [ChgSources-1:0] chg_grant;
+  logic [NumEth-1:0] chg_req;
+  pol_charge_t [NumEth-1:0] chg_data;
+  logic [NumEth-1:0] chg_grant;
   logic [NumEth-1:0] cnt_req;
   cnt_update_t [NumEth-1:0] cnt_data;
   logic [NumEth-1:0] cnt_grant;
-  logic [NumEth-1:0] dec_taken;
   logic dec_eth;
   logic [EntryW-1:0] dec_entry;
 
@@ -126,6 +123,10 @@ module wg_frame_end
     record_t [ReleaseDepth-1:0] rec_d;
     spill_t spill_q;
     spill_t spill_d;
+    logic late_valid_q;  // late close of this port
+    logic late_valid_d;
+    pol_charge_t late_q;
+    pol_charge_t late_d;
 
     logic hdr;
     logic alloc;
@@ -135,9 +136,11 @@ module wg_frame_end
     logic fe;
     logic dec_here;
     logic dec_match;
+    logic late_new;
     logic [ReleaseDepth-1:0] rec_chg;
     logic [ReleaseDepth-1:0] rec_cnt;
     logic [EntryW-1:0] chg_slot;
+    pol_charge_t rec_charge;
     logic [EntryW-1:0] cnt_slot;
     logic spill_conflict;
 
@@ -152,7 +155,9 @@ module wg_frame_end
     assign dec_here = dec_eth && (dec_i.port == PortW'(p));
     assign dec_match = dec_here && rec_q[dec_entry].busy && !rec_q[dec_entry].known &&
         (rec_q[dec_entry].handle == dec_i.handle) && !(overrun_i[p] && head_q == dec_entry);
-    assign dec_taken[p] = dec_match;
+
+    // A charged decision that its release entry discarded still holds a reservation
+    assign late_new = dec_here && dec_i.charged && !dec_match;
 
     // REQUESTS
 
@@ -171,8 +176,9 @@ module wg_frame_end
       end
     end
 
-    assign chg_req[p] = spill_q.chg_valid || (rec_chg != '0);
-    assign chg_data[p] = spill_q.chg_valid ? spill_q.chg : charge_of(rec_q[chg_slot]);
+    assign chg_req[p] = spill_q.chg_valid || late_valid_q || (rec_chg != '0);
+    assign rec_charge = charge_of(rec_q[chg_slot]);
+    assign chg_data[p] = spill_q.chg_valid ? spill_q.chg : (late_valid_q ? late_q : rec_charge);
     assign cnt_req[p] = spill_q.cnt_valid || (rec_cnt != '0);
     assign cnt_data[p].rule = spill_q.cnt_valid ? spill_q.cnt.rule : rec_q[cnt_slot].rule;
     assign cnt_data[p].bytes = spill_q.cnt_valid ? spill_q.cnt.bytes : rec_q[cnt_slot].bytes;
@@ -182,6 +188,8 @@ module wg_frame_end
     always_comb begin
       rec_d = rec_q;
       spill_d = spill_q;
+      late_valid_d = late_valid_q;
+      late_d = late_q;
       flag_d = flag_q;
       open_rec_d = open_rec_q;
       open_slot_d = open_slot_q;
@@ -192,6 +200,8 @@ module wg_frame_end
       if (chg_grant[p]) begin
         if (spill_q.chg_valid) begin
           spill_d.chg_valid = 1'b0;
+        end else if (late_valid_q) begin
+          late_valid_d = 1'b0;
         end else begin
           rec_d[chg_slot].charged = 1'b0;
         end
@@ -217,6 +227,13 @@ module wg_frame_end
         rec_d[dec_entry].reserve = dec_i.reserve;
         rec_d[dec_entry].counted = dec_i.desc.rule_hit;
         rec_d[dec_entry].rule = dec_i.desc.rule;
+      end
+      if (late_new) begin
+        late_valid_d = 1'b1;
+        late_d.policer = dec_i.policer;
+        late_d.with_bytes = 1'b0;
+        late_d.bytes = '0;
+        late_d.reserve = dec_i.reserve;
       end
 
       // End of the open frame. A frame end in the cycle of a header completion belongs to the
@@ -272,6 +289,8 @@ module wg_frame_end
         head_q <= '0;
         rec_q <= '0;
         spill_q <= '0;
+        late_valid_q <= 1'b0;
+        late_q <= '0;
       end else begin
         flag_q <= flag_d;
         open_rec_q <= open_rec_d;
@@ -279,6 +298,8 @@ module wg_frame_end
         age_q <= age_d;
         rec_q <= rec_d;
         spill_q <= spill_d;
+        late_valid_q <= late_valid_d;
+        late_q <= late_d;
         if (release_i[p]) begin
           head_q <= head_q + 1'b1;
         end
@@ -292,35 +313,9 @@ module wg_frame_end
     // is still waiting for an end, which this header closes.
     `WG_ASSERT(ReuseOfKnownRecord_A, alloc && rec_q[alloc_slot].busy |-> rec_q[alloc_slot].known)
     `WG_ASSERT(SpillFree_A, !spill_conflict)
+    `WG_ASSERT(LateCloseFree_A, late_new |-> !late_valid_q || (chg_grant[p] && !spill_q.chg_valid))
     `WG_ASSERT(OverrunAtRelease_A, overrun_i[p] |-> release_i[p])
   end
-
-  // LATE CLOSE
-  // A charged decision that its release entry discarded still holds a reservation.
-
-  logic late_valid_q;
-  pol_charge_t late_q;
-  logic late_new;
-
-  assign late_new = dec_eth && dec_i.charged && (dec_taken == '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      late_valid_q <= 1'b0;
-      late_q <= '0;
-    end else if (late_new) begin
-      late_valid_q <= 1'b1;
-      late_q.policer <= dec_i.policer;
-      late_q.with_bytes <= 1'b0;
-      late_q.bytes <= '0;
-      late_q.reserve <= dec_i.reserve;
-    end else if (chg_grant[NumEth]) begin
-      late_valid_q <= 1'b0;
-    end
-  end
-
-  assign chg_req[NumEth]  = late_valid_q;
-  assign chg_data[NumEth] = late_q;
 
   // CHARGE ARBITER
 
@@ -332,7 +327,7 @@ module wg_frame_end
   assign chg_load = !chg_valid_q || chg_ready_i;
 
   wg_rr_arbiter #(
-      .Width(ChgSources)
+      .Width(NumEth)
   ) u_chg_arbiter (
       .clk_i,
       .rst_ni,
@@ -343,7 +338,7 @@ module wg_frame_end
 
   always_comb begin
     chg_next = '0;
-    for (int i = 0; i < ChgSources; i++) begin
+    for (int i = 0; i < NumEth; i++) begin
       if (chg_grant[i]) begin
         chg_next = chg_next | chg_data[i];
       end
@@ -406,7 +401,6 @@ module wg_frame_end
 
   // ASSERTIONS
 
-  `WG_ASSERT(LateCloseFree_A, late_new |-> !late_valid_q || chg_grant[NumEth])
   `WG_ASSERT(ChargeHeld_A, chg_valid_o && !chg_ready_i |=> chg_valid_o && $stable(chg_o))
   `WG_ASSERT(CountHeld_A, cnt_valid_o && !cnt_ready_i |=> cnt_valid_o && $stable(cnt_o))
   `WG_ASSERT(OneChargeGrant_A, $onehot0(chg_grant))

@@ -12,6 +12,7 @@ module tb_frame_end
   localparam int unsigned DecPhase = 4;
   localparam int unsigned MaxLate = 60;  // cycles a decision may come after due
   localparam int unsigned WorstCycles = 20000;
+  localparam int unsigned LateCycles = 20000;
   localparam int unsigned FirstDecision = ParserLat + 1 + LookupLat;  // header to decision
 
   // Shortest time between two decisions of one port
@@ -29,6 +30,17 @@ module tb_frame_end
       if (port_round(p) < wait_bound) wait_bound = port_round(p);
     end
     return wait_bound;
+  endfunction
+
+  // Frame ends of the late run come this far apart, so that the late decisions of the frames
+  // opened after one burst fall just after the next
+  function automatic int unsigned burst_cycles();
+    int unsigned shortest;
+    shortest = '1;
+    for (int p = 0; p < NumEth; p++) begin
+      if (port_delay(Build, p) < shortest) shortest = port_delay(Build, p);
+    end
+    return shortest;
   endfunction
 
   // The port that can least afford a late send
@@ -129,6 +141,7 @@ module tb_frame_end
   typedef struct {
     longint unsigned ready_at;
     logic [63:0] bits;
+    logic late;  // close of a discarded decision
   } send_t;
 
   Frame entry[NumEth][ReleaseDepth];
@@ -159,7 +172,13 @@ module tb_frame_end
   int unsigned n_both_ports;
   int unsigned n_spill;
   logic worst;  // a port reuses entries as fast as the release line allows
+  logic late_run;  // late decisions as fast as the lookup rates allow
   longint unsigned last_dec[NumEth];
+  longint unsigned last_late[NumEth];
+  logic short_frames[NumEth];  // the late run's way of each port
+  int unsigned n_late_close;
+  int unsigned n_late_at_rate;
+  int unsigned most_late_waiting;
   logic [ChargeSpan-2:0] chg_taken;  // acceptance of the cycles before, newest at bit 0
   int unsigned chg_refused;
   int unsigned cnt_refused;
@@ -179,12 +198,12 @@ module tb_frame_end
       c.with_bytes = f.with_bytes;
       c.bytes = f.with_bytes ? BytesW'(f.bytes) : '0;
       c.reserve = f.outcome.reserve;
-      want_chg.push_back('{cycle, 64'(c)});
+      want_chg.push_back('{cycle, 64'(c), 1'b0});
     end
     if (f.has_dec && f.outcome.desc.rule_hit && f.with_bytes) begin
       u.rule  = f.outcome.desc.rule;
       u.bytes = BytesW'(f.bytes);
-      want_cnt.push_back('{cycle, 64'(u)});
+      want_cnt.push_back('{cycle, 64'(u), 1'b0});
     end
   endfunction
 
@@ -281,13 +300,16 @@ module tb_frame_end
         if (now > waiting[i].due + MaxLate) waiting.delete(i);
       end
       // The worst case gives only decisions in time, each port at its own lookup rate, and the
-      // watched port first
+      // watched port first. The late run gives late decisions first, at the same rates.
       for (int pass = worst ? 0 : 1; pass < 2 && pick < 0; pass++) begin
         foreach (waiting[i]) begin
           int unsigned port;
           port = waiting[i].port;
-          if (worst && (now >= waiting[i].due || now < last_dec[port] + port_round(port))) continue;
-          if (pass == 0 && port != victim()) continue;
+          if (worst && now < last_dec[port] + port_round(port)) continue;
+          if (worst && !late_run && now >= waiting[i].due) continue;
+          if (late_run && pass == 0 && now < waiting[i].due) continue;
+          if (late_run && pass == 1 && now >= waiting[i].due) continue;
+          if (!late_run && pass == 0 && port != victim()) continue;
           if (waiting[i].dec_at <= longint'(now)) begin
             pick = i;
             break;
@@ -315,7 +337,12 @@ module tb_frame_end
             c.with_bytes = 1'b0;
             c.bytes = '0;
             c.reserve = f.outcome.reserve;
-            want_chg.push_back('{now, 64'(c)});
+            want_chg.push_back('{now, 64'(c), 1'b1});
+            if (late_run) begin
+              n_late_close++;
+              if (now == last_late[f.port] + port_round(f.port)) n_late_at_rate++;
+              last_late[f.port] = now;
+            end
           end
         end
       end else if ($urandom_range(3) == 0) begin
@@ -336,7 +363,19 @@ module tb_frame_end
       hdr = 1'b0;
       fe = 1'b0;
       bytes = $urandom_range(64, 9000);
-      if (worst) begin
+      if (late_run) begin
+        // A port sends short frames spread over its release delay, so that its late decisions
+        // can come at its lookup rate, or opens a frame as soon as an entry is free and ends it
+        // together with the other ports, so that the sends of the decided ones hold the arbiter
+        // while late decisions come. Each port draws its way anew at every burst.
+        if (short_frames[p]) begin
+          hdr = used[p] < ReleaseDepth && now >= opened_at[p] + port_delay(Build, p) / ReleaseDepth;
+          fe  = hdr;
+        end else begin
+          hdr = used[p] < ReleaseDepth && !flag[p];
+          fe  = flag[p] && now % burst_cycles() == 0;
+        end
+      end else if (worst) begin
         // The watched port takes every entry again as soon as it is free, and its decisions come
         // in the last slot before due. The other ports end their decided frames in the cycle
         // before that decision, so that their sends hold the arbiters when it completes.
@@ -431,7 +470,9 @@ module tb_frame_end
           open_frame[p] = f;
           // Most decisions come well before due, some late, some never. The worst case puts them
           // late in the window, so that the sends are still waiting when the entry is taken again.
-          if (worst) begin
+          if (late_run) begin
+            f.dec_at = longint'($urandom_range(1) != 0 ? f.due : now + FirstDecision);
+          end else if (worst) begin
             f.dec_at = longint'(p == victim() ? f.due - SlotCycles : now + FirstDecision);
           end else begin
             case ($urandom_range(
@@ -448,6 +489,9 @@ module tb_frame_end
       end
       fe_now[p] = fe;
       bytes_now[p] = BytesW'(bytes);
+    end
+    if (now % burst_cycles() == 0) begin
+      for (int p = 0; p < NumEth; p++) short_frames[p] = 1'($urandom);
     end
     hdr_done <= hdr_now;
     lost <= lost_now;
@@ -496,6 +540,12 @@ module tb_frame_end
       take(want_cnt, 64'(cnt), "count");
       n_cnt++;
     end
+    if (late_run) begin
+      int unsigned late_waiting;
+      late_waiting = 0;
+      foreach (want_chg[i]) if (want_chg[i].late) late_waiting++;
+      if (late_waiting > most_late_waiting) most_late_waiting = late_waiting;
+    end
     if (want_chg.size() > 0 && cycle > want_chg[0].ready_at + (worst ? spill_wait() - 1 : Bound)) begin
       fail($sformatf("charge %h waited beyond the window", want_chg[0].bits));
     end
@@ -534,9 +584,15 @@ module tb_frame_end
     n_lost = 0;
     n_same_cycle = 0;
     n_spill = 0;
+    n_late_close = 0;
+    n_late_at_rate = 0;
+    most_late_waiting = 0;
     worst = 1'b0;
+    late_run = 1'b0;
     for (int p = 0; p < NumEth; p++) begin
       last_dec[p] = 0;
+      last_late[p] = 0;
+      short_frames[p] = 1'($urandom);
       head[p] = 0;
       used[p] = 0;
       flag[p] = 1'b0;
@@ -576,6 +632,18 @@ module tb_frame_end
       @(posedge clk);
       cycle++;
     end
+
+    // Late closes: every port's decisions come at its lookup rate, late ones first, half of the
+    // frames decided too late, while the outputs are refused as long as they may be
+    late_run = 1'b1;
+    repeat (LateCycles) begin
+      step(cycle);
+      @(negedge clk);
+      check();
+      @(posedge clk);
+      cycle++;
+    end
+    late_run = 1'b0;
     worst = 1'b0;
     // Let the pending sends drain with both ports ready and no timeout closing a frame
     hdr_timeout <= '0;
@@ -609,10 +677,17 @@ module tb_frame_end
     $display("%0d late decisions, %0d overruns, %0d lost, %0d frame ends with a header", n_late,
              n_overrun, n_lost, n_same_cycle);
     $display("%0d sends moved to a spill register", n_spill);
+    $display("%0d late closes, %0d at their port's lookup rate, at most %0d waiting at once",
+             n_late_close, n_late_at_rate, most_late_waiting);
     if (n_chg == 0 || n_cnt == 0 || n_orphan == 0 || n_missing == 0 || n_timeout == 0 ||
         n_held == 0 || n_late == 0 || n_overrun == 0 || n_lost == 0 || n_same_cycle == 0 ||
         n_spill == 0) begin
       fail("a frame-end case was never drawn");
+    end
+    // Two late closes waiting at once would overwrite a single shared register. The formal
+    // build's two ports serve each other within a slot, so they seldom get there.
+    if (n_late_at_rate == 0 || (NumEth > 2 && most_late_waiting < 2)) begin
+      fail("the late run never drove late closes at rate");
     end
     $display("TEST PASSED");
     $finish;
@@ -636,7 +711,7 @@ module tb_frame_end
   // WATCHDOG
 
   initial begin
-    repeat (Cycles + WorstCycles + 1000) @(posedge clk);
+    repeat (Cycles + WorstCycles + LateCycles + 1000) @(posedge clk);
     $display("TEST FAILED: watchdog");
     $finish;
   end
