@@ -748,9 +748,10 @@ one-entry spill register of its port first. Because the overrun pulse of a
 port does not name its entry, the unit follows each port's release head
 from ``release_i``. A charged decision that matches no waiting record (its
 entry overran, or the decision came in its due cycle) gives its reservation
-back through a close from a shared register, which the charge arbiter
-serves as one more source. Both arbiters register their output, so a send
-leaves at least one cycle after the event that completes its record.
+back through a close held in a late-close register of its port. A port
+offers its spill register first, then its late close, then its records.
+Both arbiters register their output, so a send leaves at least one cycle
+after the event that completes its record.
 
 .. list-table::
    :header-rows: 1
@@ -786,9 +787,9 @@ leaves at least one cycle after the event that completes its record.
 
 One spill register per port is enough, because a send never waits long
 enough to meet a second reuse on its port. We count a send's wait from
-the cycle in which its record has both its outcome and its end. Three
-facts of the rest of the design limit how close together the records of
-one port can complete:
+the cycle in which its record has both its outcome and its end, and a late
+close's from its decision. Three facts of the rest of the design limit how
+close together the sends of one port can complete:
 
 * a record sends only if it has a decision, and a decision comes at least
   ``ParserLat`` + 1 + ``LookupLat`` = 59 cycles after its header, because
@@ -824,7 +825,7 @@ cycles.
      - 64
      -
 
-A requesting port is granted within ``Width`` cycles in which its arbiter
+A requesting port is granted within ``NumEth`` cycles in which its arbiter
 is enabled, and the arbiter is enabled whenever its output register is
 empty or taken. The policer refuses a waiting charge for at most
 ``ChargeStall`` = 12 cycles in a row, and while its FIFO holds charges it
@@ -845,33 +846,65 @@ before it and one buffered CAN update.
      - charges
      - counts
    * - large
-     - 60 (11 takes in 58 cycles, then the register)
+     - 60 (10 takes in 58 cycles, then the register)
      - 10 x 5 = 50
    * - small
-     - 5 x 13 = 65
+     - 4 x 13 = 52
      - 4 x 5 = 20
    * - formal
-     - 3 x 13 = 39
+     - 2 x 13 = 26
      - 2 x 5 = 10
 
 A port keeps its request up while it has anything to send, so it is
-granted at least once in every such wait ``G``. Two records of one port
-with sends complete at least 59 cycles apart, and a third at least
-59 + ``R`` cycles after the first, which is later than ``2G`` in every
-build. A port therefore never has more than two records to serve at once,
-and a record waits at most ``2G`` (120 cycles in the large build), which
-is below ``D``. If a record completed at its decision, no younger record
-can complete within ``R``, so only an older one, completed at least 59
-cycles earlier, can be served first, and the wait is at most ``2G`` - 59
-(61 cycles in the large build), below ``R``. The spill register is served ahead of
-the entries, and the counts need far less, so ``SpillFree_A`` holds. In
-the large build 11 sources of 13 cycles each would be too slow, so there
-``G`` comes from the policer's take rate. ``wg_policer`` asserts its two
-figures (``ChargeRefusedBound_A``, ``ChargeTakeRate_A``) and
-``wg_rule_counters`` its own (``CountRefusedBound_A``), in simulation.
-The proof ``frame_end_spill_wait`` (``make formal``) shows the formal
-build's grant waits under those refusal bounds, and the ``frame_end`` unit
-test drives the worst case of the whole argument.
+granted at least once in every such wait ``G``. A late close is a send of
+its port that completes at its decision, and its frame's record sends
+nothing, because the overrun or the discarded decision left that record
+without a charge. Two sends of one port therefore complete at least 59
+cycles apart, and a third at least 59 + ``R`` cycles after the first,
+which is later than ``2G`` in every build. A port never has more than two
+sends to serve at once, and a send waits at most ``2G`` (120 cycles in the
+large build), which is below ``D``. If a send completed at its decision,
+no younger send can complete within ``R``, so only an older one, completed
+at least 59 cycles earlier, can be served first, and the wait is at most
+``max(G, 2G - 59)`` (61 cycles in the large build, 52 in the small one),
+below ``R``. The spill register is served ahead of the entries, and the
+counts need far less, so ``SpillFree_A`` holds. In the large build 10
+sources of 13 cycles each would be too slow, so there ``G`` comes from the
+policer's take rate.
+
+``wg_policer`` asserts its two figures (``ChargeRefusedBound_A``,
+``ChargeTakeRate_A``) and ``wg_rule_counters`` its own
+(``CountRefusedBound_A``), in simulation. The proof ``frame_end_spill_wait``
+(``make formal``) shows the formal build's grant waits under those refusal
+bounds, and the ``frame_end`` unit test drives the worst case of the spill
+argument.
+
+One late-close register per port is enough for the same reason. Its next
+late close can come only with the port's next decision, at least ``R``
+later, and the close in it is granted within ``max(G, 2G - 59)`` cycles of
+its decision. ``LateCloseFree_A`` watches for an overwrite. A single
+register shared by the ports, served as one more arbiter source, could
+wait 60 cycles for its grant while late decisions of other ports came
+every slot, and it would lose a close with its reservation. The
+``frame_end`` test also drives late decisions at every port's lookup rate
+while the frame ends of the other ports hold the arbiter and the policer
+refuses as long as it may, and checks every close against its model.
+
+A charge or close reaches the policer's issue at most ``2G`` + 71 cycles
+after its send completes: ``2G`` to the grant, 13 in the output register
+(``ChargeStall`` refused cycles and the taking one) and 58 in the policer's
+FIFO, which holds at most 7 charges ahead of it and issues at least
+``ChargeTakes`` = 11 of them in any ``ChargeSpan`` cycles. That is 191
+cycles in the large build, 175 in the small one and 123 in the formal one,
+so the specification bounds the delay at 256 cycles. The 64 cycles that it
+gave before could be broken when every port sends at once and the policer
+refuses as long as its issue rule allows. Meeting 64 would need the
+policer to take charges several times faster at its worst than its issue
+rule allows, so we widened the bound instead. A charge applied later
+moves the tokens by at most rate x delay, 80 bytes at 1 Gb/s over 640 ns,
+which is inside the allowance of the accuracy requirement at that rate
+(125 bytes over 1 ms, or one maximum frame if that is larger). A rule
+count takes the same path through the counters, whose wait is shorter.
 
 Both arbiters of ``wg_frame_end`` and the source choice of ``wg_log_rec``
 are instances of ``wg_rr_arbiter``. It grants the lowest request above the
@@ -911,8 +944,8 @@ granted within ``Width`` cycles in which ``enable_i`` is high.
      - ``req_i``
      - ``enable_i``
    * - charges of ``wg_frame_end``
-     - ``NumEth`` + 1
-     - ports, then the late close at the top bit
+     - ``NumEth``
+     - ports
      - ``!chg_valid_o || chg_ready_i``
    * - counts of ``wg_frame_end``
      - ``NumEth``

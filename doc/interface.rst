@@ -1983,8 +1983,8 @@ cycle ``t0 + 36``. The check of a lookup dispatched in cycle ``t0`` refills
 with ``time(t0 + 36)``. A charge or close is applied with the time of a
 cycle no earlier than the frame end (or the close) and no earlier than the
 cycle in which the frame's decision is written (``t0 + 52``), and less than
-64 cycles after the later of the two. A check and a charge of one policer
-less than 64 cycles apart may be applied in either order, and refills by
+256 cycles after the later of the two. A check and a charge of one policer
+less than 256 cycles apart may be applied in either order, and refills by
 the sweep may fall anywhere in between. Each policer admits
 within 0.1% of rate times time plus burst, or within one maximum frame,
 whichever is larger.
@@ -2198,7 +2198,7 @@ Where requests meet
      - the status bit stays set
    * - a frame end and a header completion on one port in one cycle
      - the frame end belongs to the new header
-   * - a policer check and a charge less than 64 cycles apart
+   * - a policer check and a charge less than 256 cycles apart
      - applied in either order
    * - a counter update and a host write of that counter
      - applied in either order

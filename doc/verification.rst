@@ -112,7 +112,14 @@ Unit tests
        before that decision, and the outputs are refused as long as the
        policer's and the counters' bounds allow. Every send must arrive
        within ``min(D, R)`` - 1 cycles, and the run must move sends into a
-       spill register
+       spill register. Then 20,000 cycles of late closes under the same
+       refusals: every port gets its decisions at its lookup rate, late
+       ones first and half of its frames decided late, and at every burst
+       each port either sends short frames spread over its release delay
+       or holds one frame open to end with the other ports. Every close
+       must arrive once and within ``min(D, R)`` - 1 cycles, some port
+       must get late decisions exactly ``R`` apart, and in the large build
+       two late closes must wait at once
    * - ``rule_counters``
      - ``wg_rule_counters``
      - 40,000 cycles of CAN and Ethernet updates, with back-to-back updates
