@@ -158,8 +158,9 @@ Weaknesses of the tests
        on a path from ``cmd_i`` into its maintenance unit, which gains the
        tree's delay the other way
    * - many policer checks are accepted either way
-     - the specification lets a check and a charge of one policer less than
-       64 cycles apart apply in either order. Where the two orders give
+     - the model lets a check and a charge of one policer less than 64
+       cycles apart apply in either order (the specification allows 256
+       cycles, see the departures above). Where the two orders give
        different admissions the model accepts either. This holds for about a
        third of the checks in ``top_policer_accuracy`` and for most checks on
        busy policers in some ``top_all_ports`` seeds

@@ -345,8 +345,10 @@ frame end pairs with, which frames close without one, and the
 (``dv/model/wg_ref_police_pkg.sv``) judges the admission of every policed
 decision. Its check refills with ``time(t0 + 36)`` from the harness's
 calendar and timebase models. A charge may be applied in any cycle of its
-64-cycle window, so the model keeps a low and a high bound of the tokens,
-which differ only when the bucket fills in between. Charges less than 64
+window, so the model keeps a low and a high bound of the tokens, which
+differ only when the bucket fills in between. It takes that window as 64
+cycles (``ChargeWindow``), narrower than the 256 of the specification, as
+``doc/known_issues.rst`` lists. Charges less than 64
 cycles from a check are tried in every order, and where the orders disagree
 either admission is accepted and the state follows the one seen. A check
 is also left free when a host repair of its policer lies within 64 cycles,
@@ -985,7 +987,7 @@ run in simulation in the ``fv_*`` tests.
      - with the policer refusing a charge for at most ``ChargeStall`` cycles
        in a row and the rule counters an update for at most
        ``CountStall``, a port that requests a charge is granted within
-       3 x 13 - 1 cycles and one that requests a count within 2 x 5 - 1,
+       2 x 13 - 1 cycles and one that requests a count within 2 x 5 - 1,
        whatever its headers, frame ends and decisions. The release line is
        modelled per port, and decisions name a waiting entry before its
        due cycle at any rate. This is the grant wait ``G`` of the
@@ -1075,9 +1077,10 @@ Not proved yet:
   every word decodes without error);
 * one decision per header through the whole pipeline (``release_once``
   proves it for the release line alone);
-* ``SpillFree_A`` of ``wg_frame_end`` (``frame_end_spill_wait`` proves
-  the grant waits it rests on, and the rest of the argument is in the
-  microarchitecture), and the policers as units;
+* ``SpillFree_A`` and ``LateCloseFree_A`` of ``wg_frame_end``
+  (``frame_end_spill_wait`` proves the grant waits they rest on, and the
+  rest of the argument is in the microarchitecture), and the policers as
+  units;
 * the log and rule-counter proofs beyond their bounds, and host writes of
   a counter racing its updates.
 
