@@ -370,7 +370,7 @@ module tb_frame_end
         // while late decisions come. Each port draws its way anew at every burst.
         if (short_frames[p]) begin
           hdr = used[p] < ReleaseDepth && now >= opened_at[p] + port_delay(Build, p) / ReleaseDepth;
-          fe  = hdr;
+          fe = hdr;
         end else begin
           hdr = used[p] < ReleaseDepth && !flag[p];
           fe  = flag[p] && now % burst_cycles() == 0;
