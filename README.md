@@ -97,7 +97,7 @@ These and other open points are listed in
 | whole netlist equal to its RTL | no answer after the 1,800 s budget for either build (a failure, see doc/known_issues.rst) | as above | `make eq-top-small`, `make eq-top-large` |
 | small build's netlist runs a top-level test | `top_smoke` passed on the netlist (70 s) | one top-level test passes | `make gate-sim-smoke` |
 | small build's netlist leaves reset from X | every control output known from the first cycle after release through the open cycle (8,195 cycles after release) and 400 cycles more | every control output known | `make gate-sim-reset` |
-| mutants | 40 rows: 35 killed, 3 proved equivalent, 2 waived | every row killed, equivalent or waived (at most two) | `make mutants` |
+| mutants | 41 rows: 36 killed, 3 proved equivalent, 2 waived | every row killed, equivalent or waived (at most two) | `make mutants` |
 | line and branch coverage of `rtl/*.sv`, unit tests only, before the shared arbiter and the trie package | lines 88.3%, branches 90.7%; 119 of 135 cover points of the plan hit | 90% of lines and of branches | `make coverage` (test step in batches, then `make coverage-report`) |
 
 `make pnr` fails on the calendar, the whole top has no layout, coverage has
