@@ -271,8 +271,13 @@ Design notes
        build), which keeps every send inside that wait (see
        ``wg_frame_end`` in the microarchitecture). ``SpillFree_A`` still
        watches it. The refusal bounds it rests on are asserted in
-       ``wg_policer`` and ``wg_rule_counters`` in simulation only, and the
-       policer's are enumerated from its issue rule, not proved on its RTL
+       ``wg_policer`` and ``wg_rule_counters`` in simulation. The counters'
+       bound is proved on their RTL for unbounded time
+       (``rule_counters_stall``). The policer's two are enumerated from its
+       issue rule and proved on its RTL only for 200 cycles after reset
+       (refusal) and 75 cycles (take rate) by ``policer_charge_stall``
+       (``make formal-slow``), which is too short to hold for every phase
+       of the sweep
    * - the frame-end unit's shared register for late closes holds one
        close
      - a charged decision that matches no waiting record gives its

@@ -935,8 +935,8 @@ build (two 1G ports, two CAN ports, four slots, eight rules), and ``make
 formal-slow`` runs those under ``formal/slow``. Each proof covers one unit
 in a harness that holds a model of the unit's environment. Where the table
 names an induction depth or PDR, a pass holds for unbounded time. The log
-and rule-counter proofs are bounded, so they hold only for the number of
-cycles after reset that the table gives. Each file also has a cover task
+proofs, ``rule_counters_once`` and ``policer_charge_stall`` are bounded, so
+they hold only for the number of cycles after reset that the table gives. Each file also has a cover task
 that must reach every cover point of its harness, and the same properties
 run in simulation in the ``fv_*`` tests.
 
@@ -1017,6 +1017,25 @@ run in simulation in the ``fv_*`` tests.
      - abc bmc3, bounded at 25 cycles (547 s with its cover, so it is kept
        out of CI). Cover 30 with yices: a decision's record, a late
        lost-header and uncorrectable-word record and a drop at a busy source
+   * - ``policer_charge_stall`` (``formal/slow``, run by ``make
+       formal-slow``)
+     - ``wg_policer``
+     - an offered charge is refused for at most ``ChargeStall`` (12) cycles
+       in a row after initialization (task ``stall``), and in any
+       ``ChargeSpan`` (58) cycles in which the charge FIFO holds a charge
+       at least ``ChargeTakes`` (11) charges are taken (task ``rate``, read
+       from the unit's ``chg_valid`` and ``chg_take``; the span opens in a
+       cycle chosen by a free input). A refused charge is assumed held
+       unchanged, and checks to come only after initialization and at
+       least a slot apart. Host commands, scrub enable, walk starts,
+       commits, epoch, time and every field of a check or charge are free,
+       and so is the read data of both RAMs, with its error flags (cut
+       points in the script)
+     - abc bmc3, bounded at 200 cycles (``stall``) and 75 cycles
+       (``rate``). The file took 626 s with its three tasks running at once,
+       so it is kept out of CI. ``abc pdr`` did not close the refusal
+       bound in six minutes. Cover 80 with yices: a refusal run of exactly
+       12 cycles (step 77) and a span with exactly 11 takes (step 73)
    * - ``policer_walk_drop``
      - ``wg_policer_maint``
      - the checksum walk reads its drop flag only in the capture step of a
@@ -1057,6 +1076,16 @@ run in simulation in the ``fv_*`` tests.
      - abc bmc3, bounded at 12 cycles (19 s with its cover). Cover 16 with
        yices: a read of two counted frames, a read with an update in flight and
        a read beyond the pool
+   * - ``rule_counters_stall``
+     - ``wg_rule_counters``
+     - after initialization an offered update is refused for at most
+       ``CountStall`` (4) cycles in a row. A refused update is assumed held
+       unchanged and decisions to come at least a slot apart. Host commands
+       of any kind, the scrub enable, the rule of an update, every field of
+       a decision and the counter RAM's read data and error flags (a cut
+       point in the script) are free
+     - abc pdr (2 s with its cover). Cover 40 with yices: a refusal run of
+       exactly 4 cycles
 
 The environment of each harness is assumed, not proved. 
 
@@ -1072,7 +1101,10 @@ Not proved yet:
   the grant waits it rests on, and the rest of the argument is in the
   microarchitecture), and the policers as units;
 * the log and rule-counter proofs beyond their bounds, and host writes of
-  a counter racing its updates.
+  a counter racing its updates;
+* the policer's refusal bound beyond 200 cycles after reset and its take
+  rate beyond 75 cycles, which covers only spans that open within about
+  eight cycles of initialization and at most the first sweep step.
 
 The whole ``wg_top`` of the formal build is too large for these proofs.
 After ``prep``, ``memory_map`` and ``flatten`` it holds 34,118 cells, of
