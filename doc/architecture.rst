@@ -869,6 +869,9 @@ the large build 11 sources of 13 cycles each would be too slow, so there
 ``G`` comes from the policer's take rate. ``wg_policer`` asserts its two
 figures (``ChargeRefusedBound_A``, ``ChargeTakeRate_A``) and
 ``wg_rule_counters`` its own (``CountRefusedBound_A``), in simulation.
+``rule_counters_stall`` proves the counters' bound on their RTL, and
+``policer_charge_stall`` checks the policer's two to a bounded depth (see
+the verification plan).
 The proof ``frame_end_spill_wait`` (``make formal``) shows the formal
 build's grant waits under those refusal bounds, and the ``frame_end`` unit
 test drives the worst case of the whole argument.
