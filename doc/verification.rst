@@ -1034,7 +1034,7 @@ run in simulation in the ``fv_*`` tests.
      - abc bmc3, bounded at 200 cycles (``stall``) and 75 cycles
        (``rate``). The file took 626 s with its three tasks running at once,
        so it is kept out of CI. ``abc pdr`` did not close the refusal
-       bound in six minutes. Cover 80 with yices: a refusal run of exactly
+       bound in nine minutes (frame 30). Cover 80 with yices: a refusal run of exactly
        12 cycles (step 77) and a span with exactly 11 takes (step 73)
    * - ``policer_walk_drop``
      - ``wg_policer_maint``
