@@ -874,7 +874,10 @@ policer's take rate.
 
 ``wg_policer`` asserts its two figures (``ChargeRefusedBound_A``,
 ``ChargeTakeRate_A``) and ``wg_rule_counters`` its own
-(``CountRefusedBound_A``), in simulation. The proof ``frame_end_spill_wait``
+(``CountRefusedBound_A``), in simulation. ``rule_counters_stall`` proves
+the counters' bound on their RTL, and ``policer_charge_stall`` checks the
+policer's two to a bounded depth (see the verification plan). The proof
+``frame_end_spill_wait``
 (``make formal``) shows the formal build's grant waits under those refusal
 bounds, and the ``frame_end`` unit test drives the worst case of the spill
 argument.
