@@ -187,17 +187,20 @@ vtest-top:
 # dv/cover/exclusions.txt and lists the plan's cover points. It fails on a
 # missing tool or file, an unparsed line, an exclusion or cover point that
 # matches nothing and a figure below COVERAGE_FLOOR. COVERAGE_TARGET is the
-# required figure it compares with. The floor sits under the figure of the
-# unit tests alone, so a loss fails while the top-level tests stay out.
+# required figure it compares with, and the floor is set to the same.
 
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_TARGET ?= 90
-COVERAGE_FLOOR ?= 85
+COVERAGE_FLOOR ?= 90
 COVERAGE_JOBS ?= $(NPROC)
-COVERAGE_TESTS ?= $(filter-out $(TOP_TESTS),$(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f))))
+# The large build's shared bench and the five directed top-level benches each
+# need a whole-top model of their own, and the large build's did not finish
+# compiling with coverage in 40 minutes, so their tests are left out.
+COVERAGE_SKIP := top_all_ports top_all_ports_act cex_arm_engine cex_drain_hold cex_rearm top_smoke walk_top
+COVERAGE_TESTS ?= $(filter-out $(COVERAGE_SKIP),$(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f))))
 COVERAGE_CENSUS_BUILD ?= BUILD_SMALL
 COVERAGE_FILES := dv/cover/cover.f
-COVERAGE_SCOPE ?= $(words $(COVERAGE_TESTS)) tests of dv/unit
+COVERAGE_SCOPE ?= $(words $(COVERAGE_TESTS)) tests of dv/unit, the large build's top-level tests and the directed top-level benches left out
 
 coverage:
 	@command -v verilator >/dev/null || { echo "coverage: verilator not found"; exit 1; }

@@ -61,21 +61,9 @@ The checks have not followed yet:
 Targets not met
 ---------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - item
-     - reason
-   * - line coverage is 88.3% of ``rtl/*.sv``, below the required 90%
-     - ``make coverage`` runs the unit tests only, because the top-level
-       tests do not build under Verilator in reasonable time yet. The
-       host port and ``wg_top`` are counted at zero through the census.
-       Branch coverage is 90.7% and meets the figure. 16 of the 135 cover
-       points of the plan are missed, all but one of them (a frame end
-       during reset) in the host port or ``wg_top``. The run takes about
-       40 minutes with two jobs on a shared machine, nearly all of it C++
-       compilation of the 37 models, so it stays outside CI. The figures
-       predate the shared round-robin arbiter and the trie package
+None are known. Line and branch coverage meet 90% over the tests that
+``make coverage`` runs, which leave out the large build's top-level tests
+and the directed top-level benches (see below).
 
 Verification not run yet
 ------------------------
@@ -85,6 +73,13 @@ Verification not run yet
 
    * - item
      - reason
+   * - coverage of the large build's top-level tests and the directed
+       top-level benches
+     - each needs a whole-top model with coverage, and the large build's
+       did not finish compiling in 40 minutes. ``make coverage`` runs the
+       unit tests and the 24 tests of the small build's shared bench. Its
+       one missed cover point of the plan is a shadow table command held in
+       DRAIN (``CmdHeldInDrain_C``)
    * - ``make vtest-top`` in CI
      - it takes about 65 minutes from a clean build folder, 33 of them
        building the two shared models, twice a CI run of 30 minutes

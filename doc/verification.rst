@@ -799,10 +799,16 @@ through the hierarchy in the hash environment, ``lookup_ctl`` drew too few
 policer checks to meet every case on two seeds, ``frame_end`` wrote single
 bits of its port inputs after clearing them in the same process, which
 Verilator did not apply, and ``fv_calendar`` left a port at a light load for
-the whole run on one seed. The unit tests alone, all 36 on their seeds (76
-runs, all passing), give the figures below. They were measured before the
-shared round-robin arbiter (with its unit test ``rr_arbiter``) and the trie
-package came in, and the tree of both has not been measured yet.
+the whole run on one seed. A fifth, ``eth_parser_hint``, wrote the lanes of
+a snoop beat one by one in the same way, and writes each beat whole now.
+
+``make coverage`` runs the unit tests and the 24 tests of the small build's
+shared top-level bench (64 tests, 157 runs, all passing). The large build's
+two tests and the five directed top-level benches are left out, because each
+needs a whole-top model of its own and the large build's did not finish
+compiling with coverage in 40 minutes. The figures below were measured on
+the tree with the per-port late-close registers, with the runner's command
+of ``make coverage`` and then ``make coverage-report``.
 
 .. list-table::
    :header-rows: 1
@@ -811,37 +817,25 @@ package came in, and the tree of both has not been measured yet.
      - hit of total
      - figure
    * - lines of ``rtl/*.sv``
-     - 2,008 of 2,274
-     - 88.3%
+     - 2,238 of 2,268
+     - 98.7%
    * - branches of ``rtl/*.sv``
-     - 2,106 of 2,321
-     - 90.7%
+     - 2,417 of 2,454
+     - 98.5%
    * - cover points of the plan
-     - 119 of 135
+     - 134 of 135
      -
 
-The line figure is below the required 90% and the branch figure meets it.
-Almost all missed lines are in the host port (``wg_host_*`` besides
-``wg_host_log``) and ``wg_top``, which only the top-level tests build and
-which are counted at zero through the census. Every other unit is at 85% or
-more of its lines; the lowest are ``wg_crc_walk`` (85.4% of lines) and
-``wg_frame_end`` (85.4% of branches). The runs were made with the runner's
-command of ``make coverage`` in batches of four to eight tests, and the
-report with ``make coverage-report``. With two jobs on a machine shared with
-other work, the 36 models took 39 minutes to build (20 to 200 s each, almost
-all of it C++ compilation), the runs 2.7 minutes, the census 2.1 minutes and
-the merge and report 4 s, about 44 minutes in all.
-
-One ``make coverage COVERAGE_JOBS=2`` was then run end to end on the tree
-with the shared arbiter, the trie package and the Verilator build options of
-the top-level bench work, over 37 unit tests (``rr_arbiter`` added). It
-took 40 minutes: 2,209 s to build the 37 models, 113 s of runs, 85 s for
-the census and 1 s to merge and report. It gave lines 88.2% (2,005 of
-2,273), branches 90.8% (2,096 of 2,309) and the same 119 cover points, and
-it failed, because the three runs of ``eth_parser_hint`` stop on
-``KeepFull_A`` under the new build options (see the known issues) and left
-no data. That is too long for CI, which stays within half an hour, so
-``make coverage`` runs outside it.
+Both figures meet the required 90%. The lowest files are ``wg_crc_walk``
+(85.4% of lines, its length loop of the walk), ``wg_host_write_channel``
+(88.9%) and ``wg_trie_maint`` (93.1%). The missed cover point is a shadow
+table command held in DRAIN (``CmdHeldInDrain_C``). With six jobs on a
+machine shared with other work, the models took about 35 minutes to build,
+most of it the small build's top-level model (about 34 minutes with two
+compile jobs, its last compile unit alone about 15 minutes), the 157 runs
+8 minutes at five at a time and the census and report 78 s. That is too
+long for CI, which stays within half an hour, so ``make coverage`` runs
+outside it.
 
 Cover points
 ------------
@@ -1232,11 +1226,9 @@ What was run
        and the five directed ones in 827 s together. The runs took
        1,094 s two at a time. The run was made in two parts, the small
        build's tests and then the rest
-   * - ``coverage`` test step over the 36 unit tests, in batches, then
-       ``coverage-report``
-     - every unit test passed under Verilator with coverage (76 runs),
-       after four bench fixes; lines 88.3%, branches 90.7%, 119 of 135
-       cover points hit (see Coverage)
+   * - ``coverage`` (test step, then ``coverage-report``)
+     - 64 tests, 157 runs passed under Verilator with coverage; lines
+       98.7%, branches 98.5%, 134 of 135 cover points hit (see Coverage)
 
    * - ``gates-small``
      - small build, 367,895 cells and 137 macros, estimated slack +474 ps

@@ -98,11 +98,11 @@ These and other open points are listed in
 | small build's netlist runs a top-level test | `top_smoke` passed on the netlist (70 s) | one top-level test passes | `make gate-sim-smoke` |
 | small build's netlist leaves reset from X | every control output known from the first cycle after release through the open cycle (8,195 cycles after release) and 400 cycles more | every control output known | `make gate-sim-reset` |
 | mutants | 41 rows: 36 killed, 3 proved equivalent, 2 waived | every row killed, equivalent or waived (at most two) | `make mutants` |
-| line and branch coverage of `rtl/*.sv`, unit tests only, before the shared arbiter and the trie package | lines 88.3%, branches 90.7%; 119 of 135 cover points of the plan hit | 90% of lines and of branches | `make coverage` (test step in batches, then `make coverage-report`) |
+| line and branch coverage of `rtl/*.sv`, unit tests and the 24 small-build tests of the shared top-level bench (157 runs) | lines 98.7% (2,238 of 2,268), branches 98.5% (2,417 of 2,454); 134 of 135 cover points of the plan hit | 90% of lines and of branches | `make coverage` |
 
-The whole top has no layout, coverage has not been measured with the
-top-level tests, and the netlist of either build was proved equal to its RTL
-only unit by unit.
+The whole top has no layout, coverage leaves out the large build's
+top-level tests and the directed top-level benches, and the netlist of
+either build was proved equal to its RTL only unit by unit.
 
 ## Checks
 
@@ -131,11 +131,13 @@ for each compiler process. The 85 runs then took 18 minutes, two at a time, so
 six CI runs of today and twice a CI run of 30 minutes, so it stays outside
 CI. How the testbenches are kept small enough for Verilator is noted in
 [doc/known_issues.rst](doc/known_issues.rst).
-`make coverage` runs the unit tests under Verilator with line coverage and
-the cover points of `dv/cover`, and reports the line and branch figures of
-`rtl/*.sv` per file and in total against the required 90%, with every
-exclusion and its reason (see the coverage section of the test plan). It
-took 40 minutes with two jobs, nearly all of it compiling the 37 models,
-so it also stays outside CI. The specification is
+`make coverage` runs the unit tests and the small build's top-level tests
+under Verilator with line coverage and the cover points of `dv/cover`, and
+reports the line and branch figures of `rtl/*.sv` per file and in total
+against the required 90%, with every exclusion and its reason (see the
+coverage section of the test plan). Building its models took about 35
+minutes with six jobs on a shared machine, most of it the small build's
+top-level model, and the 157 runs took 8 minutes, so it also stays outside
+CI. The specification is
 [doc/interface.rst](doc/interface.rst), and the tools behind each step and
 their versions are listed in [tools/README.rst](tools/README.rst).
