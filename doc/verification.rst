@@ -827,7 +827,7 @@ of ``make coverage`` and then ``make coverage-report``.
      -
 
 Both figures meet the required 90%. The lowest files are ``wg_crc_walk``
-(85.4% of lines, its length loop of the walk), ``wg_host_write_channel``
+(85.4% of lines), ``wg_host_write_channel``
 (88.9%) and ``wg_trie_maint`` (93.1%). The missed cover point is a shadow
 table command held in DRAIN (``CmdHeldInDrain_C``). With six jobs on a
 machine shared with other work, the models took about 35 minutes to build,
