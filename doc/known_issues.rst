@@ -109,7 +109,7 @@ Verification not run yet
        ``rule_counters`` only
    * - layout of the whole top and of seven units
      - ``make pnr`` lays out the 13 clocked jobs of ``synth-units`` one by
-       one (``doc/layout.rst``). The whole large build (518,227 cells) was
+       one (``doc/layout.rst``). The whole large build (520,172 cells) was
        timed by its synthesis estimate only (``make synth``). The frame-end
        unit, the interrupt unit, the log master and builder, the policers,
        the reset synchronizer and the rule counters have no synthesis job
@@ -314,4 +314,8 @@ Design notes
        2.05 ns keeps about 450 ps for placement, the clock tree and repair.
        The thinnest logic is the SECDED check after the 273-bit trie node
        read and the 257-bit ACL lane read, the 32-bit fraction add of the
-       timebase and the read decode of the host registers
+       timebase and the read decode of the host registers. The timing of
+       the netlist itself, with ideal clocks and wires by fan-out and before
+       the buffering of layout, shows -2,214 ps on the ACL's write-data nets
+       (a full adder driving 16 macro pins). The ACL scan's own layout met
+       setup by +337 ps after repair (``make pnr``)

@@ -2,7 +2,7 @@ Layout
 ======
 
 We lay out Wight-ACL unit by unit on ASAP7 at 400 MHz. The large build
-synthesizes to 518,227 cells and 427 fakeram macros, over ten times the
+synthesizes to 520,172 cells and 427 fakeram macros, over ten times the
 40,000 cells up to which a block is laid out whole, and all units share one
 clock, so each unit is closed on its own against the port budget of the
 top.

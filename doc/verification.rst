@@ -1213,8 +1213,9 @@ What was run
        and ``log_rec_once`` in 547 s, each with its cover task, on a
        machine shared with other work
    * - ``synth``
-     - large build, 518,227 cells and 427 macros, estimated slack +480 ps
-       at 2.5 ns with synthesis aimed at 2.05 ns (before placement)
+     - large build, 520,172 cells and 427 macros, estimated slack +511 ps
+       at 2.5 ns with synthesis aimed at 2.05 ns (before placement), in
+       134 s, on the tree with the per-port late-close registers
    * - ``model``
      - hash-move model 2,821,320 states with each switch giving its
        counterexample, run after the two-step moves; the epoch model was

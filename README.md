@@ -89,7 +89,7 @@ These and other open points are listed in
 | policer accuracy, 1 ms window, 1 to 1,000 Mb/s, increment trimmed by +100 and -100 ppm | worst 1,393 bytes over at 1 Mb/s with 1,518-byte frames, within one maximum frame; -36 bytes (-0.03%) at 1,000 Mb/s with 64-byte frames | within 0.1% of rate x time + burst, or one maximum frame | `make test` (policer_accuracy_plus, policer_accuracy_minus) |
 | policer accuracy through `wg_top`, 1 ms, +100 ppm | 10, 500 and 1,000 Mb/s each within one frame of the traffic (worst 430 bytes over at 10 Mb/s and -174 bytes at 500 Mb/s over seeds 1 to 3) | as above | `make test` (top_policer_accuracy) |
 | arm walk under minimum-size frames, scrub and host writes | longest 45,018 cycles (large) and 10,938 cycles (small); the specified ACT_TIME lead is 250 us and 60 us | none | `make test` (top_all_ports_act, top_all_ports_act_small) |
-| synthesis, large build, slow corner | 518,227 cells and 427 macros, estimated slack +480 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
+| synthesis, large build, slow corner | 520,172 cells and 427 macros, estimated slack +511 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
 | synthesis, small build, slow corner | 367,895 cells and 137 macros, estimated slack +474 ps at 2.5 ns (synthesis aimed at 2.05 ns) | none | `make gates-small` (estimate before placement) |
 | netlist equal to its RTL, unit by unit | the 14 jobs of `synth-units` and the 7 other units of `wg_top` proved equal (5 to 109,164 cells, 1 to 68 s each) | every routed netlist equal to its RTL | `make eq-units` |
 | layout, unit by unit, WC and BC corners | all 13 clocked jobs of `synth-units` routed with every net wired, no design rule fault and no negative slack (411 to 144,939 cells; worst setup +10.3 ps at WC in the trie, worst hold +1.1 ps at BC in the calendar). The calendar was run again alone after its ports were timed from a leaf of its own tree, the other 12 were not | every net routed, no router design rule fault, no negative setup or hold slack at 400 MHz | `make pnr` (doc/layout.rst); the calendar alone `make build/pnr/wg_calendar/verdict.txt` |
