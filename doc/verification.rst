@@ -1200,13 +1200,15 @@ What was run
    * - make target
      - result
    * - ``ci`` in a fresh clone (through ``.ci/run``)
-     - lint clean on 44 top and build pairs with Verilator and slang, the
-       elaboration check clean on the same 44, the four proofs passed
-       (``calendar_wait`` 174 s, ``release_once`` 19 s, ``policer_walk_drop``
-       5 s, ``epoch_flip`` 3 s, each with its cover task), 161 test runs
-       passed and none failed, and the 40 mutant rows passed (35 killed,
-       3 equivalent, 2 waived). The whole run took 659 s on a machine
-       shared with other work
+     - lint clean on 45 top and build pairs with Verilator and slang, the
+       elaboration check clean on the same 45, the nine proofs passed
+       (``calendar_wait`` 213 s, ``frame_end_spill_wait`` 39 s,
+       ``release_once`` 33 s, ``log_master_order`` 32 s,
+       ``rule_counters_once`` 27 s, ``policer_walk_drop`` 9 s,
+       ``rr_arbiter_bound`` 5 s, ``epoch_flip`` 4 s, ``rule_counters_stall``
+       3 s, each with its cover task), 170 test runs passed and none
+       failed, and the 41 mutant rows passed (36 killed, 3 equivalent, 2
+       waived). The whole run took 750 s on a machine shared with other work
    * - ``formal`` and ``formal-slow``, the three log and counter proofs
        alone on the current tree
      - ``log_master_order`` passed in 23 s, ``rule_counters_once`` in 19 s
