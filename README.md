@@ -118,19 +118,18 @@ given as plusargs in its folder. `make model` runs the two protocol models,
 `make formal-slow` runs the ACL scan's proof (about 9 minutes),
 `make synth` synthesizes the large build and `make pnr` lays out and routes
 its units one by one ([doc/layout.rst](doc/layout.rst)). These run outside
-CI. `make vtest`
-runs the tests under Verilator, and `make vtest-top` runs only the top-level
-ones. The top-level tests of one build share one model and the five directed
-top-level testbenches have one each, so `make vtest-top` builds seven models.
-Run with two jobs on a shared machine (in two parts, the small build's tests
-and then the rest), which builds the models one at a time with two compile
-jobs, the small build's model took 12 minutes (58 MB of C++), the large build's 21 minutes
-(68 MB) and the five directed models 14 minutes together, with at most 2 GB
-for each compiler process. The 85 runs then took 18 minutes, two at a time, so
-`make vtest-top` takes about 65 minutes from a clean build folder. That is about
-six CI runs of today and twice a CI run of 30 minutes, so it stays outside
-CI. How the testbenches are kept small enough for Verilator is noted in
-[doc/known_issues.rst](doc/known_issues.rst).
+CI.
+
+`make vtest` runs the tests under Verilator, and `make vtest-top` runs only
+the top-level ones, which build seven models (one per build for the shared
+benches and one for each of the five directed benches). With two jobs on a
+shared machine the small build's model took 12 minutes to build (58 MB of
+C++), the large build's 21 minutes (68 MB) and the five directed models 14
+minutes together, with at most 2 GB for each compiler process, and the 85
+runs took 18 minutes. At about 65 minutes from a clean build folder,
+`make vtest-top` stays outside CI. How the testbenches are kept small enough
+for Verilator is noted in [doc/known_issues.rst](doc/known_issues.rst).
+
 `make coverage` runs the unit tests and the small build's top-level tests
 under Verilator with line coverage and the cover points of `dv/cover`, and
 reports the line and branch figures of `rtl/*.sv` per file and in total
@@ -138,6 +137,7 @@ against the required 90%, with every exclusion and its reason (see the
 coverage section of the test plan). Building its models took about 35
 minutes with six jobs on a shared machine, most of it the small build's
 top-level model, and the 157 runs took 8 minutes, so it also stays outside
-CI. The specification is
-[doc/interface.rst](doc/interface.rst), and the tools behind each step and
+CI.
+
+The specification is [doc/interface.rst](doc/interface.rst), and the tools behind each step and
 their versions are listed in [tools/README.rst](tools/README.rst).
