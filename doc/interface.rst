@@ -240,8 +240,13 @@ or by the open-header timeout. The events are:
    * - frame end, flag set
      - pairs with the open header; charges (see `Policers`_ and
        `Rule counters`_); flag cleared
+   * - frame end with ``fcs_ok`` low, flag set
+     - pairs with the open header and closes it without charge: its
+       reservation is released, no rule counter changes, ``FE_FCS`` is
+       incremented; flag cleared
    * - frame end, flag clear
-     - orphan: discarded, ``FE_ORPHAN[p]`` incremented
+     - orphan: discarded, ``FE_ORPHAN[p]`` incremented, whatever its
+       ``fcs_ok``
    * - header completes, flag set
      - the previous frame closes without charge, its reservation is
        released, ``FE_MISSING[p]`` incremented
@@ -258,8 +263,12 @@ arrives in that cycle or earlier. A new ``HDR_TIMEOUT`` at or below the age
 of an open header closes it in the cycle the new value applies. A frame whose decision is not written
 before its due cycle overruns, and if its check admitted it, its
 reservation is released at once as by a close. Frame ends that arrive
-before the open cycle are ignored and counted nowhere. The FCS status does
-not change any charge or count.
+before the open cycle are ignored and counted nowhere.
+
+A frame end with a failed FCS is counted in ``FE_FCS`` in its own cycle,
+lost and overrun headers included. Its close is held and applied like a
+charge, with the same timing, so it releases the reservation of an admitted
+frame exactly once and leaves the tokens and the rule counters as they were.
 
 Key queues and the calendar
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1412,6 +1421,9 @@ cleared by a write of any value (WC).
    * - 0x12C0 + 4t
      - ``ECC_UNCORR[t]``, t = 0-8
      - uncorrectable words of table ``t``
+   * - 0x1300
+     - ``FE_FCS``
+     - frame ends with a failed FCS that closed an open header, all ports
 
 Each table counts its ECC events as follows.
 
@@ -1962,8 +1974,8 @@ bytes, signed; reserved bytes ``V``; last update ``U``).
   15: 64), and 64 above 15.
 * Charge at the frame end of an admitted Ethernet frame: refill, subtract
   the frame-end byte count from ``T`` (which may go negative), and subtract
-  the frame's reservation from ``V``. A frame closed without a frame end
-  only subtracts its reservation. ``V`` saturates at 0 on every release.
+  the frame's reservation from ``V``. A frame closed without a frame end,
+  or by a frame end with a failed FCS, only subtracts its reservation. ``V`` saturates at 0 on every release.
 * An uncorrectable state word is repaired to an empty bucket before use, so
   that check exceeds. An uncorrectable configuration word read by a check
   makes the decision safe, and that check changes no state.
@@ -1999,7 +2011,8 @@ charge, see `Policers`_). A CAN frame with ``rule_hit`` adds one packet and
 its payload bytes when its decision is written, ``t0 + 52``, which is before
 its descriptor leaves. A decision written in its due cycle or later is an
 overrun. Test lookups, overruns, lost
-headers and frames closed without a frame end count nothing. A rule index
+headers, frames closed without a frame end and frames whose frame end
+failed its FCS count nothing. A rule index
 at or beyond the number of counters (``POOLS[31:16]``, below the rule count
 only in the formal build) counts nothing. An
 uncorrectable counter word is zeroed, flagged ``invalid`` and then updated.
