@@ -6,7 +6,11 @@ package wg_ref_police_pkg;
 
   localparam longint unsigned ElapsedCap = 64'h1 << ElapsedCapW;
   localparam int MaxAmbiguous = 8;
-  localparam longint Window = longint'(ChargeWindow);  // signed, for cycle arithmetic
+
+  // A charge or close applies less than ApplyWindow cycles after the later of its frame end
+  // and its decision. ChargeWindow of the RTL package is not used, because it still holds 64.
+  localparam longint ApplyWindow = 256;
+  localparam longint CheckMargin = 64;  // a check and a host repair closer than this may meet
 
   // Payload bytes a CAN check takes from the tokens
   function automatic int can_payload(can_fields_t rec);
@@ -21,8 +25,8 @@ package wg_ref_police_pkg;
 
   // POLICER STATE BOUNDS
   // The charge of a frame end is applied at a cycle the specification leaves open within
-  // 64 cycles, so tokens are held as a bound pair. The low bound applies a charge at its
-  // latest time, the high bound at its earliest. Refills by several operations at any times
+  // ApplyWindow cycles, so tokens are held as a bound pair. The low bound applies a charge at
+  // its latest time, the high bound at its earliest. Refills by several operations at any times
   // in between add up to the same tokens unless the bucket fills, so the bounds part only
   // when it does. The last update never moves backward: operations on one policer are taken
   // to apply with non-decreasing times, and a time older than the last update refills
@@ -86,7 +90,7 @@ package wg_ref_police_pkg;
     bound_t hi[];
     bit unknown[];
     longint repair_end[];
-    PolEvent recent[][$];  // admitted checks of the last 64 cycles
+    PolEvent recent[][$];  // admitted checks of the last CheckMargin cycles
     PolEvent events[$];  // sorted by key, not yet applied
     PolEvent pending[][$];  // charges that a later check may still meet
     string errors[$];
@@ -204,18 +208,21 @@ package wg_ref_police_pkg;
         else hi[p].reserved += e.bytes;
         return;
       end
-      // A charge less than 64 cycles from the check may come before or after it
-      fold_before(p, e.key - 2 * Window + 1);
-      foreach (pending[p][i]) if (pending[p][i].key < e.key + Window) near.push_back(pending[p][i]);
+      // A charge whose later event came ApplyWindow cycles or more before the check has
+      // applied, and one whose later event comes after the check cannot have. Those between
+      // may have applied or not.
+      fold_before(p, e.key - ApplyWindow + 1);
+      foreach (pending[p][i]) if (pending[p][i].key <= e.key) near.push_back(pending[p][i]);
       foreach (events[i]) begin
-        if (events[i].key >= e.key + Window) break;
+        if (events[i].key > e.key) break;
         if (events[i].kind == EV_CHARGE && events[i].policer == p) near.push_back(events[i]);
       end
-      // A host repair less than 64 cycles from the check may wipe it or come before it
-      after_repair = e.key < repair_end[p] + Window;
+      // A host repair less than CheckMargin cycles from the check may wipe it or come
+      // before it
+      after_repair = e.key < repair_end[p] + CheckMargin;
       near_repair  = after_repair;
       foreach (events[i]) begin
-        if (events[i].key >= e.key + Window) break;
+        if (events[i].key >= e.key + CheckMargin) break;
         if (events[i].kind == EV_REPAIR && events[i].policer == p) near_repair = 1;
       end
       verdict = near_repair ? 2 : judge(e, near);
@@ -257,7 +264,7 @@ package wg_ref_police_pkg;
       lo[p] = refill(lo[p], e.rate, e.burst, e.t_early);
       hi[p] = refill(hi[p], e.rate, e.burst, e.t_early);
       if (!e.observed) return;
-      while (recent[p].size() > 0 && recent[p][0].key + Window <= e.key) begin
+      while (recent[p].size() > 0 && recent[p][0].key + CheckMargin <= e.key) begin
         void'(recent[p].pop_front());
       end
       recent[p].push_back(e);
@@ -284,11 +291,12 @@ package wg_ref_police_pkg;
             if (p < num) pending[p].push_back(e);
           end
           EV_REPAIR: begin
-            // Charges less than 64 cycles from the repair may come before it and be wiped
-            fold_before(p, e.key - Window + 1);
+            // Charges whose later event comes before the end of the repair, and less than
+            // ApplyWindow cycles before its start, may come before it and be wiped
+            fold_before(p, e.key - ApplyWindow + 1);
             foreach (pending[p][i]) pending[p][i].wiped = 1;
             foreach (events[i]) begin
-              if (events[i].key >= e.key_end + Window) break;
+              if (events[i].key > e.key_end) break;
               if (events[i].kind == EV_CHARGE && events[i].policer == p) events[i].wiped = 1;
             end
             lo[p] = '{tokens: 0, last: e.t_late, reserved: 0, full: 0};
@@ -296,9 +304,9 @@ package wg_ref_police_pkg;
             unknown[p] = 0;
             repair_end[p] = e.key_end;
 
-            // Checks of the last 64 cycles may also come after the repair
+            // Checks of the last CheckMargin cycles may also come after the repair
             foreach (recent[p][i]) begin
-              if (recent[p][i].key + Window <= e.key) continue;
+              if (recent[p][i].key + CheckMargin <= e.key) continue;
               if (recent[p][i].can) lo[p].tokens -= token_t'(recent[p][i].bytes) <<< 32;
               else hi[p].reserved += recent[p][i].bytes;
             end

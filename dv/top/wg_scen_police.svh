@@ -118,7 +118,7 @@
       e.rate = cfg[31:0];
       e.burst = cfg[63:32];
       e.t_early = time_at(e.key);
-      e.t_late = time_at(e.key + ChargeWindow - 1);
+      e.t_late = time_at(e.key + ApplyWindow - 1);
       e.with_bytes = r.with_fe;
       e.bytes = r.fe_bytes;
       e.reserve = r.reserve;
@@ -266,7 +266,7 @@
             c.rate = cfg[31:0];
             c.burst = cfg[63:32];
             c.t_early = time_at(c.key);
-            c.t_late = time_at(c.key + ChargeWindow - 1);
+            c.t_late = time_at(c.key + ApplyWindow - 1);
             c.reserve = e.bytes;
             c.what = e.what;
             pol.add(c);
