@@ -335,7 +335,8 @@ package wg_ref_police_pkg;
     longint check_key;  // t0 + 36 of an admitted or exceeded check, -1 without one
     bit ended;
     longint end_cycle;
-    bit with_fe;
+    bit with_fe;  // ended by a frame end with a good FCS, so it charges and counts
+    bit fcs_failed;  // ended by a frame end with a failed FCS, so it only closes
     int fe_bytes;
     bit outcome_known;
     bit no_outcome;  // overrun: nothing to charge or count

@@ -6,6 +6,7 @@
   localparam bit [15:0] RegHdrTimeout = 16'h0054;
   localparam bit [15:0] RegFeOrphan = 16'h1180;
   localparam bit [15:0] RegFeMissing = 16'h1200;
+  localparam bit [15:0] RegFeFcs = 16'h1300;
   localparam int NumPolicers = int'(Cfg.num_policers);
   localparam bit [63:0] IncrTrimmed = 64'h2_8010_624E;  // 2.5 ns + 100 ppm
 
@@ -22,6 +23,8 @@
   action_t act_values[NumPorts][$];  // action of each evaluated lookup
   longint fe_orphan_expected[NumEth];
   longint fe_missing_expected[NumEth];
+  longint fe_fcs_expected = 0;
+  bit fe_fcs_read = 1;  // FE_FCS is compared at the end of the test
   int max_frame_bytes = 1522;
   longint hdr_timeout = 65536;
   bit policer_used[NumPolicers];
@@ -33,6 +36,15 @@
   int fe_dup_gap[NumEth];  // repeat the next frame end this many cycles later, 0 off
   longint fe_at[NumEth][$];
   int fe_bytes_at[NumEth][$];
+  bit fcs_bad_at[NumEth][longint];  // extra frame ends of these cycles fail their FCS
+  int fcs_bad_next[NumEth];  // frame ends of the MAC model to fail next
+  int fcs_bad_percent = 0;  // share of the other frame ends of the MAC model that fail
+
+  // Frames closed by a failed FCS: all, lost, overrun and holding a reservation
+  longint fcs_closes = 0;
+  longint fcs_lost = 0;
+  longint fcs_overrun = 0;
+  longint fcs_reserved = 0;
 
   // Accuracy window per policer
   longint window_start = -1;
@@ -52,6 +64,7 @@
       fe_orphan_expected[p] = 0;
       fe_missing_expected[p] = 0;
     end
+    fe_fcs_expected = 0;
     for (int p = 0; p < NumPorts; p++) begin
       act_items[p].delete();
       act_values[p].delete();
@@ -107,6 +120,12 @@
   endfunction
 
   function automatic void emit(FrameRec r);
+    if (r.fcs_failed) begin
+      fcs_closes++;
+      if (r.lost) fcs_lost++;
+      else if (r.no_outcome) fcs_overrun++;
+      else if (r.charged) fcs_reserved++;
+    end
     if (r.lost || r.no_outcome) return;
     if (r.charged) begin
       PolEvent e = new();
@@ -161,13 +180,16 @@
           !(fe_now && cycle == r.complete + hdr_timeout)) begin
         close_open(p, cycle);
       end
+      // A failed FCS closes the open header without charge or count
       if (port_open && eth_fe_valid[p] === 1'b1) begin
         r = open_rec[p];
         if (r != null) begin
           r.ended = 1;
           r.end_cycle = cycle;
-          r.with_fe = 1;
+          r.fcs_failed = eth_fe_fcs_ok[p] !== 1'b1;
+          r.with_fe = !r.fcs_failed;
           r.fe_bytes = int'(eth_fe_bytes[p]);
+          if (r.fcs_failed) fe_fcs_expected++;
           open_rec[p] = null;
         end else begin
           fe_orphan_expected[p]++;
@@ -180,16 +202,26 @@
     police_errors();
   endfunction
 
-  // Mutes, repeats and extra pulses, after the MAC models have driven the cycle
+  // Mutes, repeats, failed FCS and extra pulses, after the MAC models have driven the cycle
   function automatic void police_drive();
     for (int p = 0; p < NumEth; p++) begin
+      bit sent = fe_fire[p];
       if (fe_fire[p] && fe_mute[p] > 0) begin
         eth_fe_valid[p] <= 1'b0;
         fe_mute[p]--;
+        sent = 0;
       end else if (fe_fire[p] && fe_dup_gap[p] > 0) begin
         fe_at[p].push_back(cycle + 1 + fe_dup_gap[p]);
         fe_bytes_at[p].push_back(frames[mac_frame[p]].frame_bytes);
         fe_dup_gap[p] = 0;
+      end
+      if (sent) begin
+        if (fcs_bad_next[p] > 0) begin
+          eth_fe_fcs_ok[p] <= 1'b0;
+          fcs_bad_next[p]--;
+        end else if (fcs_bad_percent > 0 && $urandom_range(99) < fcs_bad_percent) begin
+          eth_fe_fcs_ok[p] <= 1'b0;
+        end
       end
       while (fe_at[p].size() > 0 && fe_at[p][0] < cycle + 1) begin
         void'(fe_at[p].pop_front());
@@ -198,7 +230,7 @@
       if (fe_at[p].size() > 0 && fe_at[p][0] == cycle + 1) begin
         eth_fe_valid[p]  <= 1'b1;
         eth_fe_bytes[p]  <= 16'(fe_bytes_at[p][0]);
-        eth_fe_fcs_ok[p] <= 1'b0;
+        eth_fe_fcs_ok[p] <= !fcs_bad_at[p].exists(cycle + 1);
         void'(fe_at[p].pop_front());
         void'(fe_bytes_at[p].pop_front());
       end
@@ -440,6 +472,11 @@
         fail($sformatf("FE_MISSING[%0d] = %0d, expected %0d", p, value, fe_missing_expected[p]));
       end
     end
+    if (!fe_fcs_read) return;
+    rd(RegFeFcs, value, accept);
+    if (value != fe_fcs_expected) begin
+      fail($sformatf("FE_FCS = %0d, expected %0d", value, fe_fcs_expected));
+    end
   endtask
 
   // Tokens and reserved bytes of every policer that was used, once no frame is open. The
@@ -489,6 +526,10 @@
     police_errors();
     $display("policer checks: %0d judged (%0d exactly, %0d either way), %0d admitted, %0d exceeded",
              pol.checks, pol.exact, pol.either, pol.admitted, pol.exceeded);
+    if (fcs_closes > 0) begin
+      $display("failed FCS: %0d closes (%0d lost, %0d overrun, %0d with a reservation)",
+               fcs_closes, fcs_lost, fcs_overrun, fcs_reserved);
+    end
     if (!counters_read) return;
     check_frame_end_counters();
     check_counters();
@@ -859,19 +900,26 @@
     end
     check_frame_end_counters();
 
-    // Frame ends during reset and initialization are ignored
+    // Frame ends during reset and initialization are ignored, those of port 1 with a failed
+    // FCS
     for (int p = 0; p < NumEth; p++) begin
       fe_at[p].push_back(cycle + 3);
       fe_bytes_at[p].push_back(64);
     end
+    fcs_bad_at[1][cycle+3] = 1;
     apply_reset(12);
     for (int p = 0; p < NumEth; p++) begin
       fe_at[p].push_back(cycle + 40);
       fe_bytes_at[p].push_back(64);
     end
+    fcs_bad_at[1][cycle+40] = 1;
     bring_up();
     rd(RegFeOrphan, value, accept);
     if (value != 0) fail($sformatf("FE_ORPHAN[0] = %0d after frame ends during reset", value));
+    if (fe_fcs_read) begin
+      rd(RegFeFcs, value, accept);
+      if (value != 0) fail($sformatf("FE_FCS = %0d after frame ends during reset", value));
+    end
     police_policy(1);
     write_policer(7, 32'((longint'(800) << 32) / 8000), 20000, 1);
     police_rule(0, -1, police_action(7), 1);
@@ -885,6 +933,136 @@
     traffic_on = 1;
     run_until(cycle + longint'(traffic_cycles));
     drain_traffic();
+    frame_end_fcs();
+  endtask
+
+  // Tokens and reservations against the model once every charge so far has applied
+  task automatic police_state_check();
+    wait_quiet();
+    run_until(cycle + PoliceLag + ApplyWindow);
+    for (int p = 0; p < NumEth; p++) settle(p);
+    pol.flush();
+    police_errors();
+    check_reserved();
+  endtask
+
+  // Frame ends with a failed FCS on policer 7: closes of admitted, exceeded, lost and
+  // overrun headers, never a charge, a rule count or an FE_FCS count for an orphan
+  task automatic frame_end_fcs();
+    int shortest = minimum_list[0];
+    int largest = 0;
+    bit [159:0] state;
+    tbl_status_e status;
+    bit [31:0] value;
+    bit [31:0] fcs_count;
+    longint accept;
+    longint fe_cycle;
+    longint closes;
+
+    foreach (frames[i]) if (frames[i].frame_bytes > frames[largest].frame_bytes) largest = i;
+
+    // Idle first, so that the bucket admits the first frames
+    run_until(cycle + 20000);
+
+    // An admitted frame gives its reservation back and keeps its bytes
+    fcs_bad_next[0] = 1;
+    start_frame(0, largest, cycle + 10, 0);
+    while (mac_busy[0] && !(open_rec[0] != null && open_rec[0].outcome_known)) begin
+      @(posedge clk);
+    end
+    read_policer_state(7, state, status);
+    if (!mac_busy[0] || !open_rec[0].charged) begin
+      fail("failed FCS: the frame on port 0 was not admitted before its frame end");
+    end else if (state[95:64] == 0) begin
+      fail("failed FCS: no reservation open before the frame end");
+    end
+    wait_quiet();
+    run_until(cycle + ApplyWindow + 20);
+    read_policer_state(7, state, status);
+    if (state[95:64] != 0) begin
+      fail($sformatf("reservation %0d left after a frame end with a failed FCS", state[95:64]));
+    end
+    police_state_check();
+
+    // Counted at the frame end, before the decision of its header is written
+    rd(RegFeFcs, fcs_count, accept);
+    fcs_bad_next[1] = 1;
+    closes = fe_fcs_expected;
+    start_frame(1, shortest, cycle + 10, 1);
+    while (mac_busy[1]) @(posedge clk);
+    fe_cycle = cycle;
+    run_until(fe_cycle + 8);
+    rd(RegFeFcs, value, accept);
+    if (open_rec[1] != null || recs[1].size() == 0 ||
+        accept >= recs[1][$].complete + ParserLat + 1 + LookupLat) begin
+      fail("failed FCS: FE_FCS on port 1 not read between its frame end and its decision");
+    end
+    if (fe_fcs_read && value != fcs_count + 1) begin
+      fail($sformatf("FE_FCS = %0d in cycle %0d after a failed FCS in cycle %0d, expected %0d",
+                     value, accept, fe_cycle, fcs_count + 1));
+    end
+    if (fe_fcs_expected != closes + 1) fail("failed FCS on port 1 not taken by the model");
+    wait_quiet();
+    run_until(cycle + 400);
+
+    // An orphan with a failed FCS is only an orphan
+    fe_at[1].push_back(cycle + 20);
+    fe_bytes_at[1].push_back(64);
+    fcs_bad_at[1][cycle+20] = 1;
+    run_until(cycle + 100);
+
+    // A failed FCS in the cycle of the next header closes that header
+    begin
+      longint start = cycle + 10;
+      longint complete = start + longint'(mac_beats_of(shortest)) - 1;
+      fe_at[2].push_back(complete);
+      fe_bytes_at[2].push_back(90);
+      fcs_bad_at[2][complete] = 1;
+      start_frame(2, shortest, start, 1);
+    end
+    wait_quiet();
+    run_until(cycle + 100);
+
+    // A failed FCS in the cycle of the timeout wins over the timeout
+    wr(RegHdrTimeout, 3000);
+    hdr_timeout = 3000;
+    begin
+      longint start = cycle + 10;
+      longint complete = start + longint'(mac_beats_of(shortest)) - 1;
+      fe_mute[3] = 1;
+      fe_at[3].push_back(complete + hdr_timeout);
+      fe_bytes_at[3].push_back(frames[shortest].frame_bytes);
+      fcs_bad_at[3][complete+hdr_timeout] = 1;
+      start_frame(3, shortest, start, 1);
+      wait_quiet();
+      run_until(complete + hdr_timeout + 200);
+    end
+    wr(RegHdrTimeout, 65536);
+    hdr_timeout = 65536;
+
+    // Lost and overrun headers of port 0 bursts, every frame end failed
+    fcs_bad_next[0] = 1000;
+    for (int n = 0; n < 3; n++) begin
+      burst(5);
+      run_until(cycle + $urandom_range(400));
+    end
+    fcs_bad_next[0] = 0;
+    run_until(cycle + 2000);
+
+    // Minimum-size frames on every port with a share of failed frame ends
+    minimum_only = 1;
+    fcs_bad_percent = 30;
+    traffic_on = 1;
+    run_until(cycle + longint'(traffic_cycles));
+    drain_traffic();
+    fcs_bad_percent = 0;
+    minimum_only = 0;
+    police_state_check();
+    $display("failed FCS: %0d closes, %0d lost and %0d overrun headers, %0d admitted frames",
+             fcs_closes, fcs_lost, fcs_overrun, fcs_reserved);
+    if (fcs_lost == 0 || fcs_overrun == 0 || fcs_reserved == 0) begin
+      fail("failed FCS: no lost, no overrun or no admitted header was closed by one");
+    end
   endtask
 
   // SCENARIO: TOP_ALL_PORTS POLICERS
