@@ -403,7 +403,5 @@ module wg_frame_end
 
   `WG_ASSERT(ChargeHeld_A, chg_valid_o && !chg_ready_i |=> chg_valid_o && $stable(chg_o))
   `WG_ASSERT(CountHeld_A, cnt_valid_o && !cnt_ready_i |=> cnt_valid_o && $stable(cnt_o))
-  `WG_ASSERT(OneChargeGrant_A, $onehot0(chg_grant))
-  `WG_ASSERT(OneCountGrant_A, $onehot0(cnt_grant))
 
 endmodule

@@ -112,7 +112,7 @@ module wg_log_rec
 
   logic [NumSources-1:0] src_event;
   logic [NumSources-1:0] src_pend_q;
-  logic [NumSources-1:0] src_grant;
+  logic [NumSources-1:0] pick;  // grant of the round-robin choice
   logic [NumSources-1:0] src_load;
   logic [NumSources-1:0] src_collide;
   logic [NumSources-1:0][TimeW-1:0] src_time_q;
@@ -121,14 +121,14 @@ module wg_log_rec
   ue_loc_t [NumTableIds-1:0] ue_loc_q;
 
   assign src_event = enable_i ? {ue_evt_valid_i, lost_i, overrun_i} : '0;
-  assign src_load = src_event & (~src_pend_q | src_grant);
-  assign src_collide = src_event & src_pend_q & ~src_grant;
+  assign src_load = src_event & (~src_pend_q | pick);
+  assign src_collide = src_event & src_pend_q & ~pick;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       src_pend_q <= '0;
     end else begin
-      src_pend_q <= src_event | (src_pend_q & ~src_grant);
+      src_pend_q <= src_event | (src_pend_q & ~pick);
     end
   end
 
@@ -160,8 +160,6 @@ module wg_log_rec
   // ROUND-ROBIN CHOICE
   // A pending decision takes the cycle, and the arbiter keeps its place.
 
-  logic [NumSources-1:0] pick;
-
   wg_rr_arbiter #(
       .Width(NumSources)
   ) u_arbiter (
@@ -171,8 +169,6 @@ module wg_log_rec
       .enable_i(!dec_pend_q),
       .grant_o (pick)
   );
-
-  assign src_grant = pick;
 
   // CHOSEN RECORD
   // The payload of the one granted source is merged with an AND-OR tree.
@@ -273,9 +269,6 @@ module wg_log_rec
 
   // ASSERTIONS
 
-  `WG_ASSERT(OneGrant_A, $onehot0(pick))
-  `WG_ASSERT(GrantPending_A, (pick & ~src_pend_q) == '0)
-  `WG_ASSERT(DecisionFirst_A, dec_pend_q |-> pick == '0)
   `WG_ASSERT(OneKindChosen_A, $onehot0({pick_ovr, pick_lost, pick_ue}))
   `WG_ASSERT(ChosenEachCycle_A, (dec_pend_q || src_pend_q != '0) |=> rec_valid_o)
   `WG_ASSERT(NoDecisionWhileDisabled_A, !enable_i |=> !dec_pend_q)

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/common
 rtl/wg_pkg.sv
 rtl/wg_secded_pkg.sv
 rtl/wg_secded_enc.sv

@@ -1,4 +1,5 @@
 +incdir+rtl
++incdir+dv/common
 +define+WG_FAKERAM
 rtl/wg_ram_1p.sv
 rtl/wg_fakeram_tile.sv
