@@ -22,6 +22,7 @@ module wg_frame_end
     // Frame-end sideband
     input logic [NumEth-1:0] fe_valid_i,
     input logic [NumEth-1:0][BytesW-1:0] fe_bytes_i,
+    input logic [NumEth-1:0] fe_fcs_ok_i,
 
     // Decision of a traffic lookup, in t0 + LookupLat
     input logic dec_valid_i,
@@ -46,7 +47,8 @@ module wg_frame_end
 
     // Event counter pulses
     output logic [NumEth-1:0] fe_orphan_o,
-    output logic [NumEth-1:0] fe_missing_o
+    output logic [NumEth-1:0] fe_missing_o,
+    output logic [NumEth-1:0] fe_fcs_o
 );
 
   `include "wg_assert.svh"
@@ -62,7 +64,7 @@ module wg_frame_end
     logic                counted;     // rule hit still to count
     logic [RuleW-1:0]    rule;
     logic                ended;       // frame end or close seen
-    logic                with_bytes;  // ended by a frame end
+    logic                with_bytes;  // ended by a frame end with a good FCS
     logic [BytesW-1:0]   bytes;
   } record_t;
 
@@ -237,10 +239,10 @@ module wg_frame_end
       end
 
       // End of the open frame. A frame end in the cycle of a header completion belongs to the
-      // new header.
+      // new header. A failed FCS ends the frame like a close.
       if (flag_q && open_rec_q && (close || (fe && !hdr))) begin
         rec_d[open_slot_q].ended = 1'b1;
-        rec_d[open_slot_q].with_bytes = !close;
+        rec_d[open_slot_q].with_bytes = !close && fe_fcs_ok_i[p];
         rec_d[open_slot_q].bytes = fe_bytes_i[p];
       end
       if (close || (fe && !hdr)) begin
@@ -267,7 +269,7 @@ module wg_frame_end
         rec_d[alloc_slot].busy = 1'b1;
         rec_d[alloc_slot].handle = alloc_handle_i[p];
         rec_d[alloc_slot].ended = fe;
-        rec_d[alloc_slot].with_bytes = fe;
+        rec_d[alloc_slot].with_bytes = fe && fe_fcs_ok_i[p];
         rec_d[alloc_slot].bytes = fe_bytes_i[p];
       end
 
@@ -308,6 +310,7 @@ module wg_frame_end
 
     assign fe_orphan_o[p]  = fe && !flag_q && !hdr;
     assign fe_missing_o[p] = close;
+    assign fe_fcs_o[p]     = fe && !fe_fcs_ok_i[p] && (flag_q || hdr);
 
     // A taken entry left the release line, so its outcome is known and at most its open frame
     // is still waiting for an end, which this header closes.

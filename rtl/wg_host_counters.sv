@@ -1,6 +1,7 @@
-// Saturating event counters per port and per table, cleared by any write.
+// Saturating event counters per port, per table and per block, cleared by any write.
 module wg_host_counters
   import wg_pkg::*;
+  import wg_host_pkg::AddrFeFcs;
 #(
     parameter int unsigned NumPorts  = 26,
     parameter int unsigned NumEth    = 10,
@@ -24,6 +25,7 @@ module wg_host_counters
     input logic [ NumPorts-1:0] lost_i,
     input logic [   NumEth-1:0] fe_orphan_i,
     input logic [   NumEth-1:0] fe_missing_i,
+    input logic [   NumEth-1:0] fe_fcs_i,
     input logic [NumTables-1:0] ecc_corr_i,
     input logic [NumTables-1:0] ecc_uncorr_i
 );
@@ -101,6 +103,37 @@ module wg_host_counters
     `WG_ASSERT(Saturates_A, count_q[k] == '1 && !clear[k] |=> count_q[k] == '1)
   end
 
+  // FAILED FCS OF ALL PORTS
+  // Several ports can end a frame in one cycle, so the counter adds them all, and a clear in
+  // that cycle leaves their number.
+
+  localparam int unsigned FcsW = $clog2(NumEth + 1);
+
+  logic [FcsW-1:0] fcs_events;
+  logic [CountW:0] fcs_sum;
+  logic [CountW-1:0] fcs_count_q;
+  logic fcs_clear;
+  logic fcs_hit;
+
+  assign fcs_events = FcsW'($countones(fe_fcs_i));
+  assign fcs_sum = {1'b0, fcs_count_q} + {{(CountW + 1 - FcsW) {1'b0}}, fcs_events};
+  assign fcs_clear = wr_valid_i && wr_addr_i == AddrFeFcs;
+  assign fcs_hit = rd_addr_i == AddrFeFcs;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fcs_count_q <= '0;
+    end else if (fcs_clear) begin
+      fcs_count_q <= CountW'(fcs_events);
+    end else if (fcs_sum[CountW]) begin
+      fcs_count_q <= '1;
+    end else begin
+      fcs_count_q <= fcs_sum[CountW-1:0];
+    end
+  end
+
+  // READ
+
   always_comb begin
     rd_data_o = '0;
     for (int unsigned k = 0; k < NumCounters; k++) begin
@@ -108,9 +141,13 @@ module wg_host_counters
         rd_data_o = count_q[k];
       end
     end
+    if (fcs_hit) begin
+      rd_data_o = fcs_count_q;
+    end
   end
 
-  `WG_ASSERT(OneCounterRead_A, $onehot0(rd_hit))
-  `WG_ASSERT(OneCounterCleared_A, $onehot0(clear))
+  `WG_ASSERT(OneCounterRead_A, $onehot0({fcs_hit, rd_hit}))
+  `WG_ASSERT(OneCounterCleared_A, $onehot0({fcs_clear, clear}))
+  `WG_ASSERT(FcsSaturates_A, fcs_count_q == '1 && !fcs_clear |=> fcs_count_q == '1)
 
 endmodule

@@ -70,6 +70,7 @@ package wg_host_pkg;
   localparam logic [15:0] AddrFeMissing = 16'h1200;
   localparam logic [15:0] AddrEccCorr = 16'h1280;
   localparam logic [15:0] AddrEccUncorr = 16'h12C0;
+  localparam logic [15:0] AddrFeFcs = 16'h1300;
 
   typedef enum logic [1:0] {
     EPOCH_CMD_NONE   = 2'd0,
@@ -141,7 +142,7 @@ package wg_host_pkg;
       info.access = ACC_WO;
     end else if (addr == AddrIrqStatus) begin
       info.access = ACC_W1C;
-    end else if (addr == AddrLogOvf || in_words(
+    end else if (addr inside {AddrLogOvf, AddrFeFcs} || in_words(
             addr, AddrKeyqOvf, num_ports
         ) || in_words(
             addr, AddrOverrun, num_ports

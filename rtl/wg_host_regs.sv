@@ -101,6 +101,7 @@ module wg_host_regs
     input logic [NumPorts-1:0] lost_i,
     input logic [  NumEth-1:0] fe_orphan_i,
     input logic [  NumEth-1:0] fe_missing_i,
+    input logic [  NumEth-1:0] fe_fcs_i,
 
     // Log ring
     output logic                   log_enable_o,
@@ -340,6 +341,7 @@ module wg_host_regs
       .lost_i      (lost_i),
       .fe_orphan_i (fe_orphan_i),
       .fe_missing_i(fe_missing_i),
+      .fe_fcs_i    (fe_fcs_i),
       .ecc_corr_i  (ecc_corr_i),
       .ecc_uncorr_i(ecc_uncorr_i)
   );

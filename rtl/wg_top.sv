@@ -650,6 +650,7 @@ module wg_top
   cnt_update_t cnt;
   logic [NumEth-1:0] fe_orphan;
   logic [NumEth-1:0] fe_missing;
+  logic [NumEth-1:0] fe_fcs;
 
   wg_policer #(
       .Build(Build)
@@ -695,6 +696,7 @@ module wg_top
       .alloc_handle_i(alloc_handle[NumEth-1:0]),
       .fe_valid_i    (eth_fe_valid_i),
       .fe_bytes_i    (eth_fe_bytes_i),
+      .fe_fcs_ok_i   (eth_fe_fcs_ok_i),
       .dec_valid_i   (dec_valid),
       .dec_i         (dec),
       .release_i     (desc_valid_o[NumEth-1:0]),
@@ -706,7 +708,8 @@ module wg_top
       .cnt_ready_i   (cnt_ready),
       .cnt_o         (cnt),
       .fe_orphan_o   (fe_orphan),
-      .fe_missing_o  (fe_missing)
+      .fe_missing_o  (fe_missing),
+      .fe_fcs_o      (fe_fcs)
   );
 
   // A CAN decision counts only when it reaches its release entry in time
@@ -831,6 +834,7 @@ module wg_top
       .lost_i             (lost),
       .fe_orphan_i        (fe_orphan),
       .fe_missing_i       (fe_missing),
+      .fe_fcs_i           (fe_fcs),
       .scrub_en_o         (scrub_en),
       .max_frame_o        (max_frame),
       .hdr_timeout_o      (hdr_timeout),
@@ -929,12 +933,6 @@ module wg_top
       .m_axi_bvalid_i (m_axi_bvalid_i),
       .m_axi_bready_o (m_axi_bready_o)
   );
-
-  // The FCS status changes no charge
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_inputs;
-  assign unused_inputs = ^{eth_fe_fcs_ok_i};
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
   // Every unit answers at its offset from the dispatch cycle.

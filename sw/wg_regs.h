@@ -341,6 +341,7 @@
 #define WG_REG_FE_MISSING(p)        (0x1200u + 4u * (unsigned)(p))
 #define WG_REG_ECC_CORR(t)          (0x1280u + 4u * (unsigned)(t))
 #define WG_REG_ECC_UNCORR(t)        (0x12C0u + 4u * (unsigned)(t))
+#define WG_REG_FE_FCS               0x1300u
 
 /* DECISION DESCRIPTOR, desc_t bit positions */
 #define WG_DESC_BITS                72u

@@ -76,6 +76,7 @@ module tb_frame_end
   logic [NumEth-1:0][HandleW-1:0] alloc_handle;
   logic [NumEth-1:0] fe_valid;
   logic [NumEth-1:0][BytesW-1:0] fe_bytes;
+  logic [NumEth-1:0] fe_fcs_ok;
   logic dec_valid;
   decision_t dec;
   logic [NumEth-1:0] release_line;
@@ -88,6 +89,7 @@ module tb_frame_end
   cnt_update_t cnt;
   logic [NumEth-1:0] fe_orphan;
   logic [NumEth-1:0] fe_missing;
+  logic [NumEth-1:0] fe_fcs;
 
   wg_frame_end #(
       .Build(Build)
@@ -101,6 +103,7 @@ module tb_frame_end
       .alloc_handle_i(alloc_handle),
       .fe_valid_i    (fe_valid),
       .fe_bytes_i    (fe_bytes),
+      .fe_fcs_ok_i   (fe_fcs_ok),
       .dec_valid_i   (dec_valid),
       .dec_i         (dec),
       .release_i     (release_line),
@@ -112,7 +115,8 @@ module tb_frame_end
       .cnt_ready_i   (cnt_ready),
       .cnt_o         (cnt),
       .fe_orphan_o   (fe_orphan),
-      .fe_missing_o  (fe_missing)
+      .fe_missing_o  (fe_missing),
+      .fe_fcs_o      (fe_fcs)
   );
 
   initial begin
@@ -158,9 +162,14 @@ module tb_frame_end
   longint unsigned cycle;
   logic [NumEth-1:0] expected_orphan;
   logic [NumEth-1:0] expected_missing;
+  logic [NumEth-1:0] expected_fcs;
   logic [31:0] timeout_value;
   int unsigned n_orphan;
   int unsigned n_missing;
+  int unsigned n_fcs;
+  int unsigned n_fcs_close;  // failed FCS of a frame with a charged decision
+  int unsigned n_fcs_orphan;
+  int unsigned n_fcs_lost;
   int unsigned n_timeout;
   int unsigned n_held;
   int unsigned n_late;
@@ -232,6 +241,7 @@ module tb_frame_end
     logic [NumEth-1:0] hdr_now;
     logic [NumEth-1:0] lost_now;
     logic [NumEth-1:0] fe_now;
+    logic [NumEth-1:0] fcs_ok_now;
     logic [NumEth-1:0][BytesW-1:0] bytes_now;
     logic [NumEth-1:0][HandleW-1:0] handle_now;
     logic [NumEth-1:0] release_now;
@@ -239,6 +249,7 @@ module tb_frame_end
     hdr_now = '0;
     lost_now = '0;
     fe_now = '0;
+    fcs_ok_now = NumEth'($urandom);
     bytes_now = {NumEth{BytesW'($urandom)}};
     handle_now = alloc_handle;
     release_now = '0;
@@ -275,6 +286,7 @@ module tb_frame_end
     end
     expected_orphan  = '0;
     expected_missing = '0;
+    expected_fcs = '0;
 
     // Release line: entries leave at due, an entry without a result in time overruns
     for (int p = 0; p < NumEth; p++) begin
@@ -358,11 +370,14 @@ module tb_frame_end
     for (int p = 0; p < NumEth; p++) begin
       logic hdr;
       logic fe;
+      logic fcs_ok;
       int unsigned bytes;
       logic timeout;
       hdr = 1'b0;
       fe = 1'b0;
       bytes = $urandom_range(64, 9000);
+      // The loaded runs keep good frames, so that their charges carry bytes
+      fcs_ok = worst || $urandom_range(5) != 0;
       if (late_run) begin
         // A port sends short frames spread over its release delay, so that its late decisions
         // can come at its lookup rate, or opens a frame as soon as an entry is free and ends it
@@ -420,9 +435,15 @@ module tb_frame_end
         flag[p] = 1'b0;
       end else if (fe && !hdr) begin
         if (flag[p]) begin
+          if (!fcs_ok) begin
+            n_fcs++;
+            expected_fcs[p] = 1'b1;
+            if (open_frame[p] == null) n_fcs_lost++;
+            else if (open_frame[p].outcome.charged) n_fcs_close++;
+          end
           if (open_frame[p] != null) begin
             open_frame[p].ended = 1'b1;
-            open_frame[p].with_bytes = 1'b1;
+            open_frame[p].with_bytes = fcs_ok;
             open_frame[p].bytes = bytes;
             if (!open_frame[p].known) n_held++;
             finish_frame(open_frame[p]);
@@ -431,7 +452,15 @@ module tb_frame_end
         end else begin
           n_orphan++;
           expected_orphan[p] = 1'b1;
+          if (!fcs_ok) n_fcs_orphan++;
         end
+      end
+
+      // A frame end with its header pairs with it whatever the flag was
+      if (hdr && fe && !fcs_ok) begin
+        n_fcs++;
+        expected_fcs[p] = 1'b1;
+        if (used[p] == ReleaseDepth) n_fcs_lost++;
       end
 
       // New header
@@ -462,7 +491,7 @@ module tb_frame_end
           f.in_time = 1'b0;
           f.done = 1'b0;
           f.ended = fe;
-          f.with_bytes = fe;
+          f.with_bytes = fe && fcs_ok;
           f.bytes = bytes;
           handle_now[p] = f.handle;
           entry[p][slot] = f;
@@ -488,6 +517,7 @@ module tb_frame_end
         end
       end
       fe_now[p] = fe;
+      fcs_ok_now[p] = fe ? fcs_ok : fcs_ok_now[p];
       bytes_now[p] = BytesW'(bytes);
     end
     if (now % burst_cycles() == 0) begin
@@ -496,6 +526,7 @@ module tb_frame_end
     hdr_done <= hdr_now;
     lost <= lost_now;
     fe_valid <= fe_now;
+    fe_fcs_ok <= fcs_ok_now;
     fe_bytes <= bytes_now;
     alloc_handle <= handle_now;
     release_line <= release_now;
@@ -532,6 +563,9 @@ module tb_frame_end
     if (fe_missing !== expected_missing) begin
       fail($sformatf("missing pulses %b, model %b", fe_missing, expected_missing));
     end
+    if (fe_fcs !== expected_fcs) begin
+      fail($sformatf("failed FCS pulses %b, model %b", fe_fcs, expected_fcs));
+    end
     if (chg_valid && chg_ready) begin
       take(want_chg, 64'(chg), "charge");
       n_chg++;
@@ -567,6 +601,7 @@ module tb_frame_end
     alloc_handle = '0;
     fe_valid = '0;
     fe_bytes = '0;
+    fe_fcs_ok = '0;
     dec_valid = 1'b0;
     dec = '0;
     release_line = '0;
@@ -575,6 +610,10 @@ module tb_frame_end
     cnt_ready = 1'b1;
     n_orphan = 0;
     n_missing = 0;
+    n_fcs = 0;
+    n_fcs_close = 0;
+    n_fcs_orphan = 0;
+    n_fcs_lost = 0;
     n_timeout = 0;
     n_held = 0;
     n_late = 0;
@@ -656,6 +695,7 @@ module tb_frame_end
     overrun <= '0;
     expected_orphan  = '0;
     expected_missing = '0;
+    expected_fcs = '0;
     repeat (200) begin
       @(negedge clk);
       if (chg_valid) begin
@@ -676,12 +716,14 @@ module tb_frame_end
              n_cnt, n_orphan, n_missing, n_timeout, n_held);
     $display("%0d late decisions, %0d overruns, %0d lost, %0d frame ends with a header", n_late,
              n_overrun, n_lost, n_same_cycle);
+    $display("%0d failed FCS (%0d closing a charged frame, %0d of lost headers), %0d orphans with one",
+             n_fcs, n_fcs_close, n_fcs_lost, n_fcs_orphan);
     $display("%0d sends moved to a spill register", n_spill);
     $display("%0d late closes, %0d at their port's lookup rate, at most %0d waiting at once",
              n_late_close, n_late_at_rate, most_late_waiting);
     if (n_chg == 0 || n_cnt == 0 || n_orphan == 0 || n_missing == 0 || n_timeout == 0 ||
         n_held == 0 || n_late == 0 || n_overrun == 0 || n_lost == 0 || n_same_cycle == 0 ||
-        n_spill == 0) begin
+        n_spill == 0 || n_fcs_close == 0 || n_fcs_lost == 0 || n_fcs_orphan == 0) begin
       fail("a frame-end case was never drawn");
     end
     // Two late closes waiting at once would overwrite a single shared register. The formal
