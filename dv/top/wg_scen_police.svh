@@ -28,6 +28,8 @@
   int max_frame_bytes = 1522;
   longint hdr_timeout = 65536;
   bit policer_used[NumPolicers];
+  bit record_checks = 0;
+  longint checked_at[$];  // dispatch boundaries of policed lookups while recorded
   bit counters_read = 1;
 
   // Frame-end drive overrides of the directed scenarios
@@ -339,6 +341,7 @@
       e.observed = !got.reason.policer_exceed;
       e.what = $sformatf("port %0d header %0d dispatched %0d", port, item.complete, item.dispatch);
       pol.add(e);
+      if (record_checks) checked_at.push_back(item.dispatch);
       if (action.policer < NumPolicers) policer_used[action.policer] = 1;
       if (!e.observed) begin
         predicted.permit = 0;
@@ -1317,3 +1320,5 @@
       end
     end
   end
+
+  `include "wg_scen_window.svh"

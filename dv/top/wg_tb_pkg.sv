@@ -22,6 +22,7 @@ package wg_tb_pkg;
   localparam int unsigned ScenPolicerRmw = 12;
   localparam int unsigned ScenFrameEnd = 13;
   localparam int unsigned ScenEccRmw = 14;
+  localparam int unsigned ScenChargeWindow = 15;
 
   // Switchover and integrity corners
   localparam int unsigned ScenStep = 30;
@@ -58,6 +59,7 @@ package wg_tb_pkg;
       "policer_rmw": return ScenPolicerRmw;
       "frame_end": return ScenFrameEnd;
       "ecc_rmw": return ScenEccRmw;
+      "charge_window": return ScenChargeWindow;
       "step": return ScenStep;
       "regs": return ScenRegs;
       "ecc_winner": return ScenEccWinner;

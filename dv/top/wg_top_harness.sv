@@ -1975,6 +1975,7 @@ module wg_top_harness
       ScenPolicerRmw: `WG_SCENARIO(scenario_policer_rmw())
       ScenFrameEnd: `WG_SCENARIO(scenario_frame_end())
       ScenEccRmw: `WG_SCENARIO(scenario_ecc_rmw())
+      ScenChargeWindow: `WG_SCENARIO(scenario_charge_window())
       ScenWalkEntry, ScenMeet: scenario_meet_dispatch();
       ScenReset: `WG_SCENARIO(scenario_reset())
       default: fail($sformatf("no scenario %0d", scenario));
