@@ -36,7 +36,7 @@ package wg_ref_police_pkg;
     token_t tokens;
     longint unsigned last;
     longint reserved;
-    bit full;  // the last refill reached the burst
+    longint unsigned capped;  // last update of the latest refill that reached the burst
   } bound_t;
 
   function automatic bound_t refill(bound_t b, bit [31:0] rate, bit [31:0] burst,
@@ -45,12 +45,11 @@ package wg_ref_police_pkg;
     token_t top = token_t'(burst[31] ? 32'h7FFF_FFFF : burst) <<< 32;
     if (elapsed > ElapsedCap) elapsed = ElapsedCap;
     b.tokens = b.tokens + token_t'(rate) * token_t'(elapsed);
-    b.full   = 0;
+    if (t > b.last) b.last = t;
     if (b.tokens >= top) begin
       b.tokens = top;
-      b.full   = 1;
+      b.capped = b.last;
     end
-    if (t > b.last) b.last = t;
     return b;
   endfunction
 
@@ -115,7 +114,7 @@ package wg_ref_police_pkg;
     // Empty buckets, last update at time 0
     function void boot();
       for (int p = 0; p < num; p++) begin
-        lo[p] = '{tokens: 0, last: 0, reserved: 0, full: 0};
+        lo[p] = '{tokens: 0, last: 0, reserved: 0, capped: 0};
         hi[p] = lo[p];
         unknown[p] = 0;
         repair_end[p] = -1000;
@@ -131,27 +130,25 @@ package wg_ref_police_pkg;
       events.insert(at, e);
     endfunction
 
-    // A charge folded after a later refill that filled the bucket may have come first, and
-    // then its bytes had that time to refill: the high bound keeps that credit
+    // A charge folded after a refill that reached the burst may have come before it, and
+    // then its bytes had the time between to refill, up to the bytes themselves. The high
+    // bound keeps that credit. Several such refills since the charge count as the latest.
     function void fold(ref bound_t l, ref bound_t h, input PolEvent c,
                        input longint unsigned limit);
       longint unsigned late = (c.t_late < limit) ? c.t_late : limit;
-      token_t top = token_t'(c.burst) <<< 32;
-      bit early = c.t_early < h.last && h.full;
-      longint unsigned credit = early ? h.last - c.t_early : 0;
+      token_t top = token_t'(c.burst[31] ? 32'h7FFF_FFFF : c.burst) <<< 32;
+      token_t bytes = token_t'(c.bytes) <<< 32;
+      token_t credit = 0;
+      if (c.t_early < h.capped) credit = token_t'(c.rate) * token_t'(h.capped - c.t_early);
+      if (credit > bytes) credit = bytes;
       l = refill(l, c.rate, c.burst, late);
       h = refill(h, c.rate, c.burst, c.t_early);
       if (c.with_bytes) begin
-        l.tokens = l.tokens - (token_t'(c.bytes) <<< 32);
-        l.full   = 0;
+        l.tokens = l.tokens - bytes;
         if (!c.wiped) begin
-          h.tokens = h.tokens - (token_t'(c.bytes) <<< 32);
-          h.full   = 0;
+          h.tokens = h.tokens - bytes + credit;
+          if (h.tokens > top) h.tokens = top;
         end
-      end
-      if (credit > 0) begin
-        h.tokens = h.tokens + token_t'(c.rate) * token_t'(credit);
-        if (h.tokens > top) h.tokens = top;
       end
       l.reserved = (l.reserved > c.reserve) ? l.reserved - c.reserve : 0;
       if (!c.wiped) h.reserved = (h.reserved > c.reserve) ? h.reserved - c.reserve : 0;
@@ -259,10 +256,19 @@ package wg_ref_police_pkg;
       if (e.observed) admitted++;
       else exceeded++;
 
-      // The state follows the decision that was seen
+      // The state follows the decision that was seen. Where the bounds alone left it open,
+      // with no charge near, the decision also tells on which side of the reservation the
+      // tokens were, so the bound on that side moves up to it.
       if (unknown[p]) return;
       lo[p] = refill(lo[p], e.rate, e.burst, e.t_early);
       hi[p] = refill(hi[p], e.rate, e.burst, e.t_early);
+      if (verdict == 2 && !near_repair && near.size() == 0 && lo[p].last == e.t_early &&
+          hi[p].last == e.t_early) begin
+        token_t floor = (token_t'(lo[p].reserved) <<< 32) + 1;
+        token_t ceiling = token_t'(hi[p].reserved) <<< 32;
+        if (e.observed && lo[p].tokens < floor) lo[p].tokens = floor;
+        if (!e.observed && hi[p].tokens > ceiling) hi[p].tokens = ceiling;
+      end
       if (!e.observed) return;
       while (recent[p].size() > 0 && recent[p][0].key + CheckMargin <= e.key) begin
         void'(recent[p].pop_front());
@@ -299,8 +305,8 @@ package wg_ref_police_pkg;
               if (events[i].key > e.key_end) break;
               if (events[i].kind == EV_CHARGE && events[i].policer == p) events[i].wiped = 1;
             end
-            lo[p] = '{tokens: 0, last: e.t_late, reserved: 0, full: 0};
-            hi[p] = '{tokens: 0, last: e.t_early, reserved: 0, full: 0};
+            lo[p] = '{tokens: 0, last: e.t_late, reserved: 0, capped: 0};
+            hi[p] = '{tokens: 0, last: e.t_early, reserved: 0, capped: 0};
             unknown[p] = 0;
             repair_end[p] = e.key_end;
 
