@@ -555,6 +555,20 @@
     write_rule(index, value.bits, mask.bits, 1, action, shadow);
   endtask
 
+  // Ethernet rule on the port and the frame kind
+  task automatic police_kind_rule(int index, int port, frame_kind_e kind, int policer,
+                                  bit shadow);
+    acl_key_t value;
+    acl_key_t mask;
+    value.bits = '0;
+    mask.bits = '0;
+    mask.eth.port = '1;
+    value.eth.port = PortW'(port);
+    mask.eth.kind = frame_kind_e'('1);
+    value.eth.kind = kind;
+    write_rule(index, value.bits, mask.bits, 1, police_action(policer), shadow);
+  endtask
+
   function automatic action_t police_action(int policer);
     action_t a = '0;
     a.permit  = 1;
@@ -617,34 +631,31 @@
 
   // SCENARIO: ACCURACY OVER 1 MS
 
+  localparam bit [63:0] IncrTrimmedDown = 64'h2_7FEF_9DB2;  // 2.5 ns - 100 ppm
+
   longint unsigned repair_ns[NumPolicers];
 
-  // Ports 0 and 1 each feed a policer of 500 and 10 Mb/s, ports 2 and 3 share one of 1 Gb/s
-  task automatic scenario_policer_accuracy();
-    int rates_mbps[3] = '{500, 10, 1000};
-    int bursts[3] = '{3000, 1600, 4000};
-    int policer_of[4] = '{1, 2, 3, 3};
+  function automatic bit [31:0] rate_of_mbps(int mbps);
+    return 32'((longint'(mbps) << 32) / 8000);  // bytes per ns, 2^-32 units
+  endfunction
+
+  // Policers repaired after a flip, so that their buckets start empty at a known time
+  task automatic accuracy_repair(int policers[$]);
+    police_after_flip();
+    foreach (policers[k]) begin
+      longint issued = cycle;
+      repair_policer(policers[k]);
+      repair_ns[policers[k]] = (time_at(issued) + time_at(cycle)) / 2;
+    end
+  endtask
+
+  // Traffic on every port for 400,000 cycles, then the admitted bytes of each policer
+  // against rate times the window's timebase time plus the bucket at its start
+  task automatic accuracy_window(string trim, int policers[$], int rates_mbps[$], bit view);
     longint unsigned start_ns;
     longint unsigned end_ns;
     int largest = 0;  // the maximum frame of the traffic
     foreach (frames[i]) if (frames[i].frame_bytes > largest) largest = frames[i].frame_bytes;
-    bring_up();
-    police_policy(1);
-    for (int k = 0; k < 3; k++) begin
-      bit [31:0] rate = 32'((longint'(rates_mbps[k]) << 32) / 8000);  // bytes per ns, 2^-32 units
-      write_policer(1 + k, rate, bursts[k], 1);
-    end
-    for (int p = 0; p < 4; p++) police_rule(p, p, police_action(policer_of[p]), 1);
-    wr(RegIncrLo, IncrTrimmed[31:0]);
-    timebase_write(RegIncrHi, IncrTrimmed[63:32], 0, IncrTrimmed, "INCR +100 ppm");
-    activate(act_time_at($urandom_range(15), arm_lead), 1);
-    police_after_flip();
-    for (int k = 0; k < 3; k++) begin
-      longint issued = cycle;
-      repair_policer(1 + k);
-      repair_ns[1+k] = (time_at(issued) + time_at(cycle)) / 2;
-    end
-
     run_until(cycle + 60000);
     traffic_on = 1;
     window_start = cycle;
@@ -656,27 +667,74 @@
     end_ns = time_at(window_end);
     for (int p = 0; p < NumEth; p++) settle(p);
 
-    // Tokens at the window start, then rate times time
-    for (int k = 0; k < 3; k++) begin
-      bit [63:0] cfg = model.view[1].policer_cfg[1+k];
+    foreach (policers[k]) begin
+      int i = policers[k];
+      bit [63:0] cfg = model.view[view].policer_cfg[i];
       real rate = real'(cfg[31:0]) / 4294967296.0;
-      real bucket = rate * real'(start_ns - repair_ns[1+k]);
+      real bucket = rate * real'(start_ns - repair_ns[i]);
       real limit;
       real tolerance;
       real error;
       if (bucket > real'(cfg[63:32])) bucket = real'(cfg[63:32]);
       limit = rate * real'(end_ns - start_ns) + bucket;
       tolerance = (limit * 0.001 > real'(largest)) ? limit * 0.001 : real'(largest);
-      error = real'(window_bytes[1+k]) - limit;
+      error = real'(window_bytes[i]) - limit;
       $display(
-          "policer %0d at %0d Mb/s: %0d bytes admitted in %0d frames over %0d ns, limit %0.1f (bucket %0.1f at the start), error %0.1f bytes (%0.3f%%), tolerance %0.1f",
-          1 + k, rates_mbps[k], window_bytes[1+k], window_frames[1+k], end_ns - start_ns, limit,
+          "policer %0d at %0d Mb/s, %s: %0d bytes admitted in %0d frames over %0d ns, limit %0.1f (bucket %0.1f at the start), error %0.1f bytes (%0.3f%%), tolerance %0.1f",
+          i, rates_mbps[k], trim, window_bytes[i], window_frames[i], end_ns - start_ns, limit,
           bucket, error, 100.0 * error / limit, tolerance);
       if (error > tolerance || error < -tolerance) begin
-        fail($sformatf("policer %0d admitted %0d bytes, limit %0.1f", 1 + k, window_bytes[1+k],
-                       limit));
+        fail($sformatf("policer %0d at %0d Mb/s, %s: admitted %0d bytes, limit %0.1f", i,
+                       rates_mbps[k], trim, window_bytes[i], limit));
       end
+      if (window_frames[i] == 0) fail($sformatf("policer %0d admitted no frame", i));
     end
+  endtask
+
+  // Two windows. With +100 ppm, port 0 feeds 500 Mb/s, port 1 feeds 1 Mb/s with its IPv6
+  // frames and 10 Mb/s with the rest, and ports 2 and 3 share 1 Gb/s. With -100 ppm, port
+  // 0 feeds 1 Mb/s, port 1 10 Mb/s, and ports 2 and 3 share 1 Gb/s.
+  task automatic scenario_policer_accuracy();
+    int up_policers[$] = '{1, 2, 3, 4};
+    int up_rates[$] = '{500, 10, 1000, 1};
+    int up_bursts[4] = '{3000, 1600, 4000, 1600};
+    int down_policers[$] = '{5, 6, 7};
+    int down_rates[$] = '{1, 10, 1000};
+    int down_bursts[3] = '{1600, 1600, 4000};
+    bring_up();
+
+    // +100 ppm in view 1
+    police_policy(1);
+    foreach (up_policers[k]) begin
+      write_policer(up_policers[k], rate_of_mbps(up_rates[k]), up_bursts[k], 1);
+    end
+    police_rule(0, 0, police_action(1), 1);
+    police_kind_rule(1, 1, KIND_IPV6, 4, 1);
+    police_rule(2, 1, police_action(2), 1);
+    police_rule(3, 2, police_action(3), 1);
+    police_rule(4, 3, police_action(3), 1);
+    wr(RegIncrLo, IncrTrimmed[31:0]);
+    timebase_write(RegIncrHi, IncrTrimmed[63:32], 0, IncrTrimmed, "INCR +100 ppm");
+    activate(act_time_at($urandom_range(15), arm_lead), 1);
+    accuracy_repair(up_policers);
+    accuracy_window("+100 ppm", up_policers, up_rates, 1);
+    police_state_check();
+
+    // -100 ppm in view 0
+    police_policy(0);
+    foreach (down_policers[k]) begin
+      write_policer(down_policers[k], rate_of_mbps(down_rates[k]), down_bursts[k], 0);
+    end
+    police_rule(0, 0, police_action(5), 0);
+    police_rule(1, 1, police_action(6), 0);
+    police_rule(2, 2, police_action(7), 0);
+    police_rule(3, 3, police_action(7), 0);
+    wr(RegIncrLo, IncrTrimmedDown[31:0]);
+    timebase_write(RegIncrHi, IncrTrimmedDown[63:32], 0, IncrTrimmedDown, "INCR -100 ppm");
+    activate(act_time_at($urandom_range(15), arm_lead), 0);
+    accuracy_repair(down_policers);
+    accuracy_window("-100 ppm", down_policers, down_rates, 0);
+
     wr(RegIncrLo, IncrReset[31:0]);
     timebase_write(RegIncrHi, IncrReset[63:32], 0, IncrReset, "INCR 2.5 ns");
   endtask

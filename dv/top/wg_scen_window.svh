@@ -22,19 +22,6 @@
   int window_samples = 0;
   longint window_reads = 0;
 
-  // Rule on the port and the frame kind of an Ethernet frame
-  task automatic window_kind_rule(int index, int port, frame_kind_e kind, int policer);
-    acl_key_t value;
-    acl_key_t mask;
-    value.bits = '0;
-    mask.bits = '0;
-    mask.eth.port = '1;
-    value.eth.port = PortW'(port);
-    mask.eth.kind = frame_kind_e'('1);
-    value.eth.kind = kind;
-    write_rule(index, value.bits, mask.bits, 1, police_action(policer), 1);
-  endtask
-
   // Every CAN kind, whose codes all have the top bit set
   task automatic window_can_rule(int index, int policer);
     acl_key_t top;
@@ -185,7 +172,7 @@
     for (int p = 0; p < NumEth; p++) begin
       write_policer(window_measured(p), measured_rate, WindowBurst, 1);
       write_policer(window_filler(p), fast_rate, 60000, 1);
-      window_kind_rule(p, p, KIND_IPV4, window_measured(p));
+      police_kind_rule(p, p, KIND_IPV4, window_measured(p), 1);
       police_rule(NumEth + p, p, police_action(window_filler(p)), 1);
     end
     write_policer(WindowCanPolicer, fast_rate, 60000, 1);
