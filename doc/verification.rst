@@ -340,18 +340,27 @@ cycle by its closing edge, as their windows around the flip assume, and set
 
 The harness also follows every Ethernet frame from its header to its frame
 end with the open-header flag of its port, so it knows which frame each
-frame end pairs with, which frames close without one, and the
-``FE_ORPHAN`` and ``FE_MISSING`` counts. A policer model
+frame end pairs with, which frames close without one, which close on a
+failed FCS, and the ``FE_ORPHAN``, ``FE_MISSING`` and ``FE_FCS`` counts. A
+frame end with ``fcs_ok`` low that pairs with a header, lost and overrun
+headers included, is counted in ``FE_FCS`` and turns the frame's charge
+into a close, which releases the reservation and changes neither the
+tokens nor the rule counter. A policer model
 (``dv/model/wg_ref_police_pkg.sv``) judges the admission of every policed
 decision. Its check refills with ``time(t0 + 36)`` from the harness's
-calendar and timebase models. A charge may be applied in any cycle of its
-window, so the model keeps a low and a high bound of the tokens, which
-differ only when the bucket fills in between. It takes that window as 64
-cycles (``ChargeWindow``), narrower than the 256 of the specification, as
-``doc/known_issues.rst`` lists. Charges less than 64
-cycles from a check are tried in every order, and where the orders disagree
-either admission is accepted and the state follows the one seen. A check
-is also left free when a host repair of its policer lies within 64 cycles,
+calendar and timebase models. A charge or close may be applied in any of
+the 256 cycles from the later of its frame end and its decision, so the
+model keeps a low and a high bound of the tokens, which differ only when
+the bucket fills in between. For each check the model takes every charge
+whose later event came 256 cycles or more before the check as applied, and
+every charge whose later event comes after the check as not applied. The
+charges in between are tried in every order, and where the orders disagree
+either admission is accepted and the state follows the one seen. Where the
+bounds alone leave a check open and no charge is near it, the decision
+seen also moves the bound on its side to the reservation (an admit raises
+the low bound above it, an exceed lowers the high bound to it), which
+keeps the bounds from parting for good after a full bucket. A check is
+also left free when a host repair of its policer lies within 64 cycles,
 where the reserved bytes are held as bounds as well, and after a flip
 between views whose configurations differ, until the policer is repaired.
 The check of a late lookup is never seen, so only the high bound holds its
@@ -360,10 +369,10 @@ exactly, and a decision that names a policer beyond the pool must not be
 policed. The model takes operations on one policer to apply with
 non-decreasing times, so a last update never moves backward. At the end of
 every harness test, every rule counter is read with ``TBL_READ`` on table
-8, and ``FE_ORPHAN``, ``FE_MISSING``, the reserved bytes and the tokens of
-every policer that was used are compared with the model. The stored tokens
-belong to the stored last update, to which the model's bounds are refilled
-first.
+8, and ``FE_ORPHAN``, ``FE_MISSING``, ``FE_FCS``, the reserved bytes and the
+tokens of every policer that was used are compared with the model. The
+stored tokens belong to the stored last update, to which the model's bounds
+are refilled first.
 
 .. list-table::
    :header-rows: 1
@@ -521,12 +530,16 @@ first.
        not checked)
    * - ``top_policer_accuracy``
      - small
-     - 1 ms (400,000 cycles) of traffic with ``INCR`` trimmed by +100 ppm
-       into policers of 500 Mb/s (port 0), 10 Mb/s (port 1) and 1 Gb/s
-       (ports 2 and 3). The bytes admitted by checks inside the window are
-       compared with the rate times the window's timebase time plus the
+     - two windows of 1 ms (400,000 cycles) of traffic each. With ``INCR``
+       trimmed by +100 ppm, port 0 feeds a 500 Mb/s policer, port 1 feeds
+       1 Mb/s with its IPv6 frames and 10 Mb/s with the others, and ports 2
+       and 3 share 1 Gb/s. After a flip to the other view and ``INCR``
+       trimmed by -100 ppm, port 0 feeds 1 Mb/s, port 1 10 Mb/s and ports 2
+       and 3 share 1 Gb/s. The bytes admitted by checks inside each window
+       are compared with the rate times the window's timebase time plus the
        bucket at its start, within 0.1% or the largest frame of the
-       traffic
+       traffic, and the state of the first window's policers with the model
+       before the flip
    * - ``top_policer_shared``
      - small
      - one 400 Mb/s policer with a 1,600-byte burst for every Ethernet
@@ -547,7 +560,25 @@ first.
        the timeout's cycle, the timeout turned off, a timeout written below
        the age of an open header, the reservation of a frame without a
        length hint after a ``MAX_FRAME`` write, frame ends during reset and
-       initialization, and orphans after the open cycle
+       initialization, and orphans after the open cycle. Then frame ends
+       with a failed FCS: on an admitted frame (reservation back within 256
+       cycles, tokens and rule counter as the model's), on a fast frame with
+       ``FE_FCS`` read between its frame end and its decision, on an orphan,
+       in the cycle of the next header, in the cycle of the timeout, on the
+       lost and overrun headers of port 0 bursts, and on 30% of the frame
+       ends of minimum-size traffic on every port
+   * - ``top_charge_window``, ``top_charge_window_large``
+     - small, large
+     - 24 rounds in which every Ethernet port ends an admitted 462-byte
+       IPv4 frame in one cycle, after its decision, on a policer of its
+       own. Minimum-size frames of other kinds on every port and a CAN
+       record for every CAN slot put a policed lookup in every traffic slot
+       that can hold one in the 256 cycles after the frame ends, the rule
+       counters take a count from every port, and the host reads policer
+       state back to back. Each measured bucket is full before its charge,
+       so its stored tokens and last update give the cycle of the charge
+       even when a sweep step followed it. That cycle must lie 0 to 255
+       cycles after the later of the frame end and the decision
    * - ``top_ecc_rmw``
      - small
      - rule counters preset by ``TBL_FILL`` and ``TBL_WRITE`` with the
@@ -595,6 +626,50 @@ first.
        image armed with ``WALK_CRC`` equal to zlib, refused writes while
        armed, then the flip
 
+The policer model judged the checks of the policer tests as follows on
+seeds 1 to 3 (``make test``). A check judged either way is one whose
+admission the specification leaves open, because a charge within 256 cycles
+of it may apply before or after it, or because the bucket filled while a
+charge could still apply. The harness tests that police no traffic of their
+own (``top_e2e``, ``top_all_ports_act_small``) judged at most six checks,
+all exactly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks judged
+     - exactly
+     - either way
+   * - ``top_policer_accuracy``
+     - 7,473, 7,482, 7,557
+     - 7,322, 7,334, 7,363
+     - 151, 148, 194
+   * - ``top_policer_shared``
+     - 480, 480, 480
+     - 459, 458, 460
+     - 21, 22, 20
+   * - ``top_policer_rmw``
+     - 322, 322, 322
+     - 317, 313, 319
+     - 5, 9, 3
+   * - ``top_frame_end``
+     - 541, 516, 548
+     - 506, 491, 532
+     - 35, 25, 16
+   * - ``top_ecc_rmw``
+     - 303, 290, 293
+     - 289, 265, 270
+     - 14, 25, 23
+   * - ``top_charge_window``
+     - 338, 343, 340
+     - all
+     - 0
+   * - ``top_charge_window_large``
+     - 604, 603, 601
+     - all
+     - 0
+
 Other cases are checked as follows, or are planned:
 
 * A late arm is checked in ``epoch_ctrl`` and ``walk_top``, a walk over
@@ -623,6 +698,16 @@ Other cases are checked as follows, or are planned:
   tokens.
 * The policer unit itself is checked by ``policer`` and the two accuracy
   tests ``policer_accuracy_plus`` and ``policer_accuracy_minus``.
+* The charge window tests cannot steer the sweep and the host accesses to
+  the cycles that make the policer refuse a charge for longest, so the
+  delays they measure stay far below the design's own bound of 175 cycles
+  (small) and 191 cycles (large). On seeds 1 to 3 the longest delay from
+  the later event to the charge was 13 cycles in ``top_charge_window`` and
+  30 cycles in ``top_charge_window_large``, over 96 and 240 charges per
+  seed. A port's lookup cannot fill its first slot after the frame ends,
+  because its next header completes only after its frame end, so 222 to
+  226 of the 240 traffic slots of the small build's windows and 335 to 339
+  of the 360 of the large build's held a policed lookup.
 * With ``+log_on=1`` a scenario logs into a ring of 65536
   records that it never reads, and the end-of-test balance applies. Most
   harness tests set it. ``top_policer_shared`` does not, because its final
@@ -723,16 +808,19 @@ Targets
        ``epoch_flip`` for the controller alone
    * - each policer admits within 0.1% of rate times time plus burst, or
        within one maximum frame, whichever is larger
-     - ``top_policer_accuracy``: admitted bytes summed over one 1 ms
-       window through ``wg_top`` for 10, 500 and 1,000 Mb/s with the
-       increment trimmed by +100 ppm. Rates of 1 and 100 Mb/s and a trim of
-       -100 ppm are not run at top level. The allowance is the largest frame
-       of the traffic (462 bytes). On seeds 1 to 3
-       (``python3 tools/run_tests.py top_policer_accuracy``) the errors are
-       -166 to +116 bytes (-0.25% to +0.18%) at 500 Mb/s, -221 to -123
-       bytes (-0.17% to -0.09%) at 1,000 Mb/s and +40 to +312 bytes at
-       10 Mb/s, where the limit of 1,438 bytes is below one frame, so only
-       the per-decision check of the model is tight there. At unit level, admitted bytes are summed over 1 ms
+     - ``top_policer_accuracy``: admitted bytes summed over two 1 ms
+       windows through ``wg_top``, for 1, 10, 500 and 1,000 Mb/s with the
+       increment trimmed by +100 ppm and for 1, 10 and 1,000 Mb/s with -100
+       ppm. A rate of 100 Mb/s is not run at top level. The allowance is
+       the largest frame of the traffic (462 bytes). On seeds 1 to 3
+       (``make test``) the errors are -180 to +250 bytes at 500 Mb/s, +62
+       to +318 bytes at 10 Mb/s, -141 to +176 bytes (-0.11% to +0.14%) at
+       1,000 Mb/s and +140 to +196 bytes at 1 Mb/s with +100 ppm, and +77
+       to +253 bytes at 10 Mb/s, -122 to -80 bytes (-0.09% to -0.06%) at
+       1,000 Mb/s and +36 to +186 bytes at 1 Mb/s with -100 ppm. At 1 and
+       10 Mb/s the limit itself is a few frames at most, so only the
+       per-decision check of the model is tight there. At unit level,
+       admitted bytes are summed over 1 ms
        windows for rates of 1, 10, 100 and 1,000 Mb/s, with the increment
        trimmed by +100 and -100 ppm, in ``policer_accuracy_plus`` and
        ``policer_accuracy_minus`` (``make test``). The largest error is
@@ -740,6 +828,12 @@ Targets
        one-frame allowance. It comes from the admission rule, which lets a
        whole frame through on any positive balance. At 1,000 Mb/s the error
        is -36 bytes (-0.03%) with 64-byte frames
+   * - a charge or close applies less than 256 cycles after the later of
+       its frame end and its decision
+     - ``top_charge_window`` and ``top_charge_window_large``: every
+       Ethernet frame end in one cycle under full load, each charge timed
+       from its policer's state (longest 13 and 30 cycles on seeds 1 to 3,
+       see the cases above)
 
 Coverage
 --------

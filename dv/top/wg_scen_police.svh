@@ -1119,8 +1119,6 @@
     fcs_bad_percent = 0;
     minimum_only = 0;
     police_state_check();
-    $display("failed FCS: %0d closes, %0d lost and %0d overrun headers, %0d admitted frames",
-             fcs_closes, fcs_lost, fcs_overrun, fcs_reserved);
     if (fcs_lost == 0 || fcs_overrun == 0 || fcs_reserved == 0) begin
       fail("failed FCS: no lost, no overrun or no admitted header was closed by one");
     end
