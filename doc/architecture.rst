@@ -597,7 +597,7 @@ Host port
      - ``TEST_*`` registers; hands the request to the calendar's spare slot
        and stores the result
    * - ``wg_host_counters``
-     - saturating event counters per port and per table
+     - saturating event counters per port and per table, and ``FE_FCS``
    * - ``wg_host_log``
      - ``LOG_*`` registers, ``LOG_OVF`` and the three log interrupts
    * - ``wg_irq``
@@ -742,6 +742,15 @@ timeout. Once both are known it sends one charge or close to the policer
 and one update to the rule counters, each through a round-robin arbiter
 over the ports.
 
+A frame end with ``fe_fcs_ok_i`` low ends its record as a close does. The
+record keeps its frame end but clears ``with_bytes``, so it sends the
+reservation alone through the same path as a charge, and no count. The
+unit raises ``fe_fcs_o[p]`` in the frame end's cycle whenever the frame end
+pairs with a header, whether that header is lost, overruns or comes in the
+same cycle. ``wg_host_counters`` adds the pulses of all ports into
+``FE_FCS`` with a saturating adder, because several ports can end a frame
+in one cycle.
+
 A record waits in place until its sends are taken. A header that takes a
 release entry whose record still has a send pending moves that send to a
 one-entry spill register of its port first. Because the overrun pulse of a
@@ -766,7 +775,7 @@ after the event that completes its record.
      - in
      - header completion, lost header, and the release handle of the
        completion cycle
-   * - ``fe_valid_i[NumEth]``, ``fe_bytes_i[NumEth]``
+   * - ``fe_valid_i[NumEth]``, ``fe_bytes_i[NumEth]``, ``fe_fcs_ok_i[NumEth]``
      - in
      - frame-end sideband
    * - ``dec_valid_i``, ``dec_i`` (``decision_t``)
@@ -781,7 +790,7 @@ after the event that completes its record.
    * - ``cnt_valid_o``, ``cnt_ready_i``, ``cnt_o`` (``cnt_update_t``)
      - out
      - to the rule counters
-   * - ``fe_orphan_o[NumEth]``, ``fe_missing_o[NumEth]``
+   * - ``fe_orphan_o[NumEth]``, ``fe_missing_o[NumEth]``, ``fe_fcs_o[NumEth]``
      - out
      - event counter pulses
 

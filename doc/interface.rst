@@ -1392,7 +1392,8 @@ Event counters
 ~~~~~~~~~~~~~~
 
 Every event counter is 32 bits, saturates at 0xFFFFFFFF, resets to 0 and is
-cleared by a write of any value (WC).
+cleared by a write of any value (WC). ``FE_FCS`` counts the frame ends of
+all Ethernet ports, so it adds the number of them in each cycle.
 
 .. list-table::
    :header-rows: 1
@@ -2206,7 +2207,8 @@ Where requests meet
    * - a DISARM accepted in the cycle of a flip decision
      - the flip proceeds and DRAIN follows
    * - an event and a clear of its counter in one cycle
-     - the counter reads 1
+     - the counter reads the number of events of that cycle (1 for every
+       counter but ``FE_FCS``)
    * - an interrupt condition and its W1C in one cycle
      - the status bit stays set
    * - a frame end and a header completion on one port in one cycle

@@ -378,7 +378,7 @@ Table
      - killed
    * - M31
      - ``wg_frame_end.sv``
-     - 196
+     - 198
      - data
      - ``age_d = (age_q != '1) ? age_q + 32'd1 : age_q;``
      - ``age_d = (age_q == '1) ? age_q + 32'd1 : age_q;``
@@ -386,7 +386,7 @@ Table
      - killed
    * - M32
      - ``wg_frame_end.sv``
-     - 394
+     - 397
      - control
      - ``cnt_valid_q <= cnt_req != '0;``
      - ``cnt_valid_q <= cnt_req == '0;``

@@ -10,6 +10,7 @@ module wg_frame_end_spill_fv
     input logic [7:0] hdr_timeout_i,
     input logic [NumEth-1:0] hdr_done_i,
     input logic [NumEth-1:0] fe_valid_i,
+    input logic [NumEth-1:0] fe_fcs_ok_i,
     input logic dec_valid_i,
     input logic [PortW-1:0] dec_port_i,
     input logic [EntryW-1:0] dec_entry_i,
@@ -126,6 +127,7 @@ module wg_frame_end_spill_fv
       .alloc_handle_i(alloc_handle),
       .fe_valid_i    (fe_valid_i),
       .fe_bytes_i    ('0),
+      .fe_fcs_ok_i   (fe_fcs_ok_i),
       .dec_valid_i   (dec_valid_i),
       .dec_i         (dec),
       .release_i     (release_line),
@@ -137,7 +139,8 @@ module wg_frame_end_spill_fv
       .cnt_ready_i   (cnt_ready_i),
       .cnt_o         (cnt),
       .fe_orphan_o   (fe_orphan),
-      .fe_missing_o  (fe_missing)
+      .fe_missing_o  (fe_missing),
+      .fe_fcs_o      ()
   );
 
   // STALLS

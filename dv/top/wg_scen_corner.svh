@@ -727,6 +727,7 @@
       reg_row(16'h1280 + 16'(4 * t), AccWc, 0, 0, $sformatf("ECC_CORR[%0d]", t));
       reg_row(16'h12C0 + 16'(4 * t), AccWc, 0, 0, $sformatf("ECC_UNCORR[%0d]", t));
     end
+    reg_row(16'h1300, AccWc, 0, 0, "FE_FCS");
   endfunction
 
   task automatic expect_read(bit [15:0] addr, bit [31:0] want, bit [1:0] want_resp, string what);
@@ -833,7 +834,7 @@
         16'h0720,
         16'h12A4,
         16'h12E4,
-        16'h1300,
+        16'h1304,
         16'h2000,
         16'hFFFC
     };
