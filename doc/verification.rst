@@ -45,6 +45,13 @@ Unit tests
      - FIFO order, full and empty against a queue model; reset asserted at
        once and released after two edges at random instants; CRC-32
        against zlib vectors; interrupt set, W1C and set winning over clear
+   * - ``host_counters``
+     - ``wg_host_counters``
+     - reads of every counter and of unmapped addresses against a model of
+       the register map, under random events and clears, with clears in
+       the cycle of an event and several failed-FCS frame ends in one cycle
+       added into ``FE_FCS``; ``FE_FCS`` is then loaded by force near the
+       top and must saturate
    * - ``timebase``
      - ``wg_timebase``
      - accumulation, increment, adjust and step timing against a 96-bit
@@ -103,11 +110,13 @@ Unit tests
        in the formal build's two ports, against an event model
        of the frame-end rules: orphans, missing frame ends, the timeout,
        frame ends in the cycle of a header, frame ends held for their
-       decision, lost headers, overruns and late decisions, with both
-       outputs stalled at random; every charge and count sent once and
-       within 64 cycles. Then 20,000 cycles of the worst case for the spill
-       registers: the port with the shortest ``min(D, R)`` takes each entry
-       again as soon as it is free and gets its decision in the last slot
+       decision, lost headers, overruns and late decisions, one frame end
+       in six with a failed FCS (closes, ``fe_fcs_o`` pulses, orphans),
+       with both outputs stalled at random; every charge and count sent
+       once and less than 256 cycles after its later event. Then 20,000
+       cycles of the worst case for the spill registers: the port with
+       the shortest ``min(D, R)`` takes each entry again as soon as it is
+       free and gets its decision in the last slot
        before due, the other ports end their decided frames in the cycle
        before that decision, and the outputs are refused as long as the
        policer's and the counters' bounds allow. Every send must arrive
@@ -200,10 +209,11 @@ Unit tests
      - ``wg_policer``
      - every outcome and host state read against a token-bucket model
        applied in the policer's issue order, with each operation's time
-       checked (the check's of t0 + 36, a charge's within 64 cycles);
+       checked (the check's of t0 + 36, a charge's less than 256 cycles
+       after it was taken);
        boot image, commands and their status, walk checksum against a
        bitwise CRC-32, SYNC over an uncorrectable word, checks and frame
-       ends of one policer a cycle apart and within 64 cycles, sweeps
+       ends of one policer a cycle apart and while one waits, sweeps
        meeting them, a 26-charge burst, tokens within a byte of the burst,
        timebase steps over the elapsed-time cap, across 2^32 ns and
        backward, state words flipped while idle and with a check and a
@@ -982,11 +992,11 @@ run in simulation in the ``fv_*`` tests.
        in a row and the rule counters an update for at most
        ``CountStall``, a port that requests a charge is granted within
        2 x 13 - 1 cycles and one that requests a count within 2 x 5 - 1,
-       whatever its headers, frame ends and decisions. The release line is
-       modelled per port, and decisions name a waiting entry before its
-       due cycle at any rate. This is the grant wait ``G`` of the
-       spill-register argument in the microarchitecture, which has no
-       ``fv_*`` test of its own
+       whatever its headers, frame ends, FCS flags and decisions. The
+       release line is modelled per port, and decisions name a waiting
+       entry before its due cycle at any rate. This is the grant wait ``G``
+       of the spill-register argument in the microarchitecture, which has
+       no ``fv_*`` test of its own
      - abc pdr (cover 60 with yices: both waits at their bound)
    * - ``log_master_order``
      - ``wg_log_master``

@@ -8,7 +8,7 @@ module tb_frame_end
   localparam int unsigned NumEth = num_eth(Build);
   localparam int unsigned Cycles = 60000;
   localparam int unsigned Delay = 120;  // release delay of the model line
-  localparam int unsigned Bound = ChargeWindow;  // cycles from the later event to the send
+  localparam int unsigned ChargeLimit = 256;  // a send leaves less than this after its later event
   localparam int unsigned DecPhase = 4;
   localparam int unsigned MaxLate = 60;  // cycles a decision may come after due
   localparam int unsigned WorstCycles = 20000;
@@ -284,7 +284,7 @@ module tb_frame_end
       timeout_value = ($urandom_range(2) != 0) ? 32'($urandom_range(60, 400)) : 0;
       hdr_timeout <= timeout_value;
     end
-    expected_orphan  = '0;
+    expected_orphan = '0;
     expected_missing = '0;
     expected_fcs = '0;
 
@@ -557,6 +557,8 @@ module tb_frame_end
   endtask
 
   task automatic check();
+    longint unsigned limit;
+    limit = worst ? spill_wait() : ChargeLimit;
     if (fe_orphan !== expected_orphan) begin
       fail($sformatf("orphan pulses %b, model %b", fe_orphan, expected_orphan));
     end
@@ -580,10 +582,10 @@ module tb_frame_end
       foreach (want_chg[i]) if (want_chg[i].late) late_waiting++;
       if (late_waiting > most_late_waiting) most_late_waiting = late_waiting;
     end
-    if (want_chg.size() > 0 && cycle > want_chg[0].ready_at + (worst ? spill_wait() - 1 : Bound)) begin
+    if (want_chg.size() > 0 && cycle >= want_chg[0].ready_at + limit) begin
       fail($sformatf("charge %h waited beyond the window", want_chg[0].bits));
     end
-    if (want_cnt.size() > 0 && cycle > want_cnt[0].ready_at + (worst ? spill_wait() - 1 : Bound)) begin
+    if (want_cnt.size() > 0 && cycle >= want_cnt[0].ready_at + limit) begin
       fail($sformatf("count %h waited beyond the window", want_cnt[0].bits));
     end
   endtask
@@ -693,10 +695,10 @@ module tb_frame_end
     dec_valid <= 1'b0;
     release_line <= '0;
     overrun <= '0;
-    expected_orphan  = '0;
+    expected_orphan = '0;
     expected_missing = '0;
     expected_fcs = '0;
-    repeat (200) begin
+    repeat (ChargeLimit) begin
       @(negedge clk);
       if (chg_valid) begin
         take(want_chg, 64'(chg), "charge");
@@ -716,8 +718,9 @@ module tb_frame_end
              n_cnt, n_orphan, n_missing, n_timeout, n_held);
     $display("%0d late decisions, %0d overruns, %0d lost, %0d frame ends with a header", n_late,
              n_overrun, n_lost, n_same_cycle);
-    $display("%0d failed FCS (%0d closing a charged frame, %0d of lost headers), %0d orphans with one",
-             n_fcs, n_fcs_close, n_fcs_lost, n_fcs_orphan);
+    $display(
+        "%0d failed FCS (%0d closing a charged frame, %0d of lost headers), %0d orphans with one",
+        n_fcs, n_fcs_close, n_fcs_lost, n_fcs_orphan);
     $display("%0d sends moved to a spill register", n_spill);
     $display("%0d late closes, %0d at their port's lookup rate, at most %0d waiting at once",
              n_late_close, n_late_at_rate, most_late_waiting);

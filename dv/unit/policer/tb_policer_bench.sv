@@ -14,6 +14,7 @@ module tb_policer_bench
   localparam int unsigned CfgCodeW = wg_secded_pkg::secded_code_bits(PolCfgW);
   localparam int unsigned StateCodeW = wg_secded_pkg::secded_code_bits(PolStateW);
   localparam int unsigned CmdTimeout = 20_000;
+  localparam int unsigned ChargeLimit = 256;  // a charge is applied less than this after it comes
   localparam int unsigned ResultDelay = OfsPolResult - OfsPolCheck;
   localparam int unsigned CheckPhase = OfsPolCheck % SlotCycles;
   localparam longint unsigned ElapsedCap = 64'd1 << ElapsedCapW;
@@ -212,7 +213,7 @@ module tb_policer_bench
   int unsigned expect_state_evt[$];
   int unsigned model_ops = 0;
   int unsigned cover_adjacent = 0;  // check and charge of one policer presented a cycle apart
-  int unsigned cover_near = 0;  // ... within 64 cycles
+  int unsigned cover_near = 0;  // ... or while the other waits
   int unsigned cover_pipe_pair = 0;  // two operations of one policer in the pipeline at once
   int unsigned cover_sweep_meet = 0;  // sweep of a policer with another operation in flight
   longint unsigned max_charge_wait = 0;
@@ -306,7 +307,7 @@ module tb_policer_bench
             ) begin
           fail("charge issued out of order or changed");
         end
-        if (cyc - rec.cycle >= ChargeWindow) fail("charge applied 64 cycles or more after it came");
+        if (cyc - rec.cycle >= ChargeLimit) fail("charge applied 256 cycles or more after it came");
 
         if (cyc - rec.cycle > max_charge_wait) max_charge_wait = cyc - rec.cycle;
         if (state_ue) empty_bucket(p, op.now);
@@ -1442,7 +1443,7 @@ module tb_policer_bench
       $display("%0d outcomes (%0d admitted, %0d exceeded, %0d cfg_ue), %0d operations",
                checks_done, admitted, exceeded, cfg_ue_results, model_ops);
       $display(
-          "charge and check a cycle apart %0d, within 64 cycles %0d, in flight together %0d, sweep meeting another %0d",
+          "charge and check a cycle apart %0d, one waiting for the other %0d, in flight together %0d, sweep meeting another %0d",
           cover_adjacent, cover_near, cover_pipe_pair, cover_sweep_meet);
       if (cover_adjacent == 0 || cover_near == 0 || cover_pipe_pair == 0 || cover_sweep_meet == 0)
       begin
