@@ -574,8 +574,9 @@ are refilled first.
        with a failed FCS: on an admitted frame (reservation back within 256
        cycles, tokens and rule counter as the model's), on a fast frame with
        ``FE_FCS`` read between its frame end and its decision, on an orphan,
-       in the cycle of the next header, in the cycle of the timeout, on the
-       lost and overrun headers of port 0 bursts, and on 30% of the frame
+       in the cycle of the next header, in the cycle of the timeout, on
+       every port in one cycle (``FE_FCS`` read back), on the lost and
+       overrun headers of port 0 bursts, and on 30% of the frame
        ends of minimum-size traffic on every port
    * - ``top_charge_window``, ``top_charge_window_large``
      - small, large

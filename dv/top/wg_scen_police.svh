@@ -1101,6 +1101,20 @@
     wr(RegHdrTimeout, 65536);
     hdr_timeout = 65536;
 
+    // Failed FCS on every port in one cycle, each of them counted
+    for (int p = 0; p < NumEth; p++) fcs_bad_next[p] = 1;
+    closes = fe_fcs_expected;
+    start_frames((32'h1 << NumEth) - 1, shortest, cycle + 10, 1);
+    wait_quiet();
+    run_until(cycle + 20);
+    rd(RegFeFcs, value, accept);
+    if (fe_fcs_expected != closes + NumEth) fail("failed FCS on every port not taken by the model");
+    if (fe_fcs_read && value != fe_fcs_expected) begin
+      fail($sformatf("FE_FCS = %0d after a failed FCS on every port in one cycle, expected %0d",
+                     value, fe_fcs_expected));
+    end
+    run_until(cycle + 400);
+
     // Lost and overrun headers of port 0 bursts, every frame end failed
     fcs_bad_next[0] = 1000;
     for (int n = 0; n < 3; n++) begin
