@@ -100,8 +100,9 @@
       applied_ns = last - longint'(refilled / rate);
       applied = window_cycle_of(applied_ns, cycle, later - 64);
       if (applied < 0) begin
-        fail($sformatf("charge window round %0d: port %0d charge time %0d ns is no cycle's at or after %0d",
-                       round, p, applied_ns, later - 64));
+        fail($sformatf(
+             "charge window round %0d: port %0d charge time %0d ns is no cycle's from %0d on",
+             round, p, applied_ns, later - 64));
         continue;
       end
       delay = applied - later;
@@ -253,7 +254,8 @@
     end
     $display("charge window: %0d charges measured, delay %0d to %0d cycles after the later event",
              window_samples, window_delay_min, window_delay_max);
-    $display("charge window: checks in %0d of %0d traffic slots of the %0d windows, %0d host state reads",
-             checks_in, traffic_slots, window_from.size(), window_reads);
+    $display(
+        "charge window: checks in %0d of %0d traffic slots of the %0d windows, %0d host state reads",
+        checks_in, traffic_slots, window_from.size(), window_reads);
     if (window_samples != WindowRounds * NumEth) fail("charge window: a charge was not measured");
   endtask
