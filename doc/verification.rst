@@ -641,9 +641,11 @@ The policer model judged the checks of the policer tests as follows on
 seeds 1 to 3 (``make test``). A check judged either way is one whose
 admission the specification leaves open, because a charge within 256 cycles
 of it may apply before or after it, or because the bucket filled while a
-charge could still apply. The harness tests that police no traffic of their
-own (``top_e2e``, ``top_all_ports_act_small``) judged at most six checks,
-all exactly.
+charge could still apply. ``top_all_ports``, whose random rules police
+through eight policers, judged 271 of 279, 704 of 726 and 1,440 of 1,462
+checks exactly. The harness tests that police no traffic of their own
+(``top_e2e``, ``top_all_ports_act_small``) judged at most six checks, all
+exactly.
 
 .. list-table::
    :header-rows: 1
@@ -665,9 +667,9 @@ all exactly.
      - 317, 313, 319
      - 5, 9, 3
    * - ``top_frame_end``
-     - 541, 516, 548
-     - 506, 491, 532
-     - 35, 25, 16
+     - 545, 520, 552
+     - 521, 502, 535
+     - 24, 18, 17
    * - ``top_ecc_rmw``
      - 303, 290, 293
      - 289, 265, 270
