@@ -972,4 +972,36 @@ module wg_top
              !open |-> eth_tready_o == '0 && can_ready_o == '0 && desc_valid_o == '0)
   `WG_ASSERT(OneCommandPerTable_A, $onehot0(cmd_valid) || epoch_state == EPOCH_SYNC)
 
+  // Views of a lookup
+  `WG_ASSERT(FlipAtBoundary_A, epoch != $past(epoch) |-> phase == '0)
+  `WG_ASSERT(DispatchView_A, disp_valid |-> disp_epoch == (disp_test ? test_view : epoch))
+  `WG_ASSERT(MacLabelView_A, macl_valid |-> macl_epoch == (phase == '0 ? disp_epoch : $past
+                             (disp_epoch)))
+  `WG_ASSERT(Ipv4LabelView_A, v4l_valid |-> v4l_epoch == (phase == '0 ? disp_epoch : $past
+                              (disp_epoch)))
+  `WG_ASSERT(Ipv6LabelView_A, v6l_valid |-> v6l_epoch == (phase == '0 ? disp_epoch : $past
+                              (disp_epoch)))
+  `WG_ASSERT(FdbView_A, fdb_valid |-> $past(disp_valid) && fdb_epoch == $past(disp_epoch))
+  `WG_ASSERT(CanRouteView_A, canrt_valid |-> $past(disp_valid) && canrt_epoch == $past(disp_epoch))
+  `WG_ASSERT(TrieView_A, trie_start |-> trie_epoch == disp_epoch)
+  `WG_ASSERT(AclView_A, acl_start |-> acl_epoch == $past(disp_epoch, OfsAclStart))
+  // These look back over the lookup latency, which costs only simulation time
+  /* verilator lint_off TICKCOUNT */
+  `WG_ASSERT(CheckView_A, pol_chk_valid |-> pol_chk.view == $past(disp_epoch, OfsPolCheck))
+  `WG_ASSERT(ContextView_A, ctx_valid |-> ctx.epoch == $past(disp_epoch, OfsTrieStart + TrieLat))
+  `WG_ASSERT(ContextTest_A, ctx_valid |-> ctx.test == $past(disp_test, OfsTrieStart + TrieLat))
+  `WG_ASSERT(WriteView_A, res_wr_valid |-> res_wr.desc.epoch == $past(disp_epoch, LookupLat))
+  `WG_ASSERT(WritePort_A, res_wr_valid |-> res_wr.port == $past(disp_req.port, LookupLat))
+  `WG_ASSERT(WriteHandle_A, res_wr_valid |-> res_wr.handle == $past(disp_req.handle, LookupLat))
+  `WG_ASSERT(TestView_A, test_result_valid |-> test_result.epoch == $past(disp_epoch, LookupLat))
+  /* verilator lint_on TICKCOUNT */
+
+  // Entry, key and overrun view of every header
+  for (genvar p = 0; p < NumPorts; p++) begin : gen_header_check
+    localparam int unsigned KeyLat = (p < NumEth) ? ParserLat : CanKeyLat;
+    `WG_ASSERT(HeaderEntry_A, hdr_done[p] |-> open && (alloc_ok[p] != lost[p]))
+    `WG_ASSERT(KeyHandle_A, req_valid[p] |-> req[p].handle == $past(alloc_handle[p], KeyLat))
+    `WG_ASSERT(OverrunView_A, overrun[p] |-> desc_o[p].epoch == $past(epoch))
+  end
+
 endmodule
