@@ -205,7 +205,8 @@ module wg_release_fv
   always_ff @(posedge clk_i) init_q <= 1'b0;
 
   always_comb begin
-    assume (init_q == !rst_ni);
+    // Reset may come in any cycle
+    assume (!init_q || !rst_ni);
     assume (!wr_valid_i || 32'(wr_i.port) < NumPorts);
     if (rst_ni) begin
       assert (quiet_ok);
