@@ -936,7 +936,9 @@ Formal
 ``make formal`` runs every ``formal/*.sby`` with SymbiYosys on the formal
 build (two 1G ports, two CAN ports, four slots, eight rules), and ``make
 formal-slow`` runs those under ``formal/slow``. Each proof covers one unit
-in a harness that holds a model of the unit's environment. Where the table
+in a harness that holds a model of the unit's environment, apart from the
+two ``top_*`` proofs, which read the whole ``wg_top`` with the units outside
+their path cut (see `Top-level invariants`_). Where the table
 names an induction depth or PDR, a pass holds for unbounded time. The log
 proofs, ``rule_counters_once`` and ``policer_charge_stall`` are bounded, so
 they hold only for the number of cycles after reset that the table gives. Each file also has a cover task
@@ -1049,11 +1051,14 @@ run in simulation in the ``fv_*`` tests.
        build: the capture step of a walk read after a walk start)
    * - ``release_once``
      - ``wg_release``
-     - for an Ethernet port and a CAN port, every allocation gives exactly
-       one descriptor exactly ``D`` cycles later and none comes otherwise;
-       it carries the written result, or the overrun descriptor with the
-       safe action of the current epoch; ``LOST`` pulses exactly when a
-       header finds the queue full
+     - for each of the four ports (one task a port), every allocation gives
+       exactly one descriptor exactly ``D`` cycles later and none comes
+       otherwise, also with a reset in any cycle. The descriptor carries the
+       written result, or the overrun descriptor with the safe action and
+       the epoch of the cycle before due. A write whose handle names an
+       older occupant of the entry is not taken, and ``LOST`` pulses exactly
+       when a header finds the queue full. Writes are assumed to name a port
+       of the build
      - smtbmc with bitwuzla, 2 (cover 140 with yices, Ethernet port)
    * - ``rr_arbiter_bound``
      - ``wg_rr_arbiter``
@@ -1089,17 +1094,44 @@ run in simulation in the ``fv_*`` tests.
        point in the script) are free
      - abc pdr (2 s with its cover). Cover 40 with yices: a refusal run of
        exactly 4 cycles
+   * - ``top_epoch``
+     - ``wg_top`` (calendar, epoch controller, lookup control, resolve and
+       release; every other unit cut)
+     - the active view changes only into phase 0. A lookup takes the epoch
+       register in its boundary cycle, or the test view for a test lookup.
+       Label, FDB, CAN route and trie issues and the policer check
+       (``t0 + 36``) come only at their offsets after a dispatch, the ACL
+       start (``t0 + 7``), the context into resolve (``t0 + 44``) and the
+       release write or test result (``t0 + 52``) come exactly at theirs,
+       and each carries the lookup's tag. The write carries the port and
+       handle of the dispatched key. Every overrun descriptor has the epoch of the cycle
+       before it. No assumption but a reset in the first cycle, and resets
+       may come in any cycle
+     - smtbmc with yices, 2 (cover 24 with yices: a flip, and label and FDB
+       lookups in view 1)
+   * - ``top_header``
+     - ``wg_top`` (both Ethernet parsers, the CAN key builder, the calendar
+       and release; every other unit cut)
+     - on every port, a header completes only while the block is open, and
+       each completion gets exactly one release entry or one ``LOST`` pulse.
+       Exactly one key follows each entry, ``ParserLat`` or ``CanKeyLat``
+       cycles later, with the entry's handle and its port, and none follows
+       a lost header. Each key is either queued or dropped as a key-queue
+       overflow. No assumption but a reset in the first cycle, and resets
+       may come in any cycle
+     - smtbmc with yices, 8 (cover 20 with yices: a lost header beside an
+       entry, and overflows of an Ethernet and a CAN key queue)
 
 The environment of each harness is assumed, not proved. 
 
 Not proved yet:
 
-* every decision belongs to exactly one epoch, at the top level;
-* host writes never alter the active epoch, at the top level;
+* host writes never alter the active epoch, at the top level (see
+  `Top-level invariants`_);
+* the globals of the active view held between flips, and shadow writes
+  held through DRAIN, which the epoch invariant below rests on;
 * the ACL scan's rules under uncorrectable words (``acl_lowest`` assumes
   every word decodes without error);
-* one decision per header through the whole pipeline (``release_once``
-  proves it for the release line alone);
 * ``SpillFree_A`` and ``LateCloseFree_A`` of ``wg_frame_end``
   (``frame_end_spill_wait`` proves the grant waits they rest on, and the
   rest of the argument is in the microarchitecture), and the policers as
@@ -1110,20 +1142,102 @@ Not proved yet:
   rate beyond 75 cycles, which covers only spans that open within about
   eight cycles of initialization and at most the first sweep step.
 
-The whole ``wg_top`` of the formal build is too large for these proofs.
-After ``prep``, ``memory_map`` and ``flatten`` it holds 34,118 cells, of
-which 4,431 are flip-flop cells (most of them whole words), and its first
+Top-level invariants
+~~~~~~~~~~~~~~~~~~~~
+
+The whole ``wg_top`` of the formal build is too large for one proof from
+reset. After ``prep``, ``memory_map`` and ``flatten`` it holds 34,118 cells,
+of which 4,431 are flip-flop cells (most of them whole words), and its first
 decision comes only after the boot image is written (256 trie entries, at
 one word a cycle more than 256 cycles) and a lookup has run. A bounded run
 deep enough to reach one decision would need several hundred steps on that
 model, while the unit proofs above already slow down to minutes a step below
-30 steps. The top-level properties are therefore carried by the units. The
-epoch flips only at an activation (``epoch_flip``), every dispatched lookup
-takes the epoch of its boundary (``calendar_wait``), the ACL bank of a
-lookup's tag never changes between flips whatever host commands do
-(``acl_lowest``), and every header gets exactly one descriptor at its delay
-(``release_once``). The hashed tables, the trie, the globals and the policer
-configuration have no such proof of their view protection.
+30 steps.
+
+We therefore split each top-level invariant into properties of the units and
+of the logic in ``wg_top`` between them. The pieces on ``wg_top`` itself
+(``top_epoch`` and ``top_header``) read the whole RTL and cut every net by
+which a unit outside the path feeds it (``cutpoint`` in the script), so each
+such net is a free input in every cycle and the proof holds whatever that
+unit does. Both are k-induction proofs, so they hold for unbounded time,
+and both let the reset come in any cycle. Every assumption that one piece
+makes of a neighbour is an assertion of another piece, named below.
+
+**Every decision is the result under exactly one epoch, the one active
+when its slot began.** The pieces are:
+
+#. The active view changes only into the first cycle of a slot
+   (``top_epoch``, with every input of the epoch controller free and the
+   calendar's phase as wired). The controller flips only from ARMED with
+   the time reached in the cycle before (``epoch_flip``).
+#. A lookup dispatched in boundary cycle ``b`` takes the epoch register's
+   value in ``b`` as its tag, or the host's test view for a test lookup
+   (``top_epoch``, and ``calendar_wait`` for the calendar alone).
+#. Every table issue, the policer check, the context into resolve and the
+   release write or test result of that lookup carry its tag, each at its
+   offset, the last at ``t0 + LookupLat`` = 52 (``top_epoch``). Lookup
+   control and resolve index the globals only by that tag. This is read
+   from the RTL, and the harness proves that resolve keeps the tag in the
+   held descriptor until the write.
+#. A table answers a lookup tagged ``v`` from view ``v``, and a lookup of a
+   fixed key in the active view answers the same in every cycle between
+   flips, whatever host commands and moves run (``hash_view``,
+   ``acl_view``, ``trie_view`` and ``policer_view``).
+#. The release line emits the written result unchanged at the due cycle,
+   and an entry without a result leaves the overrun descriptor of the epoch
+   of the cycle before due (``release_once``, and ``top_epoch`` for the
+   wiring of the epoch into the release line).
+
+By 1 the tag taken at ``b`` is the view that is active for the whole slot
+that starts at ``b``. By 3 every read of the lookup is made in that view and
+ends by ``b + 52``, and by 4 every table answers it from that view. A flip
+after ``b`` turns the view into the shadow, and DRAIN (``DrainCycles`` = 53)
+holds shadow writes until the lookup has written its release entry. By 5 the
+descriptor is the result so written, or the overrun descriptor whose epoch
+is the one active in the cycle before due, which the specification
+requires. Two facts of this argument have no proof yet: the globals of the
+active view never change between flips, and the write decode holds every
+shadow write through DRAIN (``epoch_flip`` proves only the DRAIN state).
+
+**Every header gets exactly one decision.** The pieces are:
+
+#. A header completes only while the block is open, and each completion
+   takes exactly one release entry or raises ``LOST`` once
+   (``top_header``).
+#. Exactly one key follows each entry, with the entry's handle and its
+   port, and none follows a lost header (``top_header``).
+#. Each key is queued or dropped as a key-queue overflow, never both
+   (``top_header``). A queued key is dispatched exactly once, in order,
+   within its port's longest wait (``calendar_wait``). Its assumption that
+   keys of port ``p`` carry port ``p`` is proved by 2.
+#. Each traffic dispatch gives exactly one release write, 52 cycles later,
+   with the port and handle of its key, and a test lookup gives none
+   (``top_epoch``).
+#. Every entry gives exactly one descriptor exactly ``D`` cycles after its
+   allocation and nothing else comes, with the written result if the write
+   came by ``due - 1`` and the overrun descriptor otherwise
+   (``release_once``, every port). A write with the handle of an older
+   occupant is not taken. Its assumption that a write names a port of the
+   build follows from 2 to 4.
+
+A completed header thus takes an entry or is lost (1), and by 5 an entry
+gives one descriptor at its delay whatever becomes of its key. A write
+carries the handle of a dispatched key (4), and a key carries only the
+handle of its own allocation (2), so the key of a dropped request is never
+written and its entry overruns, as the specification requires.
+
+**Host writes never alter the active epoch.** The pieces are the table
+proofs of item 4 above, the shadow lock of ``epoch_flip`` (HELD, WALK and
+ARMED) and the register file's rule that answers a write to a locked
+shadow with SLVERR. The last has no proof yet, so this invariant is not
+proved.
+
+The same properties run in simulation in every top-level test as
+assertions of ``wg_top``: ``FlipAtBoundary_A``, ``DispatchView_A``, one
+view check per table issue (``MacLabelView_A`` to ``AclView_A``),
+``CheckView_A``, ``ContextView_A``, ``ContextTest_A``, ``WriteView_A``,
+``WritePort_A``, ``WriteHandle_A``, ``TestView_A``, and per port
+``HeaderEntry_A``, ``KeyHandle_A`` and ``OverrunView_A``.
 
 Mutants
 -------
