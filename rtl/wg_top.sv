@@ -994,7 +994,14 @@ module wg_top
   `WG_ASSERT(WritePort_A, res_wr_valid |-> res_wr.port == $past(disp_req.port, LookupLat))
   `WG_ASSERT(WriteHandle_A, res_wr_valid |-> res_wr.handle == $past(disp_req.handle, LookupLat))
   `WG_ASSERT(TestView_A, test_result_valid |-> test_result.epoch == $past(disp_epoch, LookupLat))
+  `WG_ASSERT(DrainAfterFlip_A, flip |-> ##(DrainCycles-1) epoch_state == EPOCH_DRAIN)
   /* verilator lint_on TICKCOUNT */
+
+  // Globals of the active view, and of the old view through DRAIN
+  `WG_ASSERT(ActiveGlobalsHeld_A, epoch == $past(epoch) |-> globals[epoch] == (epoch ? $past
+                                  (globals[1]) : $past(globals[0])))
+  `WG_ASSERT(OldGlobalsHeld_A, epoch_state == EPOCH_DRAIN |-> globals[!epoch] == (epoch ? $past
+                               (globals[0]) : $past(globals[1])))
 
   // Entry, key and overrun view of every header
   for (genvar p = 0; p < NumPorts; p++) begin : gen_header_check
