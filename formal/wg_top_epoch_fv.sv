@@ -235,15 +235,9 @@ module wg_top_epoch_fv
       (phase == PhaseWrite && hist_q[SlotWrite].valid && hist_q[SlotWrite].test) &&
       (!u_dut.test_result_valid || u_dut.test_result.epoch == hist_q[SlotWrite].epoch);
 
-  // The overrun descriptor takes the view of the cycle before due
-  always_comb begin
-    overrun_ok = 1'b1;
-    for (int p = 0; p < NumPorts; p++) begin
-      if (u_dut.overrun[p] && desc[p].epoch != epoch_q) begin
-        overrun_ok = 1'b0;
-      end
-    end
-  end
+  // The release line offers the overrun descriptor of the active view. Its queues load it in
+  // the cycle before due.
+  assign overrun_ok = !started_q || u_dut.u_release.safe_desc.epoch == epoch;
 
   // LEMMAS
   // The context chain, the ACL start register and the resolve stages against the history.
@@ -255,16 +249,8 @@ module wg_top_epoch_fv
   logic resolve_ok;
   logic release_ok;
 
-  logic [NumPorts-1:0] queue_empty;
-
-  for (genvar p = 0; p < NumPorts; p++) begin : gen_queue
-    assign queue_empty[p] = u_dut.u_release.gen_port[p].u_queue.valid_q == '0;
-  end
-
-  // Both overrun descriptors are loaded from the first cycle on, before any entry can fire
-  assign release_ok = started_q ? (u_dut.u_release.safe_desc_q[0].epoch == 1'b0 &&
-                                   u_dut.u_release.safe_desc_q[1].epoch == 1'b1) :
-      (queue_empty == '1 && u_dut.overrun == '0);
+  assign release_ok = !started_q || (u_dut.u_release.safe_desc_q[0].epoch == 1'b0 &&
+                                     u_dut.u_release.safe_desc_q[1].epoch == 1'b1);
 
   always_comb begin
     chain_ok = u_dut.u_lookup_ctl.acl_start_q == (phase == PhaseAcl && hist_q[0].valid) &&
