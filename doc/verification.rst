@@ -1059,7 +1059,8 @@ run in simulation in the ``fv_*`` tests.
        older occupant of the entry is not taken, and ``LOST`` pulses exactly
        when a header finds the queue full. Writes are assumed to name a port
        of the build
-     - smtbmc with bitwuzla, 2 (cover 140 with yices, Ethernet port)
+     - smtbmc with bitwuzla, 2 (101 s with its cover). Cover 140 with
+       yices, Ethernet port
    * - ``rr_arbiter_bound``
      - ``wg_rr_arbiter``
      - at widths 1, 5 and 11, for any requests and enable, the grant is
@@ -1104,11 +1105,26 @@ run in simulation in the ``fv_*`` tests.
        start (``t0 + 7``), the context into resolve (``t0 + 44``) and the
        release write or test result (``t0 + 52``) come exactly at theirs,
        and each carries the lookup's tag. The write carries the port and
-       handle of the dispatched key. Every overrun descriptor has the epoch of the cycle
-       before it. No assumption but a reset in the first cycle, and resets
+       handle of the dispatched key. The overrun descriptor that the
+       release line offers its queues carries the active epoch in every
+       cycle. No assumption but a reset in the first cycle, and resets
        may come in any cycle
-     - smtbmc with yices, 2 (cover 24 with yices: a flip, and label and FDB
-       lookups in view 1)
+     - smtbmc with yices, 2 (135 s with its cover). Cover 24 with yices: a
+       flip, and label and FDB lookups in view 1
+   * - ``top_globals`` (``formal/slow``, run by ``make formal-slow``)
+     - ``wg_top`` (epoch controller, calendar and host register file;
+       every other unit cut)
+     - the globals of the active view never change while the epoch holds,
+       and those of the old view never change in DRAIN. DRAIN follows every
+       flip for exactly ``DrainCycles`` (53) cycles. Host writes of any
+       kind, arm, disarm and sync commands and walk results are free. No
+       assumption but a reset in the first cycle, and resets may come in
+       any cycle
+     - smtbmc with yices, 2 (537 s with its cover, so it is kept out of
+       CI). Cover 12 with yices: a write to the shadow view. A cover of a
+       flip with the host port's commands as wired needs about 20 steps and
+       was stopped at step 7 after two minutes, so it has no task and the
+       flip is covered only by ``top_epoch``, where the commands are free
    * - ``top_header``
      - ``wg_top`` (both Ethernet parsers, the CAN key builder, the calendar
        and release; every other unit cut)
@@ -1119,8 +1135,9 @@ run in simulation in the ``fv_*`` tests.
        a lost header. Each key is either queued or dropped as a key-queue
        overflow. No assumption but a reset in the first cycle, and resets
        may come in any cycle
-     - smtbmc with yices, 8 (cover 20 with yices: a lost header beside an
-       entry, and overflows of an Ethernet and a CAN key queue)
+     - smtbmc with yices, 8 (61 s with its cover). Cover 20 with yices: a
+       lost header beside an entry, and overflows of an Ethernet and a CAN
+       key queue
 
 The environment of each harness is assumed, not proved. 
 
@@ -1128,8 +1145,6 @@ Not proved yet:
 
 * host writes never alter the active epoch, at the top level (see
   `Top-level invariants`_);
-* the globals of the active view held between flips, and shadow writes
-  held through DRAIN, which the epoch invariant below rests on;
 * the ACL scan's rules under uncorrectable words (``acl_lowest`` assumes
   every word decodes without error);
 * ``SpillFree_A`` and ``LateCloseFree_A`` of ``wg_frame_end``
@@ -1156,12 +1171,14 @@ model, while the unit proofs above already slow down to minutes a step below
 
 We therefore split each top-level invariant into properties of the units and
 of the logic in ``wg_top`` between them. The pieces on ``wg_top`` itself
-(``top_epoch`` and ``top_header``) read the whole RTL and cut every net by
-which a unit outside the path feeds it (``cutpoint`` in the script), so each
-such net is a free input in every cycle and the proof holds whatever that
-unit does. Both are k-induction proofs, so they hold for unbounded time,
-and both let the reset come in any cycle. Every assumption that one piece
-makes of a neighbour is an assertion of another piece, named below.
+(``top_epoch``, ``top_header`` and ``top_globals``) read the whole RTL and
+cut every net by which a unit outside the path feeds it (``cutpoint`` in
+the script), so each such net is a free input in every cycle and the proof
+holds whatever that unit does. All three are k-induction proofs, so they
+hold for unbounded time, and all three let the reset come in any cycle.
+They assume nothing of a neighbour. Where a unit proof below assumes
+something of its neighbour, the piece that proves it is named. The table
+proofs of item 4 are taken with the assumptions given in their own rows.
 
 **Every decision is the result under exactly one epoch, the one active
 when its slot began.** The pieces are:
@@ -1185,8 +1202,8 @@ when its slot began.** The pieces are:
    ``acl_view``, ``trie_view`` and ``policer_view``).
 #. The release line emits the written result unchanged at the due cycle,
    and an entry without a result leaves the overrun descriptor of the epoch
-   of the cycle before due (``release_once``, and ``top_epoch`` for the
-   wiring of the epoch into the release line).
+   of the cycle before due (``release_once``). The overrun descriptor
+   offered to the queues carries the active epoch (``top_epoch``).
 
 By 1 the tag taken at ``b`` is the view that is active for the whole slot
 that starts at ``b``. By 3 every read of the lookup is made in that view and
@@ -1195,9 +1212,10 @@ after ``b`` turns the view into the shadow, and DRAIN (``DrainCycles`` = 53)
 holds shadow writes until the lookup has written its release entry. By 5 the
 descriptor is the result so written, or the overrun descriptor whose epoch
 is the one active in the cycle before due, which the specification
-requires. Two facts of this argument have no proof yet: the globals of the
-active view never change between flips, and the write decode holds every
-shadow write through DRAIN (``epoch_flip`` proves only the DRAIN state).
+requires. For the globals, ``top_globals`` proves that the active view holds
+between flips, that DRAIN lasts ``DrainCycles`` = 53 cycles after every flip
+and that the old view holds through it. For the tables, the same holding of
+the old view through DRAIN is part of the host-write invariant below.
 
 **Every header gets exactly one decision.** The pieces are:
 
@@ -1228,15 +1246,18 @@ written and its entry overruns, as the specification requires.
 
 **Host writes never alter the active epoch.** The pieces are the table
 proofs of item 4 above, the shadow lock of ``epoch_flip`` (HELD, WALK and
-ARMED) and the register file's rule that answers a write to a locked
-shadow with SLVERR. The last has no proof yet, so this invariant is not
-proved.
+ARMED), and for the globals ``top_globals``, which runs the register file's
+write path as wired (the SLVERR and hold rules of the write decode
+included). The table proofs are taken as stated, and the write path of
+table commands (command engine to each table's shadow view) has no
+top-level proof, so this invariant is proved for the globals only.
 
 The same properties run in simulation in every top-level test as
 assertions of ``wg_top``: ``FlipAtBoundary_A``, ``DispatchView_A``, one
 view check per table issue (``MacLabelView_A`` to ``AclView_A``),
 ``CheckView_A``, ``ContextView_A``, ``ContextTest_A``, ``WriteView_A``,
-``WritePort_A``, ``WriteHandle_A``, ``TestView_A``, and per port
+``WritePort_A``, ``WriteHandle_A``, ``TestView_A``, ``DrainAfterFlip_A``,
+``ActiveGlobalsHeld_A``, ``OldGlobalsHeld_A``, and per port
 ``HeaderEntry_A``, ``KeyHandle_A`` and ``OverrunView_A``.
 
 Mutants
@@ -1328,6 +1349,15 @@ What was run
      - ``log_master_order`` passed in 23 s, ``rule_counters_once`` in 19 s
        and ``log_rec_once`` in 547 s, each with its cover task, on a
        machine shared with other work
+   * - ``build/formal/<name>.status`` for ``top_epoch``, ``top_header``,
+       ``release_once`` and ``top_globals``, then the top-level tests
+       ``top_e2e``, ``top_all_ports_act_small`` and ``top_reset`` with the
+       new assertions of ``wg_top``
+     - all four passed, each with its cover task: ``top_header`` in 61 s,
+       ``release_once`` in 101 s, ``top_epoch`` in 135 s and ``top_globals``
+       in 537 s, with at most two solver processes at once, on a machine
+       shared with other work (load average about 30 on 8 cores). The nine
+       test runs (seeds 1 to 3) passed
    * - ``synth``
      - large build, 520,172 cells and 427 macros, estimated slack +511 ps
        at 2.5 ns with synthesis aimed at 2.05 ns (before placement), in
