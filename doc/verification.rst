@@ -1357,7 +1357,11 @@ What was run
        ``release_once`` in 101 s, ``top_epoch`` in 135 s and ``top_globals``
        in 537 s, with at most two solver processes at once, on a machine
        shared with other work (load average about 30 on 8 cores). The nine
-       test runs (seeds 1 to 3) passed
+       test runs (seeds 1 to 3) passed. On a copy of the RTL with the FDB
+       lookup's tag tied to 0, ``top_all_ports_act_small`` failed on
+       ``FdbView_A``, and on copies with that tag taken from the dispatch
+       cycle, a lost header's key kept, or shadow writes let through DRAIN,
+       ``top_epoch``, ``top_header`` and ``top_globals`` failed
    * - ``synth``
      - large build, 520,172 cells and 427 macros, estimated slack +511 ps
        at 2.5 ns with synthesis aimed at 2.05 ns (before placement), in
