@@ -1,4 +1,4 @@
-// Proof harness of the rule counters around one watched counter read back by the host.
+// Proof harness of the rule counters: a watched counter read back by the host, and refusal runs.
 module wg_rule_counters_fv
   import wg_pkg::*;
 #(
@@ -54,6 +54,36 @@ module wg_rule_counters_fv
       .ue_evt_valid_o(ue_evt_valid),
       .ue_evt_o      (ue_evt)
   );
+
+  // REFUSAL RUN
+  // Refusals during initialization are not counted, as in the unit's own assertion.
+
+  localparam int unsigned RunW = 4;
+
+  logic refused;
+  logic [RunW-1:0] run_q;  // refused cycles in a row before this one
+  logic held_q;  // an update was refused last cycle
+  cnt_update_t held_cnt_q;
+  logic refusal_ok;
+
+  assign refused = init_done && cnt_valid_i && !cnt_ready;
+  assign refusal_ok = !(refused && 32'(run_q) >= CountStall);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= '0;
+      held_q <= 1'b0;
+      held_cnt_q <= '0;
+    end else begin
+      if (refused && run_q != '1) begin
+        run_q <= run_q + 1'b1;
+      end else if (!refused) begin
+        run_q <= '0;
+      end
+      held_q <= cnt_valid_i && !cnt_ready;
+      held_cnt_q <= cnt_i;
+    end
+  end
 
   // WATCHED COUNTER
   // Every update of the watched rule adds to the model here, so a read must return the count of
@@ -134,15 +164,21 @@ module wg_rule_counters_fv
   assign response_ok = !rsp_valid || busy_q;
 
   // ENVIRONMENT
-  // Only reads and no-ops are sent, one at a time, once the counters are initialized, and
-  // decisions come at most once a slot.
+  // Decisions come at most once a slot. For the read check only reads and no-ops are sent, one
+  // at a time, once the counters are initialized. For the refusal bound a refused update is held
+  // unchanged, and host commands of any kind, the rule of an update, every field of a decision
+  // and the RAM read data are free.
 
+  logic slot_ok;
+  logic stall_environment_ok;
   logic environment_ok;
 
-  assign environment_ok = (!started_q || watch_rule_i == rule_q) &&
+  assign slot_ok = !dec_valid_i || since_decision_q >= 5'(SlotCycles - 1);
+  assign stall_environment_ok = slot_ok && (!held_q || (cnt_valid_i && cnt_i == held_cnt_q));
+  assign environment_ok = slot_ok && (!started_q || watch_rule_i == rule_q) &&
       (!cmd_valid_i || (!busy_q && cmd_i.op inside {TBL_READ, TBL_NOP} && cmd_i.target == '0)) &&
       (init_done || (!cmd_valid_i && !dec_valid_i && !cnt_valid_i)) &&
-      (!dec_valid_i || (32'(dec_i.port) < NumPorts && since_decision_q >= 5'(SlotCycles - 1)));
+      (!dec_valid_i || 32'(dec_i.port) < NumPorts);
 
 `ifdef FORMAL
   logic init_q = 1'b1;
@@ -152,6 +188,11 @@ module wg_rule_counters_fv
   always_comb begin
     assume (init_q == !rst_ni);
     if (rst_ni) begin
+`ifdef COUNT_STALL
+      assume (stall_environment_ok);
+      assert (refusal_ok);
+      cover (!refused && 32'(run_q) == CountStall);
+`else
       assume (environment_ok);
       assert (read_ok);
       assert (response_ok);
@@ -159,6 +200,7 @@ module wg_rule_counters_fv
       cover (rsp_valid && read_q && read_packets >= 64'd2 && read_bytes != '0);
       cover (rsp_valid && read_q && read_packets != packets_low_q);
       cover (rsp_valid && read_q && rsp.status == ST_BAD_INDEX);
+`endif
     end
   end
 
@@ -187,6 +229,19 @@ module wg_rule_counters_fv
   end
   ResponseP :
   assert property (@(posedge clk_i) disable iff (!rst_ni) response_ok)
+  else begin
+    fails_q++;
+    $error("%m failed");
+  end
+  HeldP :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stall_environment_ok)
+  else begin
+    fails_q++;
+    $error("%m failed");
+  end
+  // After initialization an offered update is refused for at most CountStall cycles in a row.
+  RefusalP :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) refusal_ok)
   else begin
     fails_q++;
     $error("%m failed");
