@@ -950,19 +950,24 @@ run in simulation in the ``fv_*`` tests.
      - unit
      - proves
      - engine, depth
-   * - ``acl_lowest`` (``formal/slow``, run by ``make formal-slow``)
+   * - ``acl_lowest``
      - ``wg_acl_scan``
      - a lookup of any key returns, exactly ``AclLat`` cycles after its
        start, the lowest valid matching rule of the bank it was tagged
-       with; one symbolic word of the active bank never changes between
-       flips, whatever host commands do. Every word read is assumed to
-       decode without error, lookups come at most one a slot after
-       initialization, and flips are at least a drain apart with no
-       command or walk running
-     - smtbmc with boolector, 1 (about 9 minutes, so it is kept out of
-       CI). Its cover of a refused active-bank repair passes at depth 45.
-       The cover of a hit among several matching rules did not finish and
-       has no task, so that trigger is shown only in ``fv_acl_scan``
+       with (task ``lowest``); one symbolic word of the active bank never
+       changes between flips, whatever host commands do (task ``bank``).
+       Every word read is assumed to decode without error, lookups come at
+       most one a slot after initialization, and flips are at least a drain
+       apart with no command or walk running
+     - smtbmc with bitwuzla, 1, in two tasks. Cover 78 with yices from step
+       74: a hit among several matching rules and a miss among valid rules,
+       reached at step 74 with the host restricted to one fill of rules 1
+       and 2 and one flip after it, from a power-up state of zeros. Cover
+       45 with boolector: a refused active-bank repair (step 36). The file
+       took 195 s with its four tasks on two cores (3 minutes of processor
+       time). A hit tagged with the epoch before a flip needs two flips a
+       drain apart and has no cover task, so it is shown only in
+       ``fv_acl_scan``
    * - ``calendar_wait``
      - ``wg_calendar``
      - dispatch only at a boundary, of the head key of the slot's owner
@@ -1086,7 +1091,9 @@ run in simulation in the ``fv_*`` tests.
        unchanged and decisions to come at least a slot apart. Host commands
        of any kind, the scrub enable, the rule of an update, every field of
        a decision and the counter RAM's read data and error flags (a cut
-       point in the script) are free
+       point in the script) are free. The harness is the one of
+       ``rule_counters_once``, with its other environment, so
+       ``fv_rule_counters`` checks this bound as well
      - abc pdr (2 s with its cover). Cover 40 with yices: a refusal run of
        exactly 4 cycles
 
@@ -1100,15 +1107,29 @@ Not proved yet:
   every word decodes without error);
 * one decision per header through the whole pipeline (``release_once``
   proves it for the release line alone);
-* ``SpillFree_A`` and ``LateCloseFree_A`` of ``wg_frame_end``
-  (``frame_end_spill_wait`` proves the grant waits they rest on, and the
-  rest of the argument is in the microarchitecture), and the policers as
-  units;
+* ``SpillFree_A`` and ``LateCloseFree_A`` of ``wg_frame_end``.
+  ``frame_end_spill_wait`` proves the grant waits they rest on, and the
+  rest of the argument is in the microarchitecture. We tried a task on the
+  same harness that assumed those grant waits, the refusal bounds and the
+  decision pace of the argument (a decision at least 59 cycles after its
+  header, and decisions of one port at least a round of 64 cycles apart).
+  ``abc pdr`` did not close it in 15 minutes, so it was not kept. Its
+  invariant has to relate the release ages (up to ``D`` = 128) and the
+  time since the port's last decision to the contents of the spill and
+  late-close registers, and we have not written those helper invariants;
+* the policers as units, and the policer's refusal bound beyond 200 cycles
+  after reset and its take rate beyond 75 cycles, which covers only spans
+  that open within about eight cycles of initialization and at most the
+  first sweep step. An unbounded proof needs an invariant that ties the
+  sweep timer, the slot of the last check, the host sequencer and the
+  pipeline's issue slots to the length of a refusal run, which ``abc pdr``
+  did not find in nine minutes and which we have not written by hand;
 * the log and rule-counter proofs beyond their bounds, and host writes of
-  a counter racing its updates;
-* the policer's refusal bound beyond 200 cycles after reset and its take
-  rate beyond 75 cycles, which covers only spans that open within about
-  eight cycles of initialization and at most the first sweep step.
+  a counter racing its updates. Their invariants would have to hold whole
+  counter values and queued records in step with the harness models. With
+  ``abc pdr``, ``rule_counters_once`` was still at frame 8 after three
+  minutes. A bounded run to 16 cycles had taken 108 s to reach 12 and was
+  stopped, so the depths stay as the table gives them.
 
 The whole ``wg_top`` of the formal build is too large for these proofs.
 After ``prep``, ``memory_map`` and ``flatten`` it holds 34,118 cells, of
