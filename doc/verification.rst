@@ -941,7 +941,9 @@ names an induction depth or PDR, a pass holds for unbounded time. The log
 proofs, ``rule_counters_once`` and ``policer_charge_stall`` are bounded, so
 they hold only for the number of cycles after reset that the table gives. Each file also has a cover task
 that must reach every cover point of its harness, and the same properties
-run in simulation in the ``fv_*`` tests.
+run in simulation in the ``fv_*`` tests. The times of ``acl_lowest`` and
+the two rule-counter proofs were taken with ``make -j2 formal`` on a
+machine shared with other work, where all ten proofs passed in 679 s.
 
 .. list-table::
    :header-rows: 1
@@ -959,15 +961,15 @@ run in simulation in the ``fv_*`` tests.
        Every word read is assumed to decode without error, lookups come at
        most one a slot after initialization, and flips are at least a drain
        apart with no command or walk running
-     - smtbmc with bitwuzla, 1, in two tasks. Cover 78 with yices from step
-       74: a hit among several matching rules and a miss among valid rules,
-       reached at step 74 with the host restricted to one fill of rules 1
-       and 2 and one flip after it, from a power-up state of zeros. Cover
-       45 with boolector: a refused active-bank repair (step 36). The file
-       took 195 s with its four tasks on two cores (3 minutes of processor
-       time). A hit tagged with the epoch before a flip needs two flips a
-       drain apart and has no cover task, so it is shown only in
-       ``fv_acl_scan``
+     - smtbmc with bitwuzla, 1, in two tasks. Both covers start from a
+       power-up state of zeros. Cover 78 with yices from step 74: a hit
+       among several matching rules and a miss among valid rules, reached
+       at step 74 with the host restricted to one fill of rules 1 and 2 and
+       one flip after it. Cover 45 with boolector: a refused active-bank
+       repair (step 36). The file took 168 s with its four tasks on two
+       cores, 166 s of processor time. A hit tagged with the epoch before a
+       flip needs two flips a drain apart and has no cover task, so it is
+       shown only in ``fv_acl_scan``
    * - ``calendar_wait``
      - ``wg_calendar``
      - dispatch only at a boundary, of the head key of the slot's owner
@@ -1042,8 +1044,10 @@ run in simulation in the ``fv_*`` tests.
      - abc bmc3, bounded at 200 cycles (``stall``) and 75 cycles
        (``rate``). The file took 626 s with its three tasks running at once,
        so it is kept out of CI. ``abc pdr`` did not close the refusal
-       bound in nine minutes (frame 30). Cover 80 with yices: a refusal run of exactly
-       12 cycles (step 77) and a span with exactly 11 takes (step 73)
+       bound in nine minutes (frame 30), nor in nine more with the
+       pipeline's data outputs also cut (frame 29). Cover 80 with yices: a
+       refusal run of exactly 12 cycles (step 77) and a span with exactly
+       11 takes (step 73)
    * - ``policer_walk_drop``
      - ``wg_policer_maint``
      - the checksum walk reads its drop flag only in the capture step of a
@@ -1081,7 +1085,7 @@ run in simulation in the ``fv_*`` tests.
        ``ST_BAD_INDEX``, every response follows a command and no word reads
        as uncorrectable. Only reads and no-ops are sent, one at a time after
        initialization, and decisions come at least a slot apart
-     - abc bmc3, bounded at 12 cycles (19 s with its cover). Cover 16 with
+     - abc bmc3, bounded at 12 cycles (60 s with its cover). Cover 16 with
        yices: a read of two counted frames, a read with an update in flight and
        a read beyond the pool
    * - ``rule_counters_stall``
@@ -1094,7 +1098,7 @@ run in simulation in the ``fv_*`` tests.
        point in the script) are free. The harness is the one of
        ``rule_counters_once``, with its other environment, so
        ``fv_rule_counters`` checks this bound as well
-     - abc pdr (2 s with its cover). Cover 40 with yices: a refusal run of
+     - abc pdr (9 s with its cover). Cover 40 with yices: a refusal run of
        exactly 4 cycles
 
 The environment of each harness is assumed, not proved. 
@@ -1113,7 +1117,7 @@ Not proved yet:
   same harness that assumed those grant waits, the refusal bounds and the
   decision pace of the argument (a decision at least 59 cycles after its
   header, and decisions of one port at least a round of 64 cycles apart).
-  ``abc pdr`` did not close it in 15 minutes, so it was not kept. Its
+  ``abc pdr`` did not close it in ten minutes, so it was not kept. Its
   invariant has to relate the release ages (up to ``D`` = 128) and the
   time since the port's last decision to the contents of the spill and
   late-close registers, and we have not written those helper invariants;
@@ -1122,14 +1126,16 @@ Not proved yet:
   that open within about eight cycles of initialization and at most the
   first sweep step. An unbounded proof needs an invariant that ties the
   sweep timer, the slot of the last check, the host sequencer and the
-  pipeline's issue slots to the length of a refusal run, which ``abc pdr``
-  did not find in nine minutes and which we have not written by hand;
+  pipeline's issue slots to the length of a refusal run. ``abc pdr`` did
+  not find one (see the table), and we have not written it by hand;
 * the log and rule-counter proofs beyond their bounds, and host writes of
   a counter racing its updates. Their invariants would have to hold whole
   counter values and queued records in step with the harness models. With
   ``abc pdr``, ``rule_counters_once`` was still at frame 8 after three
-  minutes. A bounded run to 16 cycles had taken 108 s to reach 12 and was
-  stopped, so the depths stay as the table gives them.
+  minutes, and ``log_master_order`` had closed only some of its assertions
+  after seven. A bounded run of ``rule_counters_once`` to 16 cycles had
+  taken 108 s to reach 12 and was stopped, so the depths stay as the table
+  gives them.
 
 The whole ``wg_top`` of the formal build is too large for these proofs.
 After ``prep``, ``memory_map`` and ``flatten`` it holds 34,118 cells, of

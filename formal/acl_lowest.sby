@@ -31,6 +31,8 @@ lowest: memory_map
 bank: memory_map
 cover_hit: memory_map
 cover_hit: setundef -zero -init
+cover_refuse: memory_map
+cover_refuse: setundef -zero -init
 
 [files]
 ../../rtl/wg_assert.svh
