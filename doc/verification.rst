@@ -943,7 +943,7 @@ they hold only for the number of cycles after reset that the table gives. Each f
 that must reach every cover point of its harness, and the same properties
 run in simulation in the ``fv_*`` tests. The times of ``acl_lowest`` and
 the two rule-counter proofs were taken with ``make -j2 formal`` on a
-machine shared with other work, where all ten proofs passed in 679 s.
+machine shared with other work, where all ten proofs passed in 512 s.
 
 .. list-table::
    :header-rows: 1
@@ -966,10 +966,10 @@ machine shared with other work, where all ten proofs passed in 679 s.
        among several matching rules and a miss among valid rules, reached
        at step 74 with the host restricted to one fill of rules 1 and 2 and
        one flip after it. Cover 45 with boolector: a refused active-bank
-       repair (step 36). The file took 168 s with its four tasks on two
-       cores, 166 s of processor time. A hit tagged with the epoch before a
-       flip needs two flips a drain apart and has no cover task, so it is
-       shown only in ``fv_acl_scan``
+       repair (step 36). The file took 269 s in that run, and 168 s alone
+       on two cores (166 s of processor time). A hit tagged with the epoch
+       before a flip needs two flips a drain apart and has no cover task,
+       so it is shown only in ``fv_acl_scan``
    * - ``calendar_wait``
      - ``wg_calendar``
      - dispatch only at a boundary, of the head key of the slot's owner
@@ -1085,7 +1085,7 @@ machine shared with other work, where all ten proofs passed in 679 s.
        ``ST_BAD_INDEX``, every response follows a command and no word reads
        as uncorrectable. Only reads and no-ops are sent, one at a time after
        initialization, and decisions come at least a slot apart
-     - abc bmc3, bounded at 12 cycles (60 s with its cover). Cover 16 with
+     - abc bmc3, bounded at 12 cycles (44 s with its cover). Cover 16 with
        yices: a read of two counted frames, a read with an update in flight and
        a read beyond the pool
    * - ``rule_counters_stall``
@@ -1098,7 +1098,7 @@ machine shared with other work, where all ten proofs passed in 679 s.
        point in the script) are free. The harness is the one of
        ``rule_counters_once``, with its other environment, so
        ``fv_rule_counters`` checks this bound as well
-     - abc pdr (9 s with its cover). Cover 40 with yices: a refusal run of
+     - abc pdr (4 s with its cover). Cover 40 with yices: a refusal run of
        exactly 4 cycles
 
 The environment of each harness is assumed, not proved. 
