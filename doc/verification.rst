@@ -1050,7 +1050,9 @@ names an induction depth or PDR, a pass holds for unbounded time. The log
 proofs, ``rule_counters_once`` and ``policer_charge_stall`` are bounded, so
 they hold only for the number of cycles after reset that the table gives. Each file also has a cover task
 that must reach every cover point of its harness, and the same properties
-run in simulation in the ``fv_*`` tests.
+run in simulation in the ``fv_*`` tests. The times of ``acl_lowest`` and
+the two rule-counter proofs were taken with ``make -j2 formal`` on a
+machine shared with other work, where all ten proofs passed in 512 s.
 
 .. list-table::
    :header-rows: 1
@@ -1059,19 +1061,24 @@ run in simulation in the ``fv_*`` tests.
      - unit
      - proves
      - engine, depth
-   * - ``acl_lowest`` (``formal/slow``, run by ``make formal-slow``)
+   * - ``acl_lowest``
      - ``wg_acl_scan``
      - a lookup of any key returns, exactly ``AclLat`` cycles after its
        start, the lowest valid matching rule of the bank it was tagged
-       with; one symbolic word of the active bank never changes between
-       flips, whatever host commands do. Every word read is assumed to
-       decode without error, lookups come at most one a slot after
-       initialization, and flips are at least a drain apart with no
-       command or walk running
-     - smtbmc with boolector, 1 (about 9 minutes, so it is kept out of
-       CI). Its cover of a refused active-bank repair passes at depth 45.
-       The cover of a hit among several matching rules did not finish and
-       has no task, so that trigger is shown only in ``fv_acl_scan``
+       with (task ``lowest``); one symbolic word of the active bank never
+       changes between flips, whatever host commands do (task ``bank``).
+       Every word read is assumed to decode without error, lookups come at
+       most one a slot after initialization, and flips are at least a drain
+       apart with no command or walk running
+     - smtbmc with bitwuzla, 1, in two tasks. Both covers start from a
+       power-up state of zeros. Cover 78 with yices from step 74: a hit
+       among several matching rules and a miss among valid rules, reached
+       at step 74 with the host restricted to one fill of rules 1 and 2 and
+       one flip after it. Cover 45 with boolector: a refused active-bank
+       repair (step 36). The file took 269 s in that run, and 168 s alone
+       on two cores (166 s of processor time). A hit tagged with the epoch
+       before a flip needs two flips a drain apart and has no cover task,
+       so it is shown only in ``fv_acl_scan``
    * - ``calendar_wait``
      - ``wg_calendar``
      - dispatch only at a boundary, of the head key of the slot's owner
@@ -1146,8 +1153,10 @@ run in simulation in the ``fv_*`` tests.
      - abc bmc3, bounded at 200 cycles (``stall``) and 75 cycles
        (``rate``). The file took 626 s with its three tasks running at once,
        so it is kept out of CI. ``abc pdr`` did not close the refusal
-       bound in nine minutes (frame 30). Cover 80 with yices: a refusal run of exactly
-       12 cycles (step 77) and a span with exactly 11 takes (step 73)
+       bound in nine minutes (frame 30), nor in nine more with the
+       pipeline's data outputs also cut (frame 29). Cover 80 with yices: a
+       refusal run of exactly 12 cycles (step 77) and a span with exactly
+       11 takes (step 73)
    * - ``policer_walk_drop``
      - ``wg_policer_maint``
      - the checksum walk reads its drop flag only in the capture step of a
@@ -1189,7 +1198,7 @@ run in simulation in the ``fv_*`` tests.
        ``ST_BAD_INDEX``, every response follows a command and no word reads
        as uncorrectable. Only reads and no-ops are sent, one at a time after
        initialization, and decisions come at least a slot apart
-     - abc bmc3, bounded at 12 cycles (19 s with its cover). Cover 16 with
+     - abc bmc3, bounded at 12 cycles (44 s with its cover). Cover 16 with
        yices: a read of two counted frames, a read with an update in flight and
        a read beyond the pool
    * - ``rule_counters_stall``
@@ -1199,8 +1208,10 @@ run in simulation in the ``fv_*`` tests.
        unchanged and decisions to come at least a slot apart. Host commands
        of any kind, the scrub enable, the rule of an update, every field of
        a decision and the counter RAM's read data and error flags (a cut
-       point in the script) are free
-     - abc pdr (2 s with its cover). Cover 40 with yices: a refusal run of
+       point in the script) are free. The harness is the one of
+       ``rule_counters_once``, with its other environment, so
+       ``fv_rule_counters`` checks this bound as well
+     - abc pdr (4 s with its cover). Cover 40 with yices: a refusal run of
        exactly 4 cycles
    * - ``top_epoch``
      - ``wg_top`` (calendar, epoch controller, lookup control, resolve and
@@ -1254,15 +1265,31 @@ Not proved yet:
   `Top-level invariants`_);
 * the ACL scan's rules under uncorrectable words (``acl_lowest`` assumes
   every word decodes without error);
-* ``SpillFree_A`` and ``LateCloseFree_A`` of ``wg_frame_end``
-  (``frame_end_spill_wait`` proves the grant waits they rest on, and the
-  rest of the argument is in the microarchitecture), and the policers as
-  units;
+* ``SpillFree_A`` and ``LateCloseFree_A`` of ``wg_frame_end``.
+  ``frame_end_spill_wait`` proves the grant waits they rest on, and the
+  rest of the argument is in the microarchitecture. We tried a task on the
+  same harness that assumed those grant waits, the refusal bounds and the
+  decision pace of the argument (a decision at least 59 cycles after its
+  header, and decisions of one port at least a round of 64 cycles apart).
+  ``abc pdr`` did not close it in ten minutes, so it was not kept. Its
+  invariant has to relate the release ages (up to ``D`` = 128) and the
+  time since the port's last decision to the contents of the spill and
+  late-close registers, and we have not written those helper invariants;
+* the policers as units, and the policer's refusal bound beyond 200 cycles
+  after reset and its take rate beyond 75 cycles, which covers only spans
+  that open within about eight cycles of initialization and at most the
+  first sweep step. An unbounded proof needs an invariant that ties the
+  sweep timer, the slot of the last check, the host sequencer and the
+  pipeline's issue slots to the length of a refusal run. ``abc pdr`` did
+  not find one (see the table), and we have not written it by hand;
 * the log and rule-counter proofs beyond their bounds, and host writes of
-  a counter racing its updates;
-* the policer's refusal bound beyond 200 cycles after reset and its take
-  rate beyond 75 cycles, which covers only spans that open within about
-  eight cycles of initialization and at most the first sweep step.
+  a counter racing its updates. Their invariants would have to hold whole
+  counter values and queued records in step with the harness models. With
+  ``abc pdr``, ``rule_counters_once`` was still at frame 8 after three
+  minutes, and ``log_master_order`` had closed only some of its assertions
+  after seven. A bounded run of ``rule_counters_once`` to 16 cycles had
+  taken 108 s to reach 12 and was stopped, so the depths stay as the table
+  gives them.
 
 Top-level invariants
 ~~~~~~~~~~~~~~~~~~~~
