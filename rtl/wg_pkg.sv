@@ -542,7 +542,7 @@ package wg_pkg;
   localparam int unsigned OfsPolCheck = 36;     // check presented; its refill uses time of this cycle
   localparam int unsigned OfsPolCommit = 45;    // resolve confirms or cancels the check
   localparam int unsigned OfsPolResult = 50;    // outcome registered, merged into the release write
-  localparam int unsigned ChargeWindow = 64;    // a check and a charge closer than this apply in either order
+  localparam int unsigned ChargeWindow = 256;   // a check and a charge closer than this apply in either order
   localparam int unsigned ChargeStall = 12;     // most cycles in a row the policer refuses a charge
   localparam int unsigned ChargeSpan = 58;      // the policer takes ChargeTakes charges in this many cycles
   localparam int unsigned ChargeTakes = 11;

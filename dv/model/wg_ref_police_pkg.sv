@@ -8,7 +8,7 @@ package wg_ref_police_pkg;
   localparam int MaxAmbiguous = 8;
 
   // A charge or close applies less than ApplyWindow cycles after the later of its frame end
-  // and its decision. ChargeWindow of the RTL package is not used, because it still holds 64.
+  // and its decision
   localparam longint ApplyWindow = 256;
   localparam longint CheckMargin = 64;  // a check and a host repair closer than this may meet
 
