@@ -8,3 +8,5 @@ dv/top/wg_axil_if.sv
 dv/top/wg_axil_host_pkg.sv
 dv/top/wg_top_harness.sv
 dv/top/tb_top_small.sv
+dv/views/wg_view_hold.sv
+dv/views/wg_view_binds.sv

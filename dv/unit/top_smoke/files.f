@@ -3,3 +3,5 @@ dv/model/wg_ref_pkg.sv
 dv/top/wg_axil_if.sv
 dv/top/wg_axil_host_pkg.sv
 dv/unit/top_smoke/tb_top_smoke.sv
+dv/views/wg_view_hold.sv
+dv/views/wg_view_binds.sv
