@@ -62,7 +62,7 @@ include tools/synth.mk
 include tools/netlist.mk
 include tools/pnr.mk
 
-.PHONY: ci check-tools lint lint-verilator lint-slang test vtest vtest-top coverage coverage-report elab formal formal-slow model policer-stall check-rtl clean FORCE
+.PHONY: ci check-tools lint lint-verilator lint-slang test vtest vtest-top coverage coverage-report elab formal formal-slow formal-bug model policer-stall check-rtl clean FORCE
 
 # Lint, elaboration and the proofs run in parallel, then the tests and the
 # mutants, which use every core.
@@ -288,6 +288,32 @@ $(FORMAL_DIR)/%.status: formal/%.sby FORCE
 	else \
 	  echo "formal $*: FAILED, see $(FORMAL_DIR)/$*.log"; rm -f $@; exit 1; \
 	fi
+
+# Deliberate test bug: hash_view runs on a copy of the RTL in which a hashed
+# table's move clears the old place before it writes the new one, and the
+# target passes only if the proof fails with a counterexample.
+
+FORMAL_BUG_DIR := $(BUILD_DIR)/formal-bug
+FORMAL_BUG_SED := /\/\/ RAM PORT/,/\/\/ OUTPUTS/{s/CKO_MOVE_WRITE: begin/CKO_MOVE_SWAP: begin/;s/CKO_MOVE_CLEAR: begin/CKO_MOVE_WRITE: begin/;s/CKO_MOVE_SWAP: begin/CKO_MOVE_CLEAR: begin/}
+
+formal-bug:
+	@command -v sby >/dev/null || { echo "formal-bug: sby not found"; exit 1; }
+	@rm -rf $(FORMAL_BUG_DIR); mkdir -p $(FORMAL_BUG_DIR)/tree/build/formal
+	@cp -r rtl formal $(FORMAL_BUG_DIR)/tree/
+	@sed -i '$(FORMAL_BUG_SED)' $(FORMAL_BUG_DIR)/tree/rtl/wg_hash_cuckoo.sv
+	@if cmp -s rtl/wg_hash_cuckoo.sv $(FORMAL_BUG_DIR)/tree/rtl/wg_hash_cuckoo.sv; then \
+	  echo "formal-bug: the change did not apply"; exit 1; \
+	fi
+	@start=$$(date +%s); log=$(FORMAL_BUG_DIR)/tree/build/formal/hash_view.log; \
+	rc=0; (cd $(FORMAL_BUG_DIR)/tree/build/formal && sby -f --prefix hash_view ../../formal/slow/hash_view.sby prove > hash_view.log 2>&1) || rc=$$?; \
+	if [ $$rc -eq 0 ] || ! grep -q "summary: counterexample trace" $$log; then \
+	  echo "formal-bug: hash_view found no counterexample (exit $$rc), see $$log"; exit 1; \
+	fi; \
+	grep -E "(Temporal induction failed|BMC failed|Assert failed in|Trying induction in step|Checking assertions in step)" $$log | \
+	  grep -B1 -E "(induction failed|BMC failed|Assert failed)" | sed -E 's/^SBY +[0-9:]+ //'; \
+	line=$$(sed -nE 's/.*Assert failed in wg_hash_view_fv: wg_hash_view_fv.sv:([0-9]+)\..*/\1/p' $$log | head -1); \
+	[ -z "$$line" ] || echo "failed: $$(sed -n "$${line}p" formal/wg_hash_view_fv.sv | sed -E 's/^ +//')"; \
+	echo "formal-bug: hash_view failed on the bug with a counterexample in $$(( $$(date +%s) - start )) s"
 
 # PROTOCOL MODELS
 # Each model must pass as written. Each switch turns one decision of the

@@ -101,6 +101,35 @@ Survivors
   start, and a walk start loads the flag, so its reset value is never read.
   Its cover task reaches that step after a walk start.
 
+Deliberate test bugs of the proofs
+----------------------------------
+
+These are deliberate test bugs too, but they are not numbered mutant rows.
+Each one shows that a proof can fail. It is applied to a copy of the RTL
+under ``build/formal-bug`` by ``make formal-bug``, which passes only if the
+proof then fails with a counterexample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bug
+     - change
+     - proof
+     - counterexample
+   * - a hashed table's move clears the old place before it writes the new
+       one
+     - in the RAM port of ``wg_hash_cuckoo.sv`` the cases
+       ``CKO_MOVE_WRITE`` and ``CKO_MOVE_CLEAR`` trade places (one
+       ``sed`` expression)
+     - ``hash_view``, task ``prove``
+     - an induction counterexample of two steps (depth 1), found in about
+       a minute. At step 0 a move is about to start, with the entry in its
+       old place and the target free; at step 1 the old place is already
+       clear while the target does not hold the entry, so the move
+       invariant of the harness (``invariant_ok``) fails at step 1. It
+       starts from a state that meets every invariant of the harness, not
+       from reset, because a kick needs twelve inserts first
+
 Removed rows
 ------------
 

@@ -963,6 +963,24 @@ run in simulation in the ``fv_*`` tests.
        CI). Its cover of a refused active-bank repair passes at depth 45.
        The cover of a hit among several matching rules did not finish and
        has no task, so that trigger is shown only in ``fv_acl_scan``
+   * - ``acl_view``
+     - ``wg_acl_scan``
+     - for one watched rule word (bank, row and lane) and one watched action
+       word, each held free, a word of the active bank never changes
+       between two flips, whatever writes, fills, repairs, reads, SYNC,
+       scrub and checksum walks run. A scan reads row r of the bank of its
+       tag r + 1 cycles after its start, the raw and decoded words it gets
+       are those stored there, and its winner's action is read from the same
+       bank. The answer of a lookup in the active view therefore comes from
+       words that hold between flips. The sequencer invariants are those of
+       ``acl_lowest``. Assumed: every word read decodes without error (no
+       bit flips), lookups come at most one a slot after initialization,
+       tagged with the epoch or, within ``OfsAclStart`` cycles after a
+       flip, with the one before (``calendar_wait``, lookup control), and a
+       flip comes at least a drain apart with no command in flight and no
+       walk running (``epoch_flip`` and the lock of the host command
+       sequencer)
+     - smtbmc with yices, 3. No cover task
    * - ``calendar_wait``
      - ``wg_calendar``
      - dispatch only at a boundary, of the head key of the slot's owner
@@ -988,6 +1006,29 @@ run in simulation in the ``fv_*`` tests.
        spill-register argument in the microarchitecture, which has no
        ``fv_*`` test of its own
      - abc pdr (cover 60 with yices: both waits at their bound)
+   * - ``hash_view`` (``formal/slow``, run by ``make formal-slow``)
+     - ``wg_hash_table`` at the parameters of the IPv4 label table of the
+       formal build (32-bit key, 8-bit label, four buckets a way)
+     - for one watched key, held free, the answer that a lookup of it in
+       the active view would get from its two buckets and the stash (hit,
+       ``ue`` and result) is the same in every cycle between two flips,
+       whatever inserts, deletes, finds, reads, repairs, SYNC, scrub,
+       checksum walks, kick searches and moves run (task ``prove``). A
+       lookup of the key returns, ``HashLat`` cycles after it is
+       presented, that answer of its tagged view as of its RAM read cycle
+       (task ``read``, which assumes the invariants of ``prove``). The
+       helper invariants state that no word carries a poison mark, the
+       watched key lives only in its own buckets, the kick path and every
+       move follow the other bucket of their entry, and every read in
+       flight, candidate word and pending write is tied to the stored
+       words. Assumed: every word read decodes without error (no bit
+       flips), at most two lookups a slot and none before initialization
+       (lookup control), and no insert, delete, repair or SYNC in flight at
+       a flip (``epoch_flip`` and the lock of the host command sequencer)
+     - smtbmc with yices, 1 (``prove``) and 7 (``read``). Undecided: the
+       induction step of ``prove`` did not finish in 7 minutes, and abc
+       pdr did not converge in 10, so the file is kept out of CI.
+       ``make formal-bug`` runs ``prove`` on a deliberate test bug
    * - ``log_master_order``
      - ``wg_log_master``
      - every record accepted is numbered. The writes carry the taken
@@ -1039,6 +1080,17 @@ run in simulation in the ``fv_*`` tests.
        so it is kept out of CI. ``abc pdr`` did not close the refusal
        bound in nine minutes (frame 30). Cover 80 with yices: a refusal run of exactly
        12 cycles (step 77) and a span with exactly 11 takes (step 73)
+   * - ``policer_view``
+     - ``wg_policer``
+     - for one watched configuration word (view and policer), held free, a
+       word of the active bank never changes between two flips, whatever
+       host writes, fills, repairs, reads, SYNC, scrub, walks, checks,
+       charges and sweeps run, and every configuration read of the
+       pipeline returns, two cycles later, the word stored at its address
+       ``{view, policer}``. Assumed: every word read decodes without error
+       (no bit flips). The flip is free, because the sequencer checks the
+       epoch itself before every write
+     - smtbmc with yices, 4. No cover task
    * - ``policer_walk_drop``
      - ``wg_policer_maint``
      - the checksum walk reads its drop flag only in the capture step of a
@@ -1092,10 +1144,24 @@ run in simulation in the ``fv_*`` tests.
 
 The environment of each harness is assumed, not proved. 
 
+The view proofs have a counterpart in simulation. ``dv/views/wg_view_hold.sv``
+is bound to every hashed table, the ACL, the trie and the policer's
+configuration read in every top-level test (the file lists of the top-level
+benches name it). It remembers the answers of up to eight keys looked up in
+the active view since the last flip and asserts that a later lookup of the
+same key gets the same answer. Answers of lookups that meet a flip or an
+ECC event of the table are not compared, because the tests inject bit flips
+on purpose. Each run prints the number of answers compared per table
+(``top_cuckoo_flip`` with its three seeds compared 3,943 to 4,742 answers
+in the IPv4 label table, 163 to 183 in the ACL, 167 to 305 in the trie and 0
+to 459 configuration reads of the policers).
+
 Not proved yet:
 
 * every decision belongs to exactly one epoch, at the top level;
 * host writes never alter the active epoch, at the top level;
+* the view protection of the hashed tables (``hash_view`` is undecided)
+  and of the trie (no proof);
 * the ACL scan's rules under uncorrectable words (``acl_lowest`` assumes
   every word decodes without error);
 * one decision per header through the whole pipeline (``release_once``
@@ -1122,8 +1188,11 @@ epoch flips only at an activation (``epoch_flip``), every dispatched lookup
 takes the epoch of its boundary (``calendar_wait``), the ACL bank of a
 lookup's tag never changes between flips whatever host commands do
 (``acl_lowest``), and every header gets exactly one descriptor at its delay
-(``release_once``). The hashed tables, the trie, the globals and the policer
-configuration have no such proof of their view protection.
+(``release_once``). The active configuration of the policers holds between
+flips (``policer_view``), and so does the ACL's active bank, whose scans read
+the bank of their tag (``acl_view``). The hashed tables' proof
+(``hash_view``) is undecided, and the trie and the globals have no proof of
+their view protection.
 
 Mutants
 -------

@@ -141,7 +141,7 @@ module wg_acl_view_fv
         since_flip_q <= since_flip_q + 1'b1;
       end
       init_done_q <= init_done;
-      started_q <= {started_q[HistLen-1:1], start_i};
+      started_q   <= {started_q[HistLen-1:1], start_i};
       epoch_tag_q <= {epoch_tag_q[HistLen-1:1], start_epoch_i};
     end
   end
@@ -154,9 +154,9 @@ module wg_acl_view_fv
 
   // ACTIVE BANK WATCH
 
-  logic [LaneCodeW-1:0] row_code;
+  logic [  LaneCodeW-1:0] row_code;
   logic [ActionCodeW-1:0] action_word;
-  logic [LaneCodeW-1:0] row_code_q;
+  logic [  LaneCodeW-1:0] row_code_q;
   logic [ActionCodeW-1:0] action_word_q;
 
   assign row_code = lane_code[probe_row_i[RowW]][probe_row_i[RowW-1:0]][probe_lane_i];
@@ -183,7 +183,7 @@ module wg_acl_view_fv
     logic best_ok;
     logic flip_ok;
 
-    assign on = started_q[age];
+    assign on   = started_q[age];
     assign bank = epoch_tag_q[age];
 
     if (age <= Rows) begin : g_scan

@@ -113,7 +113,7 @@ module wg_policer_view_fv
   always_ff @(posedge clk_i) begin
     probe_addr_q <= probe_addr_i;
     probe_word_q <= probe_word;
-    read_word_q <= {read_word_q[ReadLat-1:1], cfg_word[u_dut.cfg_addr]};
+    read_word_q  <= {read_word_q[ReadLat-1:1], cfg_word[u_dut.cfg_addr]};
   end
 
   // CHECKS
@@ -122,7 +122,7 @@ module wg_policer_view_fv
   logic hold_ok;
   logic read_ok;
 
-  assign steady = init_done_q && init_done && !flip;
+  assign steady  = init_done_q && init_done && !flip;
   assign hold_ok = !(steady && probe_addr_i[IndexW] == epoch_i) || probe_word == probe_word_q;
   assign read_ok = !read_q[ReadLat] || u_dut.cfg_rdata == read_word_q[ReadLat];
 

@@ -51,7 +51,7 @@ module wg_view_hold #(
         flight_q[age].valid <= flight_q[age-1].valid && !flip && !disturb_i;
       end
       flight_q[1].valid <= valid_i && view_i == epoch_i && !flip && !disturb_i;
-      flight_q[1].key <= key_i;
+      flight_q[1].key   <= key_i;
     end
   end
 
