@@ -980,7 +980,8 @@ run in simulation in the ``fv_*`` tests.
        flip comes at least a drain apart with no command in flight and no
        walk running (``epoch_flip`` and the lock of the host command
        sequencer)
-     - smtbmc with yices, 3. No cover task
+     - smtbmc with yices, 3 (228 s, ``make build/formal/acl_view.status``,
+       with one other proof running). No cover task
    * - ``calendar_wait``
      - ``wg_calendar``
      - dispatch only at a boundary, of the head key of the slot's owner
@@ -1090,7 +1091,8 @@ run in simulation in the ``fv_*`` tests.
        ``{view, policer}``. Assumed: every word read decodes without error
        (no bit flips). The flip is free, because the sequencer checks the
        epoch itself before every write
-     - smtbmc with yices, 4. No cover task
+     - smtbmc with yices, 4 (5 s, ``make build/formal/policer_view.status``).
+       No cover task
    * - ``policer_walk_drop``
      - ``wg_policer_maint``
      - the checksum walk reads its drop flag only in the capture step of a
