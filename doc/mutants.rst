@@ -122,13 +122,14 @@ proof then fails with a counterexample.
        ``CKO_MOVE_WRITE`` and ``CKO_MOVE_CLEAR`` trade places (one
        ``sed`` expression)
      - ``hash_view``, task ``prove``
-     - an induction counterexample of two steps (depth 1), found in about
-       a minute. At step 0 a move is about to start, with the entry in its
-       old place and the target free; at step 1 the old place is already
-       clear while the target does not hold the entry, so the move
-       invariant of the harness (``invariant_ok``) fails at step 1. It
-       starts from a state that meets every invariant of the harness, not
-       from reset, because a kick needs twelve inserts first
+     - an induction counterexample of two steps (depth 1), found in 29 s.
+       At step 0 the kick engine is in its first write step of a move,
+       with the entry in its old place and the target free. At step 1 the
+       old place is clear and the target is still empty, so the move
+       invariant of the harness (``invariant_ok``) fails at step 1. The
+       trace starts from a state that meets every invariant of the
+       harness, not from reset, because a kick needs twelve inserts
+       first
 
 Removed rows
 ------------

@@ -1026,10 +1026,14 @@ run in simulation in the ``fv_*`` tests.
        flips), at most two lookups a slot and none before initialization
        (lookup control), and no insert, delete, repair or SYNC in flight at
        a flip (``epoch_flip`` and the lock of the host command sequencer)
-     - smtbmc with yices, 1 (``prove``) and 7 (``read``). Undecided: the
-       induction step of ``prove`` did not finish in 7 minutes, and abc
-       pdr did not converge in 10, so the file is kept out of CI.
-       ``make formal-bug`` runs ``prove`` on a deliberate test bug
+     - smtbmc with yices, 1 (``prove``) and 7 (``read``). Undecided, so
+       the file is kept out of CI. The base cases pass, but the induction
+       step of ``prove`` did not finish in 7 minutes (nor with boolector in
+       2), abc pdr with every assertion as one output gave no verdict in 26
+       minutes, and the induction step of ``read`` did not finish in 7
+       minutes. ``read`` assumes the invariants of ``prove`` and counts
+       only once ``prove`` passes. ``make formal-bug`` runs ``prove`` on a
+       deliberate test bug
    * - ``log_master_order``
      - ``wg_log_master``
      - every record accepted is numbered. The writes carry the taken

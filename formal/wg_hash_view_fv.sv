@@ -664,8 +664,6 @@ module wg_hash_view_fv
       // The invariants are proved by the other task
       assume (invariant_ok);
       assert (read_ok);
-`elsif ONE_OUTPUT
-      assert (hold_ok && invariant_ok);
 `else
       assert (hold_ok);
       assert (invariant_ok);
