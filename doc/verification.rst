@@ -972,8 +972,9 @@ run in simulation in the ``fv_*`` tests.
        tag r + 1 cycles after its start, the raw and decoded words it gets
        are those stored there, and its winner's action is read from the same
        bank. The answer of a lookup in the active view therefore comes from
-       words that hold between flips. The sequencer invariants are those of
-       ``acl_lowest``. Assumed: every word read decodes without error (no
+       words that hold between flips, and ``acl_lowest`` shows that it is
+       the lowest matching rule of those words. The sequencer invariants
+       are those of ``acl_lowest``. Assumed: every word read decodes without error (no
        bit flips), lookups come at most one a slot after initialization,
        tagged with the epoch or, within ``OfsAclStart`` cycles after a
        flip, with the one before (``calendar_wait``, lookup control), and a
