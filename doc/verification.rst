@@ -1079,6 +1079,26 @@ machine shared with other work, where all ten proofs passed in 512 s.
        on two cores (166 s of processor time). A hit tagged with the epoch
        before a flip needs two flips a drain apart and has no cover task,
        so it is shown only in ``fv_acl_scan``
+   * - ``acl_view``
+     - ``wg_acl_scan``
+     - for one watched rule word (bank, row and lane) and one watched action
+       word, each held free, a word of the active bank never changes
+       between two flips, whatever writes, fills, repairs, reads, SYNC,
+       scrub and checksum walks run. A scan reads row r of the bank of its
+       tag r + 1 cycles after its start, the raw and decoded words it gets
+       are those stored there, and its winner's action is read from the same
+       bank. The answer of a lookup in the active view therefore comes from
+       words that hold between flips, and ``acl_lowest`` shows that it is
+       the lowest matching rule of those words. The sequencer invariants
+       are those of ``acl_lowest``. Assumed: every word read decodes without error (no
+       bit flips), lookups come at most one a slot after initialization,
+       tagged with the epoch or, within ``OfsAclStart`` cycles after a
+       flip, with the one before (``calendar_wait``, lookup control), and a
+       flip comes at least a drain apart with no command in flight and no
+       walk running (``epoch_flip`` and the lock of the host command
+       sequencer)
+     - smtbmc with yices, 3 (228 s, ``make build/formal/acl_view.status``,
+       with one other proof running). No cover task
    * - ``calendar_wait``
      - ``wg_calendar``
      - dispatch only at a boundary, of the head key of the slot's owner
@@ -1104,6 +1124,33 @@ machine shared with other work, where all ten proofs passed in 512 s.
        of the spill-register argument in the microarchitecture, which has
        no ``fv_*`` test of its own
      - abc pdr (cover 60 with yices: both waits at their bound)
+   * - ``hash_view`` (``formal/slow``, run by ``make formal-slow``)
+     - ``wg_hash_table`` at the parameters of the IPv4 label table of the
+       formal build (32-bit key, 8-bit label, four buckets a way)
+     - for one watched key, held free, the answer that a lookup of it in
+       the active view would get from its two buckets and the stash (hit,
+       ``ue`` and result) is the same in every cycle between two flips,
+       whatever inserts, deletes, finds, reads, repairs, SYNC, scrub,
+       checksum walks, kick searches and moves run (task ``prove``). A
+       lookup of the key returns, ``HashLat`` cycles after it is
+       presented, that answer of its tagged view as of its RAM read cycle
+       (task ``read``, which assumes the invariants of ``prove``). The
+       helper invariants state that no word carries a poison mark, the
+       watched key lives only in its own buckets, the kick path and every
+       move follow the other bucket of their entry, and every read in
+       flight, candidate word and pending write is tied to the stored
+       words. Assumed: every word read decodes without error (no bit
+       flips), at most two lookups a slot and none before initialization
+       (lookup control), and no insert, delete, repair or SYNC in flight at
+       a flip (``epoch_flip`` and the lock of the host command sequencer)
+     - smtbmc with yices, 1 (``prove``) and 7 (``read``). Undecided, so
+       the file is kept out of CI. The base cases pass, but the induction
+       step of ``prove`` did not finish in 7 minutes (nor with boolector in
+       2), abc pdr with every assertion as one output gave no verdict in 26
+       minutes, and the induction step of ``read`` did not finish in 7
+       minutes. ``read`` assumes the invariants of ``prove`` and counts
+       only once ``prove`` passes. ``make formal-bug`` runs ``prove`` on a
+       deliberate test bug
    * - ``log_master_order``
      - ``wg_log_master``
      - every record accepted is numbered. The writes carry the taken
@@ -1157,6 +1204,18 @@ machine shared with other work, where all ten proofs passed in 512 s.
        pipeline's data outputs also cut (frame 29). Cover 80 with yices: a
        refusal run of exactly 12 cycles (step 77) and a span with exactly
        11 takes (step 73)
+   * - ``policer_view``
+     - ``wg_policer``
+     - for one watched configuration word (view and policer), held free, a
+       word of the active bank never changes between two flips, whatever
+       host writes, fills, repairs, reads, SYNC, scrub, walks, checks,
+       charges and sweeps run, and every configuration read of the
+       pipeline returns, two cycles later, the word stored at its address
+       ``{view, policer}``. Assumed: every word read decodes without error
+       (no bit flips). The flip is free, because the sequencer checks the
+       epoch itself before every write
+     - smtbmc with yices, 4 (5 s, ``make build/formal/policer_view.status``).
+       No cover task
    * - ``policer_walk_drop``
      - ``wg_policer_maint``
      - the checksum walk reads its drop flag only in the capture step of a
@@ -1259,10 +1318,24 @@ machine shared with other work, where all ten proofs passed in 512 s.
 
 The environment of each harness is assumed, not proved. 
 
+The view proofs have a counterpart in simulation. ``dv/views/wg_view_hold.sv``
+is bound to every hashed table, the ACL, the trie and the policer's
+configuration read in every top-level test (the file lists of the top-level
+benches name it). It remembers the answers of up to eight keys looked up in
+the active view since the last flip and asserts that a later lookup of the
+same key gets the same answer. Answers of lookups that meet a flip or an
+ECC event of the table are not compared, because the tests inject bit flips
+on purpose. Each run prints the number of answers compared per table
+(``top_cuckoo_flip`` with its three seeds compared 3,943 to 4,742 answers
+in the IPv4 label table, 163 to 183 in the ACL, 167 to 305 in the trie and 0
+to 459 configuration reads of the policers).
+
 Not proved yet:
 
 * host writes never alter the active epoch, at the top level (see
   `Top-level invariants`_);
+* the view protection of the hashed tables (``hash_view`` is undecided)
+  and of the trie (no proof);
 * the ACL scan's rules under uncorrectable words (``acl_lowest`` assumes
   every word decodes without error);
 * ``SpillFree_A`` and ``LateCloseFree_A`` of ``wg_frame_end``.
@@ -1332,8 +1405,11 @@ when its slot began.** The pieces are:
    held descriptor until the write.
 #. A table answers a lookup tagged ``v`` from view ``v``, and a lookup of a
    fixed key in the active view answers the same in every cycle between
-   flips, whatever host commands and moves run (``hash_view``,
-   ``acl_view``, ``trie_view`` and ``policer_view``).
+   flips, whatever host commands and moves run. This is proved for the
+   ACL and the policer configuration (``acl_view``, ``policer_view``). For
+   the hashed tables ``hash_view`` is undecided (``formal/slow``), and the
+   trie has no proof, so for those two this piece rests on the simulation
+   check ``wg_view_hold`` in every top-level test.
 #. The release line emits the written result unchanged at the due cycle,
    and an entry without a result leaves the overrun descriptor of the epoch
    of the cycle before due (``release_once``). The overrun descriptor
@@ -1382,9 +1458,10 @@ written and its entry overruns, as the specification requires.
 proofs of item 4 above, the shadow lock of ``epoch_flip`` (HELD, WALK and
 ARMED), and for the globals ``top_globals``, which runs the register file's
 write path as wired (the SLVERR and hold rules of the write decode
-included). The table proofs are taken as stated, and the write path of
-table commands (command engine to each table's shadow view) has no
-top-level proof, so this invariant is proved for the globals only.
+included). Of the table proofs only ``acl_view`` and ``policer_view``
+pass, and the write path of table commands (command engine to each
+table's shadow view) has no top-level proof, so this invariant is proved
+for the globals only.
 
 The same properties run in simulation in every top-level test as
 assertions of ``wg_top``: ``FlipAtBoundary_A``, ``DispatchView_A``, one
