@@ -34,13 +34,14 @@ planned name is the one used in ``verification.rst``.
        ``time_next`` with the activation time, so the flip lands at the
        first boundary ``b`` with ``time(b) >= T``.
      - ``top_flip_sweep`` (one activation at each cycle position of a
-       slot, on the boundary included, with the never-early and
-       16-cycle checks), ``top_all_ports_act`` and
-       ``top_all_ports_act_small`` (on a boundary, mid-slot and at phase
-       15 under minimum-size frames on every port), ``top_step`` (steps
-       backward, forward and to one nanosecond short of the time while
-       armed), unit test ``epoch_ctrl`` (this case at 40,000 and
-       39,998) and the proof ``epoch_flip``
+       slot, on the boundary included, with the never-early and 16-cycle
+       checks), ``top_all_ports_act`` and ``top_all_ports_act_small`` (on
+       a boundary, mid-slot and at phase 15 under minimum-size frames on
+       every port), ``top_step`` (steps backward, forward and to one
+       nanosecond short of the time while armed), unit test
+       ``epoch_ctrl`` (this case at 40,000 and 39,998) and the proofs
+       ``epoch_flip`` and ``top_epoch`` (the view changes only into the
+       first cycle of a slot)
    * - R2
      - A late arm was checked only at boundaries. With the time reached at
        cycle 16,004, a walk ending at 16,008 and the boundary at 16,016, the
@@ -235,8 +236,10 @@ planned name is the one used in ``verification.rst``.
      - The lock starts at the arm (HELD), and HELD lasts until no table
        command is in flight.
      - unit test ``epoch_ctrl`` (HELD holds while the engines are busy);
-       ``cex_arm_engine`` (insert and delete offered back to back with the
-       arm, the walk must cover them)
+       ``cex_arm_engine`` (insert and delete offered back to back with
+       the arm, the walk must cover them); proofs ``epoch_flip`` (shadow
+       locked in HELD, WALK and ARMED), ``acl_view`` and ``policer_view``
+       (the active bank holds between flips)
    * - E2
      - The arm did not wait for an abandoned walk. Arm, disarm in mid-walk
        and arm again at once started a second walk while the first still
@@ -256,8 +259,10 @@ planned name is the one used in ``verification.rst``.
        view when they are performed.
      - ``cex_drain_hold`` (default action written two cycles after the
        flip, against a test lookup dispatched at ``b - 16``) and
-       ``top_cuckoo_flip`` (an insert written two cycles after the flip is
-       answered after DRAIN and lands in the new shadow view)
+       ``top_cuckoo_flip`` (an insert written two cycles after the flip
+       is answered after DRAIN and lands in the new shadow view); proofs
+       ``top_globals`` (``make formal-slow``, the old view's globals hold
+       through DRAIN), ``acl_view`` and ``policer_view``
    * - E4
      - DRAIN one cycle shorter than the last old-epoch read. A held write
        landed in the cycle of that read.
@@ -265,7 +270,9 @@ planned name is the one used in ``verification.rst``.
      - DRAIN lasts 53 cycles, at least the 36 that the last old-epoch lookup
        needs.
      - ``cex_drain_hold`` (write answered at ``b + 54``, state DRAIN
-       until then) and unit test ``epoch_ctrl``
+       until then) and unit test ``epoch_ctrl``; proofs ``top_globals``
+       (``make formal-slow``, DRAIN lasts exactly 53 cycles after every
+       flip) and ``top_epoch`` (every read of a lookup by ``t0 + 52``)
    * - H2
      - A kick path executed from the new key's end overwrote each victim
        before it had moved, so a lookup of that key missed.
@@ -273,10 +280,12 @@ planned name is the one used in ``verification.rst``.
      - The path is executed from its free end backward, and each move
        writes the new place before it frees the old one.
      - unit test ``hash_cuckoo`` (lookups of the moved key in every state
-       of a move, two copies seen between its two writes), ``top_cuckoo_flip``
-       (a two-kick chain through entries of both views while traffic looks
-       them up); ``make model`` with ``ExecuteForward`` or
-       ``ClearBeforeWrite``
+       of a move, two copies seen between its two writes),
+       ``top_cuckoo_flip`` (a two-kick chain through entries of both
+       views while traffic looks them up); ``make model`` with
+       ``ExecuteForward`` or ``ClearBeforeWrite``; ``make formal-bug``
+       (the move invariant of ``hash_view`` fails on a copy that clears
+       the old place first). ``hash_view`` itself is undecided
    * - H3
      - A scrub read a bucket, an insert wrote it, and the scrub's write-back
        restored the old word, so the inserted entry was lost.
@@ -285,10 +294,14 @@ planned name is the one used in ``verification.rst``.
        write-back are atomic, and nothing runs between a search and its
        moves.
      - unit tests ``hash_table`` and ``hash_cuckoo`` (inserts and kick
-       paths with scrub running, every entry found afterwards)
+       paths with scrub running, every entry found afterwards);
+       ``hash_view`` (``make formal-slow``) states this row but is
+       undecided
    * - H4
      - Moves ran during WALK. The walk counted a moved entry twice or
        missed it, depending on the order of the move and the walk.
      - high
      - No insert is performed in HELD, WALK or ARMED.
-     - ``walk_top`` (insert refused while armed), ``cex_arm_engine``
+     - ``walk_top`` (insert refused while armed), ``cex_arm_engine``;
+       ``hash_view`` (``make formal-slow``) states this row but is
+       undecided

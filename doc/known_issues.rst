@@ -37,26 +37,7 @@ No test is known to fail. Two netlist checks fail:
 Departures from the specification or the requirements
 -----------------------------------------------------
 
-None is known. The specification now allows a charge or close to be
-applied up to 256 cycles after the later of its frame end and its
-decision, where it gave 64 cycles before, because the design can take
-about 190 cycles at its worst (``wg_frame_end`` in the microarchitecture).
-The checks have not followed yet:
-
-.. list-table::
-   :header-rows: 1
-
-   * - item
-     - reason
-   * - the policer model of the top-level tests lets a check and a charge
-       of one policer apply in either order only within 64 cycles
-       (``ChargeWindow``)
-     - this is tighter than the specification, so a charge applied 64 to
-       255 cycles late would be reported as a failure. No top-level test
-       loads the charge path that far, and no test or proof covers the
-       whole path from the frame end to the policer's issue at the worst
-       case. Widening the model's window turns more of its exact verdicts
-       into either-order ones
+None is known.
 
 Targets not met
 ---------------
@@ -83,20 +64,27 @@ Verification not run yet
    * - ``make vtest-top`` in CI
      - it takes about 65 minutes from a clean build folder, 33 of them
        building the two shared models, twice a CI run of 30 minutes
-   * - formal proofs at the top level
-     - the proofs cover the calendar, the release line, the epoch
-       controller, the ACL scan, the log builder and master, the rule
-       counters and one lemma of the policer walk as units. That every
-       decision belongs to exactly one epoch and that host writes never
-       alter the active epoch are not proved on the whole formal build,
-       which holds 34,118 cells after flattening and gives its first
-       decision only after its boot image, far deeper than a bounded run
-       can reach. The ACL proof takes about 9 minutes, so it runs with
-       ``make formal-slow`` outside CI, and its cover of a hit among several
-       matching rules is undecided. The frame-end unit has a proof of its
-       grant waits only, not of ``SpillFree_A`` itself (an unbounded proof
-       with the whole lookup timing as environment did not finish in ten
-       minutes). The policers have no proof of their own
+   * - proofs of the decision invariants
+     - the invariants are proved in pieces on ``wg_top`` and its units
+       (Top-level invariants in the verification plan). Not proved: the
+       view protection of the hashed tables (``hash_view`` in
+       ``formal/slow`` passes its base cases, but its induction step gave
+       no answer in 7 minutes and abc pdr none in 26) and of the trie (no
+       proof written), and the path of table commands from the command
+       engine to each table's shadow view. Host writes are therefore
+       proved harmless for the globals, the ACL and the policer
+       configuration only. The hashed tables and the trie are checked in
+       simulation by ``wg_view_hold`` in every top-level test.
+       ``top_globals`` takes about 9 minutes, so it runs with ``make
+       formal-slow``
+   * - ``SpillFree_A`` and the policer's refusal bounds
+     - ``SpillFree_A`` and ``LateCloseFree_A`` of ``wg_frame_end`` are not
+       proved. A PDR task that assumed the grant waits, the refusal bounds
+       and the decision pace did not close in ten minutes. The policer's
+       refusal bound and take rate hold for 200 and 75 cycles after reset
+       (``policer_charge_stall``, ``make formal-slow``). PDR did not close
+       them, also with the pipeline's data outputs cut (frame 29 after
+       about 9 minutes)
    * - depth of the log and rule-counter proofs
      - ``log_master_order`` (11 cycles), ``log_rec_once`` (25 cycles,
        ``make formal-slow``) and ``rule_counters_once`` (12 cycles) are
@@ -104,7 +92,9 @@ Verification not run yet
        and PDR did not close on the log master within five minutes. The
        log master's ring is limited to 6 records and its base below 2^12
        in the proof, and larger rings (up to 64 records) run only in
-       ``fv_log_master``. The rule-counter proof
+       ``fv_log_master``. PDR on ``rule_counters_once`` was at frame 8 after
+       three minutes, and on ``log_master_order`` it had closed only some
+       of its assertions after seven. The rule-counter proof
        sends only reads, so a host write racing an update is checked in
        ``rule_counters`` only
    * - layout of the whole top and of seven units
@@ -147,20 +137,53 @@ Weaknesses of the tests
        difference. The other twelve units were not laid out again after
        the change to ``syn/wg_top.sdc``, which leaves their constraints as
        they were
-   * - many policer checks are accepted either way
-     - the model lets a check and a charge of one policer less than 64
-       cycles apart apply in either order (the specification allows 256
-       cycles, see the departures above). Where the two orders give
-       different admissions the model accepts either. This holds for about a
-       third of the checks in ``top_policer_accuracy`` and for most checks on
-       busy policers in some ``top_all_ports`` seeds
+   * - some policer checks are accepted either way
+     - where a charge less than 256 cycles away or a full bucket leaves an
+       admission open, the model accepts either outcome. This holds for 2
+       to 3% of the checks in ``top_policer_accuracy`` (148 to 194 of about
+       7,500) and 3 to 9% in ``top_frame_end``, ``top_ecc_rmw``,
+       ``top_policer_shared`` and ``top_all_ports``
+   * - the charge window is measured but not driven to its worst case
+     - ``top_charge_window`` and ``top_charge_window_large`` end every
+       Ethernet frame in one cycle under checks, counts and host reads, and
+       measured at most 13 and 30 cycles against 256. The ports cannot
+       steer the sweep and host accesses into the refusal pattern behind
+       the design's bound of 175 and 191 cycles
    * - the policer sweep cannot be steered from the ports
      - ``top_policer_rmw`` meets the sweep only by chance. The unit test
        ``policer`` meets it on purpose
-   * - rates and trims through ``wg_top``
-     - ``top_policer_accuracy`` runs 10, 500 and 1,000 Mb/s at +100 ppm for
-       the full 1 ms. The other rates and the -100 ppm trim run for the full
-       window in the policer's own tests only
+   * - rates through ``wg_top``
+     - ``top_policer_accuracy`` runs 1, 10, 500 and 1,000 Mb/s at +100 ppm
+       and 1, 10 and 1,000 Mb/s at -100 ppm for the full 1 ms. 100 Mb/s
+       runs in the policer's own tests only
+   * - failed FCS under load
+     - the worst-case and late-close runs of ``frame_end`` drive good FCS
+       only, and failed frame ends are drawn in its random run (one in
+       six) and in ``top_frame_end``. ``host_counters`` reaches the
+       saturation of ``FE_FCS`` by forcing the count near its top, because
+       2^32 events would take hours. The plan has no cover point of
+       ``FE_FCS``
+   * - assumptions of the table view proofs
+     - ``hash_view`` assumes no insert, delete, repair or SYNC in flight at
+       a flip. That rests on ``epoch_flip`` and on two behaviours that no
+       assertion covers: ``wg_epoch_ctrl`` leaves HELD only with idle
+       engines, and ``wg_host_cmd`` refuses shadow commands while locked.
+       Every table proof assumes that no word read has a bit flip.
+       ``acl_view`` and ``policer_view`` have no cover task
+   * - the deliberate move bug is caught by an induction step
+     - ``make formal-bug`` runs ``hash_view`` on a copy whose kick engine
+       clears the old place first, and the counterexample (two steps)
+       comes from the induction check, not from reset, because a kick needs
+       twelve inserts first. Since ``hash_view`` itself is undecided, this
+       shows only that the move invariant catches the bug
+   * - the view checker in simulation
+     - ``wg_view_hold`` compares only keys that are looked up twice between
+       flips, eight at a time, and skips lookups that meet a flip or an ECC
+       event
+   * - covers of the ACL proof
+     - the covers of ``acl_lowest`` start from a power-up state of zeros,
+       with the host limited to one fill and one flip. A hit tagged with
+       the epoch before a flip is covered only in ``fv_acl_scan``
    * - records of uncorrectable words
      - ``top_log_ue`` checks them by cause, table and time and accepts any
        number of them. Their target and index bytes are checked in
