@@ -11,6 +11,12 @@ PNR_VARIANT := base
 
 PNR_UNITS ?= $(filter-out wg_secded_dec,$(SYNTH_UNITS))
 
+# The whole top at the formal build's size, from the same configuration and
+# constraints. It is laid out first, and is checked for equivalence by the
+# rules of the top's netlists rather than by pnr-eq.
+PNR_TOPS ?= $(SYNTH_TOPS)
+PNR_JOBS := $(PNR_TOPS) $(PNR_UNITS)
+
 pnr_results = $(abspath $(PNR_DIR)/$1)/results/asap7/$1/$(PNR_VARIANT)
 pnr_reports = $(abspath $(PNR_DIR)/$1)/reports/asap7/$1/$(PNR_VARIANT)
 
@@ -98,13 +104,14 @@ pnr_table = { \
 	  fi; \
 	done; } | tee $2
 
-pnr-units: 
+# Jobs run in the order of PNR_JOBS, two at a time with -j2. Each job runs
+# on when another fails, and the table then fails on any row that missed.
+
+pnr-units:
 	@status=0; \
-	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory $(PNR_DIR)/$$unit/verdict.txt || status=1; \
-	done; \
-	$(call pnr_table,$(PNR_UNITS),$(PNR_DIR)/summary.txt); \
-	for unit in $(PNR_UNITS); do \
+	$(MAKE) --no-print-directory -k $(foreach job,$(PNR_JOBS),$(PNR_DIR)/$(job)/verdict.txt) || status=1; \
+	$(call pnr_table,$(PNR_JOBS),$(PNR_DIR)/summary.txt); \
+	for unit in $(PNR_JOBS); do \
 	  grep -qx met $(PNR_DIR)/$$unit/verdict.txt 2>/dev/null || status=1; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "pnr: FAILED"; else echo "pnr: passed"; fi; \

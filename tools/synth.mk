@@ -27,7 +27,9 @@ SYNTH_DEPS := $(RTL_LIST) $(wildcard rtl/*.sv rtl/*.svh) $(SYNTH_SCRIPT) $(wildc
 
 SYNTH_UNITS := wg_eth_parser wg_can_keygen wg_calendar wg_release \
   wg_hash_table_k128 wg_hash_table_k35 wg_acl_scan wg_trie wg_timebase \
-  wg_secded_dec wg_lookup_ctl wg_resolve wg_epoch_ctrl wg_host_regs
+  wg_secded_dec wg_lookup_ctl wg_resolve wg_epoch_ctrl wg_host_regs \
+  wg_rst_sync wg_irq wg_log_rec wg_log_master wg_frame_end wg_policer \
+  wg_rule_counters
 
 synth_top = $(or $(SYNTH_TOP_$1),$1)
 SYNTH_TOP_wg_hash_table_k128 := wg_hash_table
@@ -36,6 +38,12 @@ SYNTH_TOP_wg_hash_table_k35 := wg_hash_table
 SYNTH_PARAMS_wg_hash_table_k35 := KeyW=35 ResW=43 Buckets=1024
 SYNTH_PARAMS_wg_secded_dec := DataW=273
 SYNTH_SDC_wg_secded_dec := syn/wg_secded_dec.sdc
+
+# Whole tops at a reduced size, in the same folders as the units. They are
+# no part of synth-units, and their job names are no module names.
+SYNTH_TOPS := top_formal
+SYNTH_TOP_top_formal := wg_top
+SYNTH_PARAMS_top_formal := Build=wg_pkg::BUILD_FORMAL
 
 .PHONY: synth synth-units
 
