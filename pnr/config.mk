@@ -7,6 +7,10 @@ export DESIGN_NAME = $(PNR_TOP)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_ROOT)/syn/wg_top.sdc
 
+# Ports count from a leaf of the design's own clock tree, by the rule of the
+# constraints, in every unit and top alike.
+export WG_PORT_CLOCK = tree
+
 # CORNERS
 # Setup is closed at the slow corner and hold at the fast one. The fakeram
 # models have one corner only, so both corners read the same macro files.

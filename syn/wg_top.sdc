@@ -5,38 +5,47 @@ set clock_period 2500
 create_clock -name clk_i -period $clock_period [get_ports clk_i]
 
 # PORT BUDGET
-# Logic outside the block may use up to 30% of the period on either side of
-# every port, and a path through a port may also be as short as a flop.
+# Logic outside the unit may use up to 30% of the period on either side of
+# every port, which sets the maximum delays. The shortest path through a
+# port is a neighbour's flop wired straight to it, so the minimum delays are
+# zero and leave that flop's clock to output time as hold margin.
 
 set port_max [expr {0.3 * $clock_period}]
 set port_min 0
 
 # PORT CLOCK
 # In the chip every port of a unit faces a flop of another unit on the same
-# clock tree. A layout of one unit may model that with WG_PORT_REFERENCE, set
-# by its layout settings to the name of one of its own registers. The port
-# delays then count from the arrival of clk_i at that register's clock pin,
-# so they follow the tree at each corner, which one source latency cannot.
-# Without it they count from the ideal edge, as in synthesis.
+# clock tree, so a layout times its ports from that tree rather than from
+# the ideal edge. With WG_PORT_CLOCK set to tree, as the layout settings do
+# for every unit and for the top, the port delays count from the arrival of
+# clk_i at the clock pin of the first register in name order. That pin
+# follows the tree at each corner, which one source latency cannot. Synthesis
+# leaves it unset, and with an ideal clock the two coincide.
 
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
+set port_reference {}
 
-if {[info exists ::env(WG_PORT_REFERENCE)]} {
-  set reference_pins {}
+if {[info exists ::env(WG_PORT_CLOCK)]} {
+  if {$::env(WG_PORT_CLOCK) ne "tree"} {
+    error "WG_PORT_CLOCK is $::env(WG_PORT_CLOCK), not tree"
+  }
+  set clock_pins {}
   foreach pin [all_registers -clock_pins] {
-    if {[string first $::env(WG_PORT_REFERENCE) [get_full_name $pin]] == 0} {
-      lappend reference_pins $pin
-    }
+    lappend clock_pins [list [get_full_name $pin] $pin]
   }
-  if {[llength $reference_pins] != 1} {
-    error "WG_PORT_REFERENCE $::env(WG_PORT_REFERENCE) names [llength $reference_pins] register clock pins, not one"
+  if {[llength $clock_pins] == 0} {
+    error "WG_PORT_CLOCK: the design has no register clock pin"
   }
-  set reference_pin [lindex $reference_pins 0]
-  set_input_delay -clock clk_i -reference_pin $reference_pin -max $port_max $data_inputs
-  set_input_delay -clock clk_i -reference_pin $reference_pin -min $port_min $data_inputs
-  set_output_delay -clock clk_i -reference_pin $reference_pin -max $port_max $data_outputs
-  set_output_delay -clock clk_i -reference_pin $reference_pin -min $port_min $data_outputs
+  set port_reference [lindex [lsort -index 0 $clock_pins] 0 1]
+  puts "port clock: [get_full_name $port_reference]"
+}
+
+if {$port_reference ne ""} {
+  set_input_delay -clock clk_i -reference_pin $port_reference -max $port_max $data_inputs
+  set_input_delay -clock clk_i -reference_pin $port_reference -min $port_min $data_inputs
+  set_output_delay -clock clk_i -reference_pin $port_reference -max $port_max $data_outputs
+  set_output_delay -clock clk_i -reference_pin $port_reference -min $port_min $data_outputs
 } else {
   set_input_delay -clock clk_i -max $port_max $data_inputs
   set_input_delay -clock clk_i -min $port_min $data_inputs
