@@ -91,13 +91,15 @@ $(PNR_DIR)/%/verdict.txt: $(PNR_DIR)/%/figures.txt
 
 # TABLE
 
+# The cells of synthesis are the last row of the job's summary.
 pnr_table = { \
-	printf '%-20s %8s %6s %10s %12s %9s %9s %9s %9s %5s %15s %6s  %s\n' unit cells macros area_um2 die_um setup_wc hold_bc setup_bc hold_wc drc routed wall_s verdict; \
+	printf '%-20s %8s %8s %6s %10s %12s %9s %9s %9s %9s %5s %15s %6s  %s\n' unit synth cells macros area_um2 die_um setup_wc hold_bc setup_bc hold_wc drc routed wall_s verdict; \
 	for unit in $1; do \
 	  figures=$(PNR_DIR)/$$unit/figures.txt; verdict=$(PNR_DIR)/$$unit/verdict.txt; \
+	  synth=$$(tail -n 1 $(SYNTH_DIR)/units/$$unit/summary.tsv 2>/dev/null | cut -f 7); \
 	  if [ -f $$verdict ]; then \
-	    awk -v unit=$$unit -v verdict="$$(cat $$verdict)" '{ v[$$1] = $$2 } END { \
-	      printf "%-20s %8s %6s %10s %12s %9s %9s %9s %9s %5s %15s %6s  %s\n", unit, v["cells"], v["macros"], v["area_um2"], v["die_um"], \
+	    awk -v unit=$$unit -v synth="$${synth:--}" -v verdict="$$(cat $$verdict)" '{ v[$$1] = $$2 } END { \
+	      printf "%-20s %8s %8s %6s %10s %12s %9s %9s %9s %9s %5s %15s %6s  %s\n", unit, synth, v["cells"], v["macros"], v["area_um2"], v["die_um"], \
 	        v["setup_wc"], v["hold_bc"], v["setup_bc"], v["hold_wc"], v["drc"], v["routed_nets"] "/" v["nets"], v["wall_s"], verdict }' $$figures; \
 	  else \
 	    printf '%-20s %s\n' $$unit 'no result (flow or report failed)'; \
