@@ -136,6 +136,58 @@ they are several times those of an idle machine.
      - 0
      - all 30,319
      - 444
+   * - ``wg_calendar``
+     - 109,164
+     - 145,395
+     - 0
+     - 19,679
+     - 198.1 x 198.1
+     - +551.9
+     - +3.8
+     - +762.0
+     - +5.1
+     - 0
+     - all 162,382
+     - 1138
+   * - ``wg_release``
+     - 43,956
+     - 50,115
+     - 0
+     - 7,297
+     - 126.6 x 126.6
+     - +446.2
+     - +21.8
+     - +723.4
+     - +51.5
+     - 0
+     - all 50,360
+     - 1164
+   * - ``wg_hash_table_k35``
+     - 27,542
+     - 32,721
+     - 96
+     - 38,296
+     - 332.6 x 332.6
+     - +797.4
+     - +6.4
+     - +1366.2
+     - +13.9
+     - 0
+     - all 35,675
+     - 469
+   * - ``wg_trie``
+     - 17,331
+     - 23,424
+     - 56
+     - 171,513
+     - 657.8 x 657.8
+     - +335.0
+     - +12.4
+     - +1059.7
+     - +23.4
+     - 0
+     - all 26,221
+     - 650
    * - ``wg_timebase``
      - 1,311
      - 1,950
@@ -253,6 +305,19 @@ they are several times those of an idle machine.
      - 0
      - all 21,599
      - 438
+   * - ``wg_frame_end``
+     - 16,869
+     - 19,077
+     - 0
+     - 2,900
+     - 81.6 x 81.6
+     - +512.4
+     - +13.9
+     - +760.8
+     - +31.1
+     - 0
+     - all 19,408
+     - 511
    * - ``wg_policer``
      - 15,982
      - 17,425
@@ -284,10 +349,12 @@ What met and what missed
 ------------------------
 
 Every job in the table met. Each has every net routed, no design rule
-fault and no negative slack at either corner. The worst setup slack of a
-unit is +466.9 ps at WC in the host registers, and the worst hold slack is
-+2.0 ps at BC in the policer, on the input ``chk_commit_i`` into
-``commit_q``. That lies below the 5 ps margin that hold repair aims at,
+fault and no negative slack at either corner. The worst setup slack is
++335.0 ps at WC in the trie, and every other job keeps at least +446 ps.
+The worst hold slack is +2.0 ps at BC in the policer, on the input
+``chk_commit_i`` into ``commit_q``, and the next are +3.8 ps in the
+calendar and +3.9 ps in the resolve unit, on input bits that go straight
+into a flop. These lie below the 5 ps margin that hold repair aims at,
 because the extracted wires of the final layout differ a little from the
 estimate that the repair used.
 
@@ -305,12 +372,14 @@ it had 45,494 with the ports on the ideal edge, the host registers at 48,301
 Growth in layout
 ----------------
 
-Seven units end with more than a quarter more cells than synthesis gave
-them. The flow adds a buffer on every port bit (``RSZ-0027`` and
-``RSZ-0028`` in the flow's logs), a clock tree and hold cells, so a unit
-with many port bits for its size grows most. The counts below are from the
-logs of ``make pnr``. The rest of the difference is tie cells and the
-buffers that repair adds and removes.
+Nine units end with more than a quarter more cells than synthesis gave
+them. The flow puts a buffer on every port bit, gives every load of a
+constant its own tie cell, and adds the clock tree and hold cells, so a
+unit with many port bits or constant bits for its size grows most. The
+counts below are from the logs of ``make pnr`` (``RSZ-0027`` and
+``RSZ-0028`` for port buffers, ``RSZ-0042`` for tie cells, ``CTS-0018``,
+``RSZ-0032`` for hold cells, ``RSZ-0038`` and ``RSZ-0040`` for the buffers
+of repair, ``RSZ-0026`` for buffers removed at floorplan).
 
 .. list-table::
    :header-rows: 1
@@ -319,66 +388,185 @@ buffers that repair adds and removes.
      - cells synthesis
      - cells layout
      - port buffers
+     - tie cells
      - clock buffers
      - hold cells
+     - repair buffers
+     - buffers removed
+   * - ``wg_can_keygen``
+     - 20,450
+     - 27,724
+     - 5,234
+     - 7,488
+     - 158
+     - 1,706
+     - 7
+     - 7,488
+   * - ``wg_calendar``
+     - 109,164
+     - 145,395
+     - 17,652
+     - 90
+     - 1,473
+     - 9,790
+     - 556
+     - 569
+   * - ``wg_trie``
+     - 17,331
+     - 23,424
+     - 799
+     - 1,967
+     - 281
+     - 126
+     - 1,362
+     - 57
+   * - ``wg_timebase``
+     - 1,311
+     - 1,950
+     - 356
+     - 524
+     - 18
+     - 161
+     - 0
+     - 0
+   * - ``wg_lookup_ctl``
+     - 7,683
+     - 11,283
+     - 2,424
+     - 2,302
+     - 80
+     - 731
+     - 12
+     - 176
+   * - ``wg_resolve``
+     - 1,448
+     - 2,429
+     - 1,055
+     - 312
+     - 11
+     - 0
+     - 0
+     - 168
+   * - ``wg_epoch_ctrl``
+     - 250
+     - 407
+     - 156
+     - 19
+     - 1
+     - 0
+     - 0
+     - 0
    * - ``wg_rst_sync``
      - 5
      - 10
      - 2
+     - 3
      - 2
+     - 0
+     - 0
      - 0
    * - ``wg_irq``
      - 81
      - 159
      - 61
+     - 30
      - 1
      - 10
-   * - ``wg_epoch_ctrl``
-     - 250
-     - 407
-     - 156
-     - 1
      - 0
-   * - ``wg_resolve``
-     - 1,448
-     - 2,429
-     - 1,055
-     - 11
      - 0
-   * - ``wg_timebase``
-     - 1,311
-     - 1,950
-     - 356
-     - 18
-     - 161
-   * - ``wg_lookup_ctl``
-     - 7,683
-     - 11,283
-     - 2,424
-     - 80
-     - 731
-   * - ``wg_can_keygen``
-     - 20,450
-     - 27,724
-     - 5,234
-     - 158
-     - 1,706
 
-The hold cells that remain sit mostly on input bits that go straight into a
-flop. The reference leaf and the flop's own leaf are a few picoseconds
-apart, and the minimum delay of zero leaves only that skew against the
-flop's hold time.
+
+- The five smallest units (reset synchronizer, interrupts, epoch control,
+  resolve unit and timebase) have more port bits than logic, so their port
+  buffers alone add a third or more.
+- The CAN key builder, the lookup controller and the calendar have over
+  2,000 port bits each. The calendar also keeps 9,790 hold cells, because
+  its inputs go straight into about 32,700 queue flops (``head_q`` and
+  ``next_q``). At BC the reference leaf is reached after 152.6 ps and the
+  queue flops of the worst paths after about 163 ps, so each input bit
+  needs the flop's hold time (13 ps) and that skew as padding.
+- The trie spreads its 56 macros over a 658 um die, so repair buffers its
+  long wires, and 1,967 constant loads get tie cells.
+
+Equivalence
+-----------
+
+``make pnr-eq`` proves each routed unit netlist equal to its RTL. It was run
+on the units of the table, in groups as their layouts finished
+(``make pnr-eq PNR_UNITS=...``), and every unit run was equivalent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - result
+     - time (s)
+   * - ``wg_eth_parser``
+     - 9,197
+     - equivalent
+     - 22
+   * - ``wg_can_keygen``
+     - 27,724
+     - equivalent
+     - 13
+   * - ``wg_release``
+     - 50,115
+     - equivalent
+     - 52
+   * - ``wg_timebase``
+     - 1,950
+     - equivalent
+     - 6
+   * - ``wg_lookup_ctl``
+     - 11,283
+     - equivalent
+     - 16
+   * - ``wg_resolve``
+     - 2,429
+     - equivalent
+     - 14
+   * - ``wg_epoch_ctrl``
+     - 407
+     - equivalent
+     - 9
+   * - ``wg_host_regs``
+     - 48,301
+     - equivalent
+     - 82
+   * - ``wg_rst_sync``
+     - 10
+     - equivalent
+     - 9
+   * - ``wg_irq``
+     - 159
+     - equivalent
+     - 8
+   * - ``wg_log_rec``
+     - 22,940
+     - equivalent
+     - 37
+   * - ``wg_log_master``
+     - 21,223
+     - equivalent
+     - 28
+   * - ``wg_policer``
+     - 17,425
+     - equivalent
+     - 45
+   * - ``wg_rule_counters``
+     - 5,308
+     - equivalent
+     - 12
+
 
 Not run
 -------
 
-The routed netlists of this round were not checked against their RTL
-(``make pnr-eq``). The rows of the equivalence table from the earlier
-layouts no longer apply, because every unit was laid out again. The whole
-top has no reference in the equivalence rules yet, so ``pnr-eq`` leaves it
-out.
+The whole top has no reference in the equivalence rules yet, so
+``pnr-eq`` leaves it out, and its routed netlist was not checked here.
 
-The calendar, the release line, both hashed tables, the ACL scan, the trie
-and the frame-end unit were still being laid out when this table was
-written, and their layouts from before the change of port timing are not
-kept.
+The ACL scan and the hashed table of 128-bit keys were still being laid out
+when this table was written, and their layouts from before the change of
+port timing are not kept. The equivalence of the calendar, the trie, the
+hashed table of 35-bit keys and the frame-end unit was still running.
