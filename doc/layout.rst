@@ -66,13 +66,15 @@ hand. Synthesis leaves ``WG_PORT_CLOCK`` unset and times its ports from the
 ideal edge, which is the same instant with an ideal clock.
 
 The register that the rule picks has no other role. In the whole top it is
-``gen_parser[0].u_parser.beat_q[0]``, and the log of each floorplan
-(``2_1_floorplan.log``) names the pin in a line ``port clock``.
+``gen_parser[0].u_parser.beat_q[0]``, and the flow's first log of each job
+(``1_synth.log``) names the pin in a line ``port clock``.
 
 Results
 -------
 
-The table is ``build/pnr/summary.txt`` of ``make pnr``. Cells after
+The figures are those of ``make pnr``, each job run on its own as
+``make build/pnr/<job>/verdict.txt`` (which ``make pnr`` runs for every
+job) and read from its ``figures.txt``. Cells after
 synthesis are those of the job's synthesis table (``make synth-units``).
 Cells after layout count every placed instance but fillers, taps and
 endcaps, macros, tie cells, port buffers and hold cells included, and the
@@ -162,6 +164,19 @@ they are several times those of an idle machine.
      - 0
      - all 50,360
      - 1164
+   * - ``wg_hash_table_k128``
+     - 43,907
+     - 54,091
+     - 80
+     - 35,682
+     - 319.5 x 319.5
+     - +662.3
+     - +12.0
+     - +1337.7
+     - +23.5
+     - 0
+     - all 56,719
+     - 734
    * - ``wg_hash_table_k35``
      - 27,542
      - 32,721
@@ -175,6 +190,19 @@ they are several times those of an idle machine.
      - 0
      - all 35,675
      - 469
+   * - ``wg_acl_scan``
+     - 58,768
+     - 67,517
+     - 98
+     - 17,564
+     - 222.8 x 222.8
+     - +825.1
+     - +7.3
+     - +1268.3
+     - +19.8
+     - 0
+     - all 72,204
+     - 613
    * - ``wg_trie``
      - 17,331
      - 23,424
@@ -362,7 +390,11 @@ The whole top of the formal build met with +703.3 ps of setup slack at WC
 and +11.7 ps of hold slack at BC. Both worst paths start at the reset
 synchronizer (``u_rst_sync.sync_q[1]``), whose output reaches the reset pin
 of every flop in the block. Its routed netlist is
-``build/pnr/top_formal/results/asap7/top_formal/base/6_final.v``.
+``build/pnr/top_formal/results/asap7/top_formal/base/6_final.v``. The
+formal build synthesizes to 341,898 cells, not the 34,118 word-level cells
+that the proofs count, because its tables of flops are flattened to gates.
+Its layout took 4,094 s on two cores and 5.6 GB at its peak, in detailed
+routing. The 20 units took 10,289 s in all, one or two cores each.
 
 With the ports timed from the tree, hold repair no longer pads every port
 bit by the insertion delay. The CAN key builder ended at 27,724 cells, where
@@ -477,8 +509,8 @@ of repair, ``RSZ-0026`` for buffers removed at floorplan).
 
 
 - The five smallest units (reset synchronizer, interrupts, epoch control,
-  resolve unit and timebase) have more port bits than logic, so their port
-  buffers alone add a third or more.
+  resolve unit and timebase) have many port bits for their logic, so their
+  port buffers alone add a quarter or more.
 - The CAN key builder, the lookup controller and the calendar have over
   2,000 port bits each. The calendar also keeps 9,790 hold cells, because
   its inputs go straight into about 32,700 queue flops (``head_q`` and
@@ -492,8 +524,9 @@ Equivalence
 -----------
 
 ``make pnr-eq`` proves each routed unit netlist equal to its RTL. It was run
-on the units of the table, in groups as their layouts finished
-(``make pnr-eq PNR_UNITS=...``), and every unit run was equivalent.
+in groups as the layouts finished (``make pnr-eq PNR_UNITS=...``), and a
+last ``make pnr-eq`` over all 20 units kept those rows and ran the rest.
+All 20 routed netlists are equivalent to their RTL.
 
 .. list-table::
    :header-rows: 1
@@ -510,10 +543,30 @@ on the units of the table, in groups as their layouts finished
      - 27,724
      - equivalent
      - 13
+   * - ``wg_calendar``
+     - 145,395
+     - equivalent
+     - 99
    * - ``wg_release``
      - 50,115
      - equivalent
      - 52
+   * - ``wg_hash_table_k128``
+     - 54,091
+     - equivalent
+     - 79
+   * - ``wg_hash_table_k35``
+     - 32,721
+     - equivalent
+     - 105
+   * - ``wg_acl_scan``
+     - 67,517
+     - equivalent
+     - 43
+   * - ``wg_trie``
+     - 23,424
+     - equivalent
+     - 89
    * - ``wg_timebase``
      - 1,950
      - equivalent
@@ -550,6 +603,10 @@ on the units of the table, in groups as their layouts finished
      - 21,223
      - equivalent
      - 28
+   * - ``wg_frame_end``
+     - 19,077
+     - equivalent
+     - 33
    * - ``wg_policer``
      - 17,425
      - equivalent
@@ -566,7 +623,7 @@ Not run
 The whole top has no reference in the equivalence rules yet, so
 ``pnr-eq`` leaves it out, and its routed netlist was not checked here.
 
-The ACL scan and the hashed table of 128-bit keys were still being laid out
-when this table was written, and their layouts from before the change of
-port timing are not kept. The equivalence of the calendar, the trie, the
-hashed table of 35-bit keys and the frame-end unit was still running.
+The units were laid out on the sources of this tree. The frame-end unit,
+the host registers, the log record unit and the top have since changed on
+another branch (a frame end with a failed FCS and its counter), so those
+four layouts and their checks will be run again after that change.
