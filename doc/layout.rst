@@ -391,8 +391,9 @@ and +11.7 ps of hold slack at BC. Both worst paths start at the reset
 synchronizer (``u_rst_sync.sync_q[1]``), whose output reaches the reset pin
 of every flop in the block. Its routed netlist is
 ``build/pnr/top_formal/results/asap7/top_formal/base/6_final.v``. The
-formal build synthesizes to 341,898 cells, not the 34,118 word-level cells
-that the proofs count, because its tables of flops are flattened to gates.
+formal build synthesizes to 341,898 cells with 81,119 flops. The 34,118
+cells that the proofs count are word-level cells, and most of their 4,431
+flip-flop cells hold whole words.
 Its layout took 4,094 s on two cores and 5.6 GB at its peak, in detailed
 routing. The 20 units took 10,289 s in all, one or two cores each.
 

@@ -1261,21 +1261,21 @@ What was run
    * - ``eq-top-large``
      - no answer: the budget of 1,800 s ran out, with about 3.5 GB in use
    * - ``pnr``
-     - all 13 clocked jobs of ``synth-units`` routed with no design rule
-       fault and no negative slack at WC and BC, and the routed netlists of
-       all 13 proved equal to the RTL (``layout.rst``). The 13 layouts took
-       78 minutes one after another on two cores. After its ports were
-       timed from a leaf of its own tree, the calendar alone was laid out
-       again (``make build/pnr/wg_calendar/verdict.txt``, 492 s, hold
-       +1.1 ps at BC, the same figures on two runs) and its routed netlist
-       proved equal again (``make pnr-eq PNR_UNITS=wg_calendar``, 55 s).
-       The other twelve were not run again
+     - the whole top of the formal build (341,898 cells after synthesis)
+       and all 20 clocked units of ``synth-units`` routed with every net
+       wired, no design rule fault and no negative slack at WC and BC, with
+       every port timed from the first register of the job's own clock tree
+       (Layout). Worst setup +335.0 ps at WC (trie), worst hold +2.0 ps at
+       BC (policer). The top took 4,094 s on two cores and the units
+       10,289 s in all. ``pnr-eq`` proved the routed netlists of all 20
+       units equal to their RTL, 6 s to 105 s each; the top's was not
+       checked
 
 The rows of ``eq-top-small``, ``gates-large``, ``eq-top-large`` and
 ``eq-netlist`` were run on the RTL before the round-robin arbiter and the
 trie package were added (the small netlist then had 368,229 cells). The
 other netlist rows were run again after.
 
-Not run: ``coverage`` with the top-level tests, ``formal-slow`` and a
-layout of the whole top.
+Not run: ``coverage`` with the top-level tests, ``formal-slow``, and the
+equivalence of the whole top's routed netlist.
 
