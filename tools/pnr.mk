@@ -11,6 +11,12 @@ PNR_VARIANT := base
 
 PNR_UNITS ?= $(filter-out wg_secded_dec,$(SYNTH_UNITS))
 
+# The whole top at the formal build's size, from the same configuration and
+# constraints. It is laid out first, and is checked for equivalence by the
+# rules of the top's netlists rather than by pnr-eq.
+PNR_TOPS ?= $(SYNTH_TOPS)
+PNR_JOBS := $(PNR_TOPS) $(PNR_UNITS)
+
 pnr_results = $(abspath $(PNR_DIR)/$1)/results/asap7/$1/$(PNR_VARIANT)
 pnr_reports = $(abspath $(PNR_DIR)/$1)/reports/asap7/$1/$(PNR_VARIANT)
 
@@ -85,26 +91,29 @@ $(PNR_DIR)/%/verdict.txt: $(PNR_DIR)/%/figures.txt
 
 # TABLE
 
+# The cells of synthesis are the last row of the job's summary.
 pnr_table = { \
-	printf '%-20s %8s %6s %10s %12s %9s %9s %9s %9s %5s %15s %6s  %s\n' unit cells macros area_um2 die_um setup_wc hold_bc setup_bc hold_wc drc routed wall_s verdict; \
+	printf '%-20s %8s %8s %6s %10s %12s %9s %9s %9s %9s %5s %15s %6s  %s\n' unit synth cells macros area_um2 die_um setup_wc hold_bc setup_bc hold_wc drc routed wall_s verdict; \
 	for unit in $1; do \
 	  figures=$(PNR_DIR)/$$unit/figures.txt; verdict=$(PNR_DIR)/$$unit/verdict.txt; \
+	  synth=$$(tail -n 1 $(SYNTH_DIR)/units/$$unit/summary.tsv 2>/dev/null | cut -f 7); \
 	  if [ -f $$verdict ]; then \
-	    awk -v unit=$$unit -v verdict="$$(cat $$verdict)" '{ v[$$1] = $$2 } END { \
-	      printf "%-20s %8s %6s %10s %12s %9s %9s %9s %9s %5s %15s %6s  %s\n", unit, v["cells"], v["macros"], v["area_um2"], v["die_um"], \
+	    awk -v unit=$$unit -v synth="$${synth:--}" -v verdict="$$(cat $$verdict)" '{ v[$$1] = $$2 } END { \
+	      printf "%-20s %8s %8s %6s %10s %12s %9s %9s %9s %9s %5s %15s %6s  %s\n", unit, synth, v["cells"], v["macros"], v["area_um2"], v["die_um"], \
 	        v["setup_wc"], v["hold_bc"], v["setup_bc"], v["hold_wc"], v["drc"], v["routed_nets"] "/" v["nets"], v["wall_s"], verdict }' $$figures; \
 	  else \
 	    printf '%-20s %s\n' $$unit 'no result (flow or report failed)'; \
 	  fi; \
 	done; } | tee $2
 
-pnr-units: 
+# Jobs run in the order of PNR_JOBS, two at a time with -j2. Each job runs
+# on when another fails, and the table then fails on any row that missed.
+
+pnr-units:
 	@status=0; \
-	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory $(PNR_DIR)/$$unit/verdict.txt || status=1; \
-	done; \
-	$(call pnr_table,$(PNR_UNITS),$(PNR_DIR)/summary.txt); \
-	for unit in $(PNR_UNITS); do \
+	$(MAKE) --no-print-directory -k $(foreach job,$(PNR_JOBS),$(PNR_DIR)/$(job)/verdict.txt) || status=1; \
+	$(call pnr_table,$(PNR_JOBS),$(PNR_DIR)/summary.txt); \
+	for unit in $(PNR_JOBS); do \
 	  grep -qx met $(PNR_DIR)/$$unit/verdict.txt 2>/dev/null || status=1; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "pnr: FAILED"; else echo "pnr: passed"; fi; \
