@@ -1,8 +1,14 @@
-// Reset of the small build from an unknown state, with every control output checked for X and Z.
+// Reset of wg_top or its netlist from an unknown state, with every control output checked for X and Z.
 module tb_netlist_reset;
   import wg_pkg::*;
 
+`ifdef WG_BENCH_FORMAL
+  localparam build_e Build = BUILD_FORMAL;
+`elsif WG_BENCH_LARGE
+  localparam build_e Build = BUILD_LARGE;
+`else
   localparam build_e Build = BUILD_SMALL;
+`endif
   localparam int unsigned NumEth = num_eth(Build);
   localparam int unsigned NumCan = build_cfg(Build).num_can;
   localparam int unsigned NumPorts = num_ports(Build);
@@ -11,82 +17,39 @@ module tb_netlist_reset;
   localparam int unsigned OpenLimit = 40000;
 
   // DUT
+  // Every input but the reset is idle and known from the start
 
   logic clk;
   logic rst_n;
   longint unsigned cycle;
 
-  logic [NumEth-1:0] eth_tready;
-  logic [NumCan-1:0] can_ready;
-  logic [NumPorts-1:0] desc_valid;
-  desc_t [NumPorts-1:0] desc;
-  logic awready;
-  logic wready;
-  logic [1:0] bresp;
-  logic bvalid;
-  logic arready;
-  logic [31:0] rdata;
-  logic [1:0] rresp;
-  logic rvalid;
-  logic m_awvalid;
-  logic m_wvalid;
-  logic m_wlast;
-  logic m_bready;
-  logic [NumIrq-1:0] irq;
-
-  // Every input but the reset is idle and known from the start
-  wg_top #(
+  wg_top_io #(
       .Build(Build)
-  ) u_dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .eth_tdata_i     ('0),
-      .eth_tkeep_i     ('0),
-      .eth_tlast_i     ('0),
-      .eth_tvalid_i    ('0),
-      .eth_tready_o    (eth_tready),
-      .eth_fe_valid_i  ('0),
-      .eth_fe_bytes_i  ('0),
-      .eth_fe_fcs_ok_i ('0),
-      .can_valid_i     ('0),
-      .can_ready_o     (can_ready),
-      .can_rec_i       ('0),
-      .desc_valid_o    (desc_valid),
-      .desc_o          (desc),
-      .s_axil_awaddr_i ('0),
-      .s_axil_awvalid_i(1'b0),
-      .s_axil_awready_o(awready),
-      .s_axil_wdata_i  ('0),
-      .s_axil_wstrb_i  ('0),
-      .s_axil_wvalid_i (1'b0),
-      .s_axil_wready_o (wready),
-      .s_axil_bresp_o  (bresp),
-      .s_axil_bvalid_o (bvalid),
-      .s_axil_bready_i (1'b1),
-      .s_axil_araddr_i ('0),
-      .s_axil_arvalid_i(1'b0),
-      .s_axil_arready_o(arready),
-      .s_axil_rdata_o  (rdata),
-      .s_axil_rresp_o  (rresp),
-      .s_axil_rvalid_o (rvalid),
-      .s_axil_rready_i (1'b1),
-      .m_axi_awid_o    (),
-      .m_axi_awaddr_o  (),
-      .m_axi_awlen_o   (),
-      .m_axi_awsize_o  (),
-      .m_axi_awburst_o (),
-      .m_axi_awvalid_o (m_awvalid),
-      .m_axi_awready_i (1'b1),
-      .m_axi_wdata_o   (),
-      .m_axi_wstrb_o   (),
-      .m_axi_wlast_o   (m_wlast),
-      .m_axi_wvalid_o  (m_wvalid),
-      .m_axi_wready_i  (1'b1),
-      .m_axi_bid_i     ('0),
-      .m_axi_bresp_i   ('0),
-      .m_axi_bvalid_i  (1'b0),
-      .m_axi_bready_o  (m_bready),
-      .irq_o           (irq)
+  ) u_io (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
+
+  wg_axil_if u_axil (
+      .clk_i  (clk),
+      .cycle_i(cycle)
+  );
+
+  initial begin
+    u_axil.awaddr  = '0;
+    u_axil.awvalid = 1'b0;
+    u_axil.wdata   = '0;
+    u_axil.wstrb   = '0;
+    u_axil.wvalid  = 1'b0;
+    u_axil.araddr  = '0;
+    u_axil.arvalid = 1'b0;
+  end
+
+  wg_top_bench #(
+      .Build(Build)
+  ) u_bench (
+      .io  (u_io),
+      .axil(u_axil)
   );
 
   // CLOCK
@@ -119,18 +82,18 @@ module tb_netlist_reset;
 
   function automatic void gather(ref control_t controls[$]);
     controls.delete();
-    controls.push_back('{"eth_tready_o", 64'(eth_tready), ones(NumEth), ones(NumEth)});
-    controls.push_back('{"can_ready_o", 64'(can_ready), ones(NumCan), ones(NumCan)});
-    controls.push_back('{"desc_valid_o", 64'(desc_valid), ones(NumPorts), ones(NumPorts)});
-    controls.push_back('{"s_axil_awready_o", 64'(awready), 64'd1, 64'd1});
-    controls.push_back('{"s_axil_wready_o", 64'(wready), 64'd1, 64'd1});
-    controls.push_back('{"s_axil_bvalid_o", 64'(bvalid), 64'd1, 64'd1});
-    controls.push_back('{"s_axil_arready_o", 64'(arready), 64'd1, 64'd1});
-    controls.push_back('{"s_axil_rvalid_o", 64'(rvalid), 64'd1, 64'd1});
-    controls.push_back('{"m_axi_awvalid_o", 64'(m_awvalid), 64'd1, 64'd1});
-    controls.push_back('{"m_axi_wvalid_o", 64'(m_wvalid), 64'd1, 64'd1});
-    controls.push_back('{"m_axi_bready_o", 64'(m_bready), 64'd1, 64'd0});
-    controls.push_back('{"irq_o", 64'(irq), ones(NumIrq), ones(NumIrq)});
+    controls.push_back('{"eth_tready_o", 64'(u_io.eth_tready), ones(NumEth), ones(NumEth)});
+    controls.push_back('{"can_ready_o", 64'(u_io.can_ready), ones(NumCan), ones(NumCan)});
+    controls.push_back('{"desc_valid_o", 64'(u_io.desc_valid), ones(NumPorts), ones(NumPorts)});
+    controls.push_back('{"s_axil_awready_o", 64'(u_axil.awready), 64'd1, 64'd1});
+    controls.push_back('{"s_axil_wready_o", 64'(u_axil.wready), 64'd1, 64'd1});
+    controls.push_back('{"s_axil_bvalid_o", 64'(u_axil.bvalid), 64'd1, 64'd1});
+    controls.push_back('{"s_axil_arready_o", 64'(u_axil.arready), 64'd1, 64'd1});
+    controls.push_back('{"s_axil_rvalid_o", 64'(u_axil.rvalid), 64'd1, 64'd1});
+    controls.push_back('{"m_axi_awvalid_o", 64'(u_io.m_awvalid), 64'd1, 64'd1});
+    controls.push_back('{"m_axi_wvalid_o", 64'(u_io.m_wvalid), 64'd1, 64'd1});
+    controls.push_back('{"m_axi_bready_o", 64'(u_io.m_bready), 64'd1, 64'd0});
+    controls.push_back('{"irq_o", 64'(u_io.irq), ones(NumIrq), ones(NumIrq)});
   endfunction
 
   int unsigned errors = 0;
@@ -183,7 +146,7 @@ module tb_netlist_reset;
     @(negedge clk);
     while (!(open_seen && cycle >= open_cycle + AfterOpen) && cycle < release_cycle + OpenLimit) begin
       check_controls(1'b0);
-      if (!open_seen && eth_tready[0] === 1'b1) begin
+      if (!open_seen && u_io.eth_tready[0] === 1'b1) begin
         open_seen  = 1'b1;
         open_cycle = cycle;
         $display("open cycle %0d, %0d cycles after release", cycle, cycle - release_cycle);

@@ -2,7 +2,11 @@
 module tb_top_smoke;
   import wg_pkg::*;
 
-`ifdef WG_SMOKE_LARGE
+`ifdef WG_BENCH_FORMAL
+  localparam build_e Build = BUILD_FORMAL;
+  localparam int unsigned Delay1g = 128;
+  localparam int unsigned DelayCan = 192;
+`elsif WG_BENCH_LARGE
   localparam build_e Build = BUILD_LARGE;
   localparam int unsigned Delay1g = 320;
   localparam int unsigned DelayCan = 4160;
@@ -32,7 +36,11 @@ module tb_top_smoke;
   localparam logic [15:0] RegActLow = 16'h0100;
   localparam logic [15:0] RegActHigh = 16'h0104;
   localparam logic [15:0] RegExpCrc = 16'h0140;
+`ifdef WG_BENCH_FORMAL
+  localparam string CrcFile = "dv/unit/top_smoke/walk_smoke_formal.txt";
+`else
   localparam string CrcFile = "dv/tests/cases/walk_smoke.txt";
+`endif
   localparam int unsigned NumCrc = 9;
   localparam logic [15:0] RegEpochCmd = 16'h0108;
   localparam logic [15:0] RegEpochState = 16'h010C;
@@ -72,79 +80,23 @@ module tb_top_smoke;
   logic rst_n;
   longint unsigned cycle;
 
-  logic [NumEth-1:0][63:0] eth_tdata;
-  logic [NumEth-1:0][7:0] eth_tkeep;
-  logic [NumEth-1:0] eth_tlast;
-  logic [NumEth-1:0] eth_tvalid;
-  logic [NumEth-1:0] eth_tready;
-  logic [NumCan-1:0] can_valid;
-  logic [NumCan-1:0] can_ready;
-  can_fields_t [NumCan-1:0] can_rec;
-  logic [NumPorts-1:0] desc_valid;
-  desc_t [NumPorts-1:0] desc;
+  wg_top_io #(
+      .Build(Build)
+  ) u_io (
+      .clk_i (clk),
+      .rst_ni(rst_n)
+  );
 
   wg_axil_if u_axil (
       .clk_i  (clk),
       .cycle_i(cycle)
   );
 
-  logic m_awvalid;
-  logic m_wvalid;
-  logic m_bready;
-  logic [NumIrq-1:0] irq;
-
-  wg_top #(
+  wg_top_bench #(
       .Build(Build)
-  ) u_dut (
-      .clk_i           (clk),
-      .rst_ni          (rst_n),
-      .eth_tdata_i     (eth_tdata),
-      .eth_tkeep_i     (eth_tkeep),
-      .eth_tlast_i     (eth_tlast),
-      .eth_tvalid_i    (eth_tvalid),
-      .eth_tready_o    (eth_tready),
-      .eth_fe_valid_i  ('0),
-      .eth_fe_bytes_i  ('0),
-      .eth_fe_fcs_ok_i ('0),
-      .can_valid_i     (can_valid),
-      .can_ready_o     (can_ready),
-      .can_rec_i       (can_rec),
-      .desc_valid_o    (desc_valid),
-      .desc_o          (desc),
-      .s_axil_awaddr_i (u_axil.awaddr),
-      .s_axil_awvalid_i(u_axil.awvalid),
-      .s_axil_awready_o(u_axil.awready),
-      .s_axil_wdata_i  (u_axil.wdata),
-      .s_axil_wstrb_i  (u_axil.wstrb),
-      .s_axil_wvalid_i (u_axil.wvalid),
-      .s_axil_wready_o (u_axil.wready),
-      .s_axil_bresp_o  (u_axil.bresp),
-      .s_axil_bvalid_o (u_axil.bvalid),
-      .s_axil_bready_i (1'b1),
-      .s_axil_araddr_i (u_axil.araddr),
-      .s_axil_arvalid_i(u_axil.arvalid),
-      .s_axil_arready_o(u_axil.arready),
-      .s_axil_rdata_o  (u_axil.rdata),
-      .s_axil_rresp_o  (u_axil.rresp),
-      .s_axil_rvalid_o (u_axil.rvalid),
-      .s_axil_rready_i (1'b1),
-      .m_axi_awid_o    (),
-      .m_axi_awaddr_o  (),
-      .m_axi_awlen_o   (),
-      .m_axi_awsize_o  (),
-      .m_axi_awburst_o (),
-      .m_axi_awvalid_o (m_awvalid),
-      .m_axi_awready_i (1'b1),
-      .m_axi_wdata_o   (),
-      .m_axi_wstrb_o   (),
-      .m_axi_wlast_o   (),
-      .m_axi_wvalid_o  (m_wvalid),
-      .m_axi_wready_i  (1'b1),
-      .m_axi_bid_i     ('0),
-      .m_axi_bresp_i   ('0),
-      .m_axi_bvalid_i  (1'b0),
-      .m_axi_bready_o  (m_bready),
-      .irq_o           (irq)
+  ) u_bench (
+      .io  (u_io),
+      .axil(u_axil)
   );
 
   // CLOCK, CYCLE COUNT AND WATCHDOG
@@ -410,37 +362,37 @@ module tb_top_smoke;
     beats = (f.size() + 7) / 8;
     for (int unsigned b = 0; b < beats; b++) begin
       logic hs;
-      eth_tdata[port] = '0;
-      eth_tkeep[port] = '0;
+      u_io.eth_tdata[port] = '0;
+      u_io.eth_tkeep[port] = '0;
       for (int unsigned k = 0; k < 8; k++) begin
         if (8 * b + k < f.size()) begin
-          eth_tdata[port][8*k+:8] = f[8*b+k];
-          eth_tkeep[port][k] = 1'b1;
+          u_io.eth_tdata[port][8*k+:8] = f[8*b+k];
+          u_io.eth_tkeep[port][k] = 1'b1;
         end
       end
-      eth_tlast[port]  = b == beats - 1;
-      eth_tvalid[port] = 1'b1;
+      u_io.eth_tlast[port]  = b == beats - 1;
+      u_io.eth_tvalid[port] = 1'b1;
       do begin
-        hs   = eth_tready[port];
+        hs   = u_io.eth_tready[port];
         done = cycle;
         @(negedge clk);
       end while (!hs);
     end
-    eth_tvalid[port] = 1'b0;
-    eth_tlast[port]  = 1'b0;
+    u_io.eth_tvalid[port] = 1'b0;
+    u_io.eth_tlast[port]  = 1'b0;
   endtask
 
   task automatic send_can(input int unsigned index, input can_fields_t rec,
                           output longint unsigned done);
     logic hs;
-    can_rec[index]   = rec;
-    can_valid[index] = 1'b1;
+    u_io.can_rec[index]   = rec;
+    u_io.can_valid[index] = 1'b1;
     do begin
-      hs   = can_ready[index];
+      hs   = u_io.can_ready[index];
       done = cycle;
       @(negedge clk);
     end while (!hs);
-    can_valid[index] = 1'b0;
+    u_io.can_valid[index] = 1'b0;
   endtask
 
   // DESCRIPTOR MONITOR
@@ -456,7 +408,7 @@ module tb_top_smoke;
     forever begin
       @(negedge clk);
       for (int p = 0; p < NumPorts; p++) begin
-        if (desc_valid[p] === 1'b1) seen[p].push_back('{when: cycle, d: desc[p]});
+        if (u_io.desc_valid[p] === 1'b1) seen[p].push_back('{when: cycle, d: u_io.desc[p]});
       end
     end
   end
@@ -582,7 +534,13 @@ module tb_top_smoke;
     node.bitmap[0] = 1'b1;
     node.bitmap[trie_prefix] = 1'b1;
     trie_node_put(0, node);
-    entry = '{child_valid: 1'b0, child: '0, result_valid: 1'b0, result: '0, member: 2'(1 << view)};
+    entry = '{
+        child_valid: 1'b0,
+        child: '0,
+        result_valid: 1'b0,
+        result: '0,
+        member: 2'(1 << view)
+    };
     trie_entry_put(0, entry);
     entry.result_valid = 1'b1;  // result 0
     trie_entry_put(1, entry);
@@ -644,7 +602,7 @@ module tb_top_smoke;
     open_cycle = 0;
     forever begin
       @(negedge clk);
-      if (!open_seen && eth_tready[0] === 1'b1) begin
+      if (!open_seen && u_io.eth_tready[0] === 1'b1) begin
         open_seen  = 1'b1;
         open_cycle = cycle;
       end
@@ -667,12 +625,12 @@ module tb_top_smoke;
     int unsigned polls;
     longint unsigned limit;
 
-    eth_tdata = '0;
-    eth_tkeep = '0;
-    eth_tlast = '0;
-    eth_tvalid = '0;
-    can_valid = '0;
-    can_rec = '0;
+    u_io.eth_tdata = '0;
+    u_io.eth_tkeep = '0;
+    u_io.eth_tlast = '0;
+    u_io.eth_tvalid = '0;
+    u_io.can_valid = '0;
+    u_io.can_rec = '0;
     u_axil.awaddr = '0;
     u_axil.awvalid = 1'b0;
     u_axil.wdata = '0;
@@ -702,7 +660,7 @@ module tb_top_smoke;
     while (u_axil.arvalid || u_axil.awvalid) begin
       if (u_axil.arvalid && u_axil.arready) ar_cycle = cycle;
       if (u_axil.awvalid && u_axil.awready && u_axil.wready) aw_cycle = cycle;
-      if (eth_tready[0] !== 1'b1 && (u_axil.arready || u_axil.awready || u_axil.wready)) begin
+      if (u_io.eth_tready[0] !== 1'b1 && (u_axil.arready || u_axil.awready || u_axil.wready)) begin
         fatal("slave ready before the open cycle");
       end
       @(negedge clk);
@@ -721,7 +679,8 @@ module tb_top_smoke;
            ));
     end
     while (!u_axil.rvalid) @(negedge clk);
-    if (u_axil.rdata != 32'h5747_4143 || u_axil.rresp != RespOkay) fail("ID read in the open cycle");
+    if (u_axil.rdata != 32'h5747_4143 || u_axil.rresp != RespOkay)
+      fail("ID read in the open cycle");
     while (!u_axil.bvalid) @(negedge clk);
     if (u_axil.bresp != RespOkay) fail("write in the open cycle refused");
     @(negedge clk);
@@ -842,7 +801,7 @@ module tb_top_smoke;
       if (seen[p].size() != 0)
         fail($sformatf("%0d extra descriptors on port %0d", seen[p].size(), p));
     end
-    if (m_awvalid || m_wvalid || !m_bready) fail("log master not idle");
+    if (u_io.m_awvalid || u_io.m_wvalid || !u_io.m_bready) fail("log master not idle");
 
     if (errors == 0) begin
       $display("TEST PASSED");
