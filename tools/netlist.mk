@@ -4,8 +4,8 @@
 GATES_DIR ?= $(BUILD_DIR)/gates
 EQ_BUDGET ?= 1800
 EQ_THREADS ?= 2
-# The small top took about 11 GB; the machine is shared
-EQ_RSS_GB ?= 14
+# The largest unit proof stays far below this; the machine is shared
+EQ_RSS_GB ?= 6
 EQ_JOB := python3 tools/eq_job.py
 
 # LIBRARIES
@@ -27,8 +27,8 @@ EQ_IGNORED_CELLS := TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R
 # The jobs of synth-units, and the other units that wg_top instantiates,
 # with their own default parameters.
 
-EQ_MORE_UNITS := wg_frame_end wg_irq wg_log_master wg_log_rec wg_policer wg_rst_sync \
-  wg_rule_counters
+EQ_MORE_UNITS := $(filter-out $(SYNTH_UNITS),wg_frame_end wg_irq wg_log_master wg_log_rec \
+  wg_policer wg_rst_sync wg_rule_counters)
 EQ_UNITS := $(SYNTH_UNITS) $(EQ_MORE_UNITS)
 
 # Every clock of a unit; the decoder has none
@@ -36,8 +36,8 @@ EQ_CLOCKS ?= clk_i
 EQ_CLOCKS_wg_secded_dec :=
 eq_clocks = $(if $(filter undefined,$(origin EQ_CLOCKS_$1)),$(EQ_CLOCKS),$(EQ_CLOCKS_$1))
 
-.PHONY: eq-units eq-netlist eq-top-small eq-top-large gates-small gates-large \
-  gate-sim-smoke gate-sim-reset
+.PHONY: eq-units eq-netlist eq-top-small eq-top-large eq-top-formal gates-small gates-large \
+  gates-formal gates-small-flat gate-sim-smoke gate-sim-reset
 
 # SYNTHESIS FOR EQUIVALENCE
 # As synth-units, with the stages that guide the proof and the reference
@@ -52,7 +52,7 @@ define gates_run
 	if gatesyn $(SYNTH_SCRIPT) -platform $(ASAP7_PLATFORM) -top $2 -out $(@D) \
 	     -sdc $3 -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) -goal $(SYNTH_GOAL) -aim $(SYNTH_AIM) \
 	     -stages $(@D)/stages -reference $(@D)/ref.v \
-	     $(addprefix -param ,$4) -f $(RTL_LIST) $5 > $(@D)/synth.log 2>&1; then \
+	     $4 -f $(RTL_LIST) $5 > $(@D)/synth.log 2>&1; then \
 	  echo "wall_seconds $$(( $$(date +%s) - start ))" > $(@D)/run_time.txt; \
 	else \
 	  tail -n 40 $(@D)/synth.log; echo "gates $1: FAILED"; exit 1; \
@@ -60,19 +60,80 @@ define gates_run
 endef
 
 # Kept, because the checks and the runs read the synthesis folders later
-.PRECIOUS: $(GATES_DIR)/units/%/summary.tsv $(GATES_DIR)/top_%/summary.tsv
+.PRECIOUS: $(GATES_DIR)/units/%/summary.tsv $(GATES_DIR)/top_%/summary.tsv \
+  $(GATES_DIR)/glue_%/summary.tsv $(GATES_DIR)/boxes/%/summary.tsv
 
 $(GATES_DIR)/units/%/summary.tsv: $(SYNTH_DEPS)
-	$(call gates_run,$*,$(call synth_top,$*),$(or $(SYNTH_SDC_$*),$(SYNTH_SDC)),$(SYNTH_PARAMS_$*),$(SYNTH_UNIT_EXTRA))
+	$(call gates_run,$*,$(call synth_top,$*),$(or $(SYNTH_SDC_$*),$(SYNTH_SDC)),$(addprefix -param ,$(SYNTH_PARAMS_$*)),$(SYNTH_UNIT_EXTRA))
 
-$(GATES_DIR)/top_small/summary.tsv: $(SYNTH_DEPS)
-	$(call gates_run,wg_top small,wg_top,$(SYNTH_SDC),Build=wg_pkg::BUILD_SMALL,$(SYNTH_UNLISTED))
+# The whole top flattened: the small build for its estimate, and the formal
+# build, which is small enough for one proof
+$(GATES_DIR)/top_small_flat/summary.tsv: $(SYNTH_DEPS)
+	$(call gates_run,wg_top small flat,wg_top,$(SYNTH_SDC),-param Build=wg_pkg::BUILD_SMALL,$(SYNTH_UNLISTED))
 
-$(GATES_DIR)/top_large/summary.tsv: $(SYNTH_DEPS)
-	$(call gates_run,wg_top large,wg_top,$(SYNTH_SDC),Build=wg_pkg::BUILD_LARGE,$(SYNTH_UNLISTED))
+$(GATES_DIR)/top_formal/summary.tsv: $(SYNTH_DEPS)
+	$(call gates_run,wg_top formal,wg_top,$(SYNTH_SDC),-param Build=wg_pkg::BUILD_FORMAL,$(SYNTH_UNLISTED))
 
-gates-small: $(GATES_DIR)/top_small/summary.tsv
-gates-large: $(GATES_DIR)/top_large/summary.tsv
+gates-small-flat: $(GATES_DIR)/top_small_flat/summary.tsv
+gates-formal: $(GATES_DIR)/top_formal/summary.tsv
+
+# HIERARCHICAL TOP
+# wg_top is synthesized with every unit instance as a black box, one box for
+# each set of parameters (the glue). Each box is then synthesized alone at
+# the parameters that wg_top gives it, and the netlist of the whole top is
+# the glue with the unit netlists under the box names. A box without
+# parameters (wg_rst_sync, wg_timebase, wg_irq, wg_log_master) is one job
+# for both builds.
+
+EQ_BOX_PATTERN := 's/^[[:space:]]*(wg_[a-z0-9_]+)[[:space:]]+(\#[(]|u_[a-z0-9_]+[[:space:]]*[(]).*/\1/p'
+EQ_BOX_MODULES := $(shell sed -nE $(EQ_BOX_PATTERN) rtl/wg_top.sv | sort -u)
+EQ_BOX_OPTIONS = $(addprefix -blackbox ,$(EQ_BOX_MODULES)) -boxes_by_parameters
+EQ_BOXES := python3 tools/eq_boxes.py
+BOX_DIR := $(GATES_DIR)/boxes
+build_param = -param Build=wg_pkg::BUILD_$(if $(filter large,$1),LARGE,SMALL)
+
+$(GATES_DIR)/glue_%/summary.tsv: $(SYNTH_DEPS)
+	@test -n "$(EQ_BOX_MODULES)" || { echo "gates: no unit instances found in rtl/wg_top.sv"; exit 1; }
+	$(call gates_run,wg_top $* glue,wg_top,$(SYNTH_SDC),$(call build_param,$*),$(SYNTH_UNLISTED) $(EQ_BOX_OPTIONS))
+
+$(GATES_DIR)/glue_%/boxes.txt: $(GATES_DIR)/glue_%/summary.tsv tools/eq_boxes.py
+	@$(EQ_BOXES) specs --boxes $(<D)/ref.v.boxes --glue $(<D)/wg_top.v --out $(BOX_DIR)/specs --list $@
+
+# The units add up to wg_top only if nothing but their ports joins them to it
+# (no name reaching into or out of a module, no bind that adds outputs), so
+# the whole top is read once with gatesyn's check for that (SV-035).
+$(GATES_DIR)/glue_%/apart.log: $(SYNTH_DEPS)
+	@mkdir -p $(@D)
+	@if gatesyn ref --top wg_top -G Build=wg_pkg::BUILD_$(if $(filter large,$*),LARGE,SMALL) \
+	     -D WG_FAKERAM --ignore-assertions --modules-apart $(addprefix --lib ,$(EQ_CELL_LIBS) $(EQ_MACRO_LIBS)) \
+	     -o $(@D)/apart.v -f $(RTL_LIST) $(SYNTH_UNLISTED) > $@.tmp 2>&1; then \
+	  rm -f $(@D)/apart.v; mv $@.tmp $@; echo "apart $*: units joined by ports alone"; \
+	else \
+	  grep -m 20 'ERROR' $@.tmp; echo "apart $*: FAILED"; exit 1; \
+	fi
+
+# A box's job file names its module on the first line and a parameter a line
+$(BOX_DIR)/%/summary.tsv: $(BOX_DIR)/specs/%.spec $(SYNTH_DEPS)
+	$(call gates_run,$*,$$(head -n 1 $<),$(SYNTH_SDC),$$(sed -n '2,$$s/^/-param /p' $<),$(SYNTH_UNIT_EXTRA))
+
+# glue, box syntheses, then the whole netlist; each box runs on
+define top_compose
+	@$(MAKE) --no-print-directory $(GATES_DIR)/glue_$1/boxes.txt
+	@status=0; \
+	for box in $$(cut -f 1 $(GATES_DIR)/glue_$1/boxes.txt); do \
+	  $(MAKE) --no-print-directory $(BOX_DIR)/$$box/summary.tsv || status=1; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "gates $1: a unit synthesis FAILED"; exit 1; fi
+	@mkdir -p $(GATES_DIR)/top_$1
+	@$(EQ_BOXES) compose --boxes $(GATES_DIR)/glue_$1/ref.v.boxes --glue $(GATES_DIR)/glue_$1/wg_top.v \
+	  --list $(GATES_DIR)/glue_$1/boxes.txt --units $(BOX_DIR) --output $(GATES_DIR)/top_$1/wg_top.v
+endef
+
+gates-small:
+	$(call top_compose,small)
+
+gates-large:
+	$(call top_compose,large)
 
 # EQUIVALENCE JOBS
 # eq_job writes the job, copies its inputs one folder below its own and
@@ -90,7 +151,16 @@ $(GATES_DIR)/units/%/eq/result.tsv: $(GATES_DIR)/units/%/summary.tsv tools/eq_jo
 
 $(GATES_DIR)/top_%/eq/result.tsv: $(GATES_DIR)/top_%/summary.tsv tools/eq_job.py
 	@command -v eqcheck >/dev/null || { echo "eq: eqcheck not found"; exit 1; }
-	@$(call eq_run,$(@D),wg_top_$*,wg_top,$(<D)/ref.v,$(<D)/wg_top.v,$(<D)/stages,$(EQ_CLOCKS))
+	@$(call eq_run,$(@D),top_$*,wg_top,$(<D)/ref.v,$(<D)/wg_top.v,$(<D)/stages,$(EQ_CLOCKS))
+
+$(GATES_DIR)/glue_%/eq/result.tsv: $(GATES_DIR)/glue_%/summary.tsv tools/eq_job.py
+	@command -v eqcheck >/dev/null || { echo "eq: eqcheck not found"; exit 1; }
+	@$(call eq_run,$(@D),glue_$*,wg_top,$(<D)/ref.v,$(<D)/wg_top.v,$(<D)/stages,$(EQ_CLOCKS))
+
+$(BOX_DIR)/%/eq/result.tsv: $(BOX_DIR)/%/summary.tsv tools/eq_job.py
+	@command -v eqcheck >/dev/null || { echo "eq: eqcheck not found"; exit 1; }
+	@module=$$(head -n 1 $(BOX_DIR)/specs/$*.spec); \
+	$(call eq_run,$(@D),$*,$$module,$(<D)/ref.v,$(<D)/$$module.v,$(<D)/stages,$(EQ_CLOCKS))
 
 eq_table = ( \
 	printf '%-22s %9s %-16s %8s\n' unit cells result seconds; \
@@ -112,11 +182,32 @@ eq-units:
 	done
 	@$(call eq_table,$(foreach unit,$(EQ_UNITS),$(GATES_DIR)/units/$(unit)/eq/result.tsv),$(GATES_DIR)/eq_units.txt)
 
-eq-top-small: $(GATES_DIR)/top_small/eq/result.tsv
-	@$(call eq_table,$<,$(GATES_DIR)/eq_top_small.txt)
+# The whole top of a build, hierarchically: every box against its RTL at
+# the parameters of its instances, and the glue against the RTL of wg_top
+# with the same boxes. The table fails on any row that is not a pass, and the
+# target fails if the whole netlist cannot be put together.
+define eq_top_boxes
+	@status=0; \
+	$(MAKE) --no-print-directory $(GATES_DIR)/glue_$1/apart.log || status=1; \
+	$(MAKE) --no-print-directory gates-$1 || status=1; \
+	test -f $(GATES_DIR)/glue_$1/boxes.txt || exit 1; \
+	for box in $$(cut -f 1 $(GATES_DIR)/glue_$1/boxes.txt); do \
+	  $(MAKE) --no-print-directory $(BOX_DIR)/$$box/eq/result.tsv || true; \
+	done; \
+	$(MAKE) --no-print-directory $(GATES_DIR)/glue_$1/eq/result.tsv || true; \
+	$(EQ_BOXES) table --list $(GATES_DIR)/glue_$1/boxes.txt --units $(BOX_DIR) --glue-name glue_$1 \
+	  --glue-result $(GATES_DIR)/glue_$1/eq/result.tsv --output $(GATES_DIR)/eq_top_$1.txt || status=1; \
+	if [ $$status -ne 0 ]; then echo "eq-top-$1: FAILED"; exit 1; fi
+endef
 
-eq-top-large: $(GATES_DIR)/top_large/eq/result.tsv
-	@$(call eq_table,$<,$(GATES_DIR)/eq_top_large.txt)
+eq-top-small:
+	$(call eq_top_boxes,small)
+
+eq-top-large:
+	$(call eq_top_boxes,large)
+
+eq-top-formal: $(GATES_DIR)/top_formal/eq/result.tsv
+	@$(call eq_table,$<,$(GATES_DIR)/eq_top_formal.txt)
 
 # ANY NETLIST
 # A routed netlist (6_final.v of the layout flow, say) against the RTL of a
@@ -139,36 +230,49 @@ eq-netlist:
 	@$(call eq_table,$(GATES_DIR)/netlists/$(EQ_NAME)/result.tsv,$(GATES_DIR)/netlists/$(EQ_NAME).txt)
 
 # NETLIST SIMULATION
-# The small build's netlist runs in Poppy, four-state and from X, with the
+# A netlist of the whole top runs in Poppy, four-state and from X, with the
 # platform's RVT cell models (timing off) and the fakeram models of dv/. The
-# netlist's module is renamed, and dv/netlist/wg_top_netlist.sv gives it the
-# name and parameter of the RTL top, so benches run on it unchanged.
+# benches reach wg_top through dv/netlist/wg_top_bench.sv, which under
+# WG_NETLIST instantiates the netlist's wg_top without its parameter.
+# GATE_BUILD (small, large or formal) picks the bench's build and the default
+# netlist, that of gates-GATE_BUILD; GATE_NETLIST runs another netlist of that
+# build, such as a routed one, under GATE_NAME.
 
+GATE_BUILD ?= small
+GATE_NETLIST ?= $(GATES_DIR)/top_$(GATE_BUILD)/wg_top.v
+GATE_NAME ?= $(GATE_BUILD)
 GATE_CELL_DIR := $(ASAP7_PLATFORM)/verilog/stdcell
 GATE_CELL_MODELS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
 GATE_RAM_MODELS = $(sort $(wildcard dv/models/fakeram*.sv))
 GATE_PACKAGES = $(shell sed -nE '/^[[:space:]]*rtl\/.*_pkg\.sv[[:space:]]*$$/p' $(RTL_LIST))
-GATE_SIM_DIR := $(GATES_DIR)/top_small/sim
+GATE_SIM_DIR = $(GATES_DIR)/sim/$(GATE_NAME)
 GATE_SIM_FLAGS := -nospecify
+GATE_DEFINES = +define+WG_NETLIST $(if $(filter large formal,$(GATE_BUILD)),+define+WG_BENCH_$(if $(filter large,$(GATE_BUILD)),LARGE,FORMAL))
+GATE_BENCH := dv/top/wg_axil_if.sv dv/netlist/wg_top_io.sv dv/netlist/wg_top_bench.sv
 
-$(GATE_SIM_DIR)/wg_top_gates.v: $(GATES_DIR)/top_small/summary.tsv
-	@mkdir -p $(@D)
-	@sed -E 's/^module wg_top([[:space:]]*\()/module wg_top_gates\1/' $(<D)/wg_top.v > $@
-	@grep -q '^module wg_top_gates' $@ || { echo "gate-sim: no module wg_top in $(<D)/wg_top.v"; exit 1; }
+# The default netlist is built first; one that is named must exist
+gate_netlist_ready = $(if $(filter command line environment,$(origin GATE_NETLIST)), \
+  test -f "$(GATE_NETLIST)" || { echo "gate-sim: $(GATE_NETLIST) not found"; exit 1; }, \
+  $(MAKE) --no-print-directory gates-$(GATE_BUILD))
 
-$(GATE_SIM_DIR)/netlist.f: $(GATE_SIM_DIR)/wg_top_gates.v tools/netlist.mk
+$(GATE_SIM_DIR)/netlist.f: FORCE
+	@$(gate_netlist_ready)
 	@test -f "$(GATE_CELL_DIR)/empty.v" || { echo "gate-sim: no cell models in $(GATE_CELL_DIR)"; exit 1; }
+	@grep -Eq '^[[:space:]]*module[[:space:]]+wg_top[[:space:]]*\(' $(GATE_NETLIST) || \
+	  { echo "gate-sim: no module wg_top in $(GATE_NETLIST)"; exit 1; }
+	@mkdir -p $(@D)
 	@{ echo "+incdir+."; \
+	  for word in $(GATE_DEFINES); do echo $$word; done; \
 	  for file in $(GATE_PACKAGES); do echo $$file; done; \
 	  for file in $(GATE_CELL_MODELS); do echo "-v $$file"; done; \
 	  for file in $(GATE_RAM_MODELS); do echo $$file; done; \
-	  echo $<; \
-	  echo dv/netlist/wg_top_netlist.sv; } > $@
+	  echo $(abspath $(GATE_NETLIST)); \
+	  for file in $(GATE_BENCH); do echo $$file; done; } > $@
 
 # gate_sim name, top, bench files, plusargs
 define gate_sim
 	@command -v poppy >/dev/null || { echo "gate-sim: poppy not found"; exit 1; }
-	@echo "gate-sim $1: $(GATE_SIM_DIR)/$1.log"
+	@echo "gate-sim $1 on $(GATE_NETLIST): $(GATE_SIM_DIR)/$1.log"
 	@start=$$(date +%s); \
 	poppy sim $(GATE_SIM_FLAGS) -f $(GATE_SIM_DIR)/netlist.f $3 --top $2 --seed 1 $4 \
 	  > $(GATE_SIM_DIR)/$1.log 2>&1; status=$$?; \
@@ -185,7 +289,7 @@ define gate_sim
 endef
 
 gate-sim-smoke: $(GATE_SIM_DIR)/netlist.f
-	$(call gate_sim,top_smoke,tb_top_smoke,dv/model/wg_ref_pkg.sv dv/unit/top_smoke/tb_top_smoke.sv,)
+	$(call gate_sim,top_smoke,tb_top_smoke,dv/model/wg_ref_pkg.sv dv/top/wg_axil_host_pkg.sv dv/unit/top_smoke/tb_top_smoke.sv,)
 
 gate-sim-reset: $(GATE_SIM_DIR)/netlist.f
 	$(call gate_sim,netlist_reset,tb_netlist_reset,dv/netlist/tb_netlist_reset.sv,)

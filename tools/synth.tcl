@@ -2,7 +2,7 @@ proc usage {message} {
   puts stderr "synth.tcl: $message"
   puts stderr "usage: gatesyn tools/synth.tcl -platform DIR -top T -out DIR -sdc FILE\
     \[-param NAME=VALUE\].. \[-define NAME\].. \[-f LIST\].. \[-threads N\] \[-effort E\] \[-goal G\] \[-aim SHARE\]\
-    \[-stages DIR\] \[-reference FILE\] \[FILE..\]"
+    \[-stages DIR\] \[-reference FILE\] \[-blackbox MODULE\].. \[-boxes_by_parameters\] \[FILE..\]"
   exit 2
 }
 
@@ -22,6 +22,8 @@ set goal balanced
 set aim 1
 set stages_dir ""
 set reference ""
+set blackboxes {}
+set boxes_by_parameters 0
 
 for {set i 0} {$i < [llength $argv]} {incr i} {
   set word [lindex $argv $i]
@@ -39,6 +41,8 @@ for {set i 0} {$i < [llength $argv]} {incr i} {
     -aim      { set aim [lindex $argv [incr i]] }
     -stages   { set stages_dir [lindex $argv [incr i]] }
     -reference { set reference [lindex $argv [incr i]] }
+    -blackbox { lappend blackboxes [lindex $argv [incr i]] }
+    -boxes_by_parameters { set boxes_by_parameters 1 }
     default {
       if {[string match -* $word]} { usage "unknown option $word" }
       lappend sources $word
@@ -108,6 +112,8 @@ set read_options [list -top $top -ignore_assertions]
 foreach dir $include_dirs { lappend read_options -include $dir }
 foreach name $defines { lappend read_options -define $name }
 foreach param $params { lappend read_options -parameter $param }
+foreach module $blackboxes { lappend read_options -blackbox $module }
+if {$boxes_by_parameters} { lappend read_options -boxes_by_parameters }
 read_rtl {*}$read_options {*}$files
 
 read_sdc $sdc_file
@@ -185,7 +191,9 @@ set macro_count 0
 set area 0.0
 foreach cell $cells {
   if {[get_property $cell is_macro]} { incr macro_count }
-  set area [expr {$area + [get_property $cell area]}]
+  # A black box has no area
+  set cell_area [get_property $cell area]
+  if {$cell_area ne ""} { set area [expr {$area + $cell_area}] }
 }
 
 set channel [open $out_dir/summary.tsv w]

@@ -1,0 +1,242 @@
+#!/usr/bin/env python3
+"""Units of wg_top as black boxes: their jobs, the table of their proofs and
+the netlist of the whole top put together from the unit netlists."""
+
+import argparse
+import os
+import re
+import sys
+
+BOX_NOTE = re.compile(r"^//\s*(\S+):\s*(\w+)\s*#\((.*)\)\s*$")
+PARAM = re.compile(r"\.(\w+)\(([^()]*)\)")
+MODULE = re.compile(r"^\s*module\s+(\\\S+|[\w$]+)\s*\(")
+DECLARATION = re.compile(r"^\s*(input|output|inout)\s+(?:wire\s+)?(\[\s*(-?\d+)\s*:\s*(-?\d+)\s*\])?\s*([^;]+);")
+INSTANCE = re.compile(r"^\s*([A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$\[\]\.]*)\s*\(")
+
+
+# BOXES FILE
+# Modules with ports only, and a comment line naming the module and the
+# parameters of each box that stands for a parameter set.
+
+def read_boxes(path):
+    notes = {}
+    ports = {}
+    current = None
+    with open(path) as text:
+        for line in text:
+            note = BOX_NOTE.match(line)
+            if note:
+                notes[note.group(1)] = (note.group(2), PARAM.findall(note.group(3)))
+                continue
+            module = MODULE.match(line)
+            if module:
+                current = module.group(1)
+                ports[current] = {}
+                continue
+            if current is None:
+                continue
+            if line.strip().startswith("endmodule"):
+                current = None
+                continue
+            for direction, width, names in port_lines(line):
+                for name in names:
+                    ports[current][name] = (direction, width)
+    boxes = {}
+    for name in ports:
+        module, params = notes.get(name, (name, []))
+        boxes[name] = {"module": module, "params": params, "ports": ports[name]}
+    return boxes
+
+
+def port_lines(line):
+    match = DECLARATION.match(line)
+    if not match:
+        return []
+    width = 1
+    if match.group(2):
+        width = abs(int(match.group(3)) - int(match.group(4))) + 1
+    names = [name.strip() for name in match.group(5).split(",") if name.strip()]
+    return [(match.group(1), width, names)]
+
+
+# NETLISTS
+
+def module_ports(netlist, module):
+    ports = {}
+    inside = False
+    with open(netlist, errors="replace") as text:
+        for line in text:
+            found = MODULE.match(line)
+            if found:
+                inside = found.group(1) == module
+                continue
+            if not inside:
+                continue
+            if line.strip().startswith("endmodule"):
+                break
+            for direction, width, names in port_lines(line):
+                for name in names:
+                    ports[name] = (direction, width)
+    return ports
+
+
+def modules_of(netlist):
+    names = []
+    with open(netlist, errors="replace") as text:
+        for line in text:
+            found = MODULE.match(line)
+            if found:
+                names.append(found.group(1))
+    return names
+
+
+def instances_of(netlist, boxes):
+    places = {name: [] for name in boxes}
+    with open(netlist, errors="replace") as text:
+        for line in text:
+            found = INSTANCE.match(line)
+            if found and found.group(1) in places:
+                places[found.group(1)].append(found.group(2).lstrip("\\").rstrip())
+    return places
+
+
+# COMMANDS
+
+def write_if_changed(path, text):
+    # An unchanged job keeps its date, so make leaves its runs alone
+    if os.path.isfile(path):
+        with open(path) as old:
+            if old.read() == text:
+                return
+    with open(path, "w") as new:
+        new.write(text)
+
+
+def command_specs(args):
+    boxes = read_boxes(args.boxes)
+    places = instances_of(args.glue, boxes)
+    os.makedirs(args.out, exist_ok=True)
+    rows = []
+    for name in sorted(boxes):
+        if not places[name]:
+            sys.exit("eq_boxes: box %s has no instance in %s" % (name, args.glue))
+        box = boxes[name]
+        lines = [box["module"]] + ["%s=%s" % (param, value) for param, value in box["params"]]
+        write_if_changed(os.path.join(args.out, name + ".spec"), "\n".join(lines) + "\n")
+        rows.append("%s\t%s\t%s\n" % (name, box["module"], ",".join(sorted(places[name]))))
+    for name in modules_of(args.glue):
+        if name != args.top and name not in boxes:
+            sys.exit("eq_boxes: module %s of %s is no box" % (name, args.glue))
+    with open(args.list, "w") as listing:
+        listing.writelines(rows)
+
+
+def command_compose(args):
+    boxes = read_boxes(args.boxes)
+    with open(args.list) as listing:
+        names = [line.split("\t")[0] for line in listing if line.strip()]
+    failures = []
+    parts = []
+    for name in names:
+        module = boxes[name]["module"]
+        netlist = os.path.join(args.units, name, module + ".v")
+        if not os.path.isfile(netlist):
+            failures.append("%s: no netlist %s" % (name, netlist))
+            continue
+        found = modules_of(netlist)
+        if found != [module]:
+            failures.append("%s: %s holds modules %s, not %s alone" % (name, netlist, found, module))
+            continue
+        ports = module_ports(netlist, module)
+        if ports != boxes[name]["ports"]:
+            missing = sorted(set(boxes[name]["ports"]) ^ set(ports))
+            unlike = sorted(port for port in set(ports) & set(boxes[name]["ports"])
+                            if ports[port] != boxes[name]["ports"][port])
+            failures.append("%s: ports differ from the box (only on one side %s, unlike %s)"
+                            % (name, missing, unlike))
+            continue
+        parts.append((name, module, netlist))
+    if failures:
+        for failure in failures:
+            print("compose: " + failure)
+        sys.exit(1)
+
+    # The glue keeps its box names, and each unit netlist is renamed to its box
+    with open(args.output + ".tmp", "w") as out:
+        with open(args.glue, errors="replace") as glue:
+            out.write(glue.read())
+        for name, module, netlist in parts:
+            with open(netlist, errors="replace") as text:
+                for line in text:
+                    found = MODULE.match(line)
+                    if found and found.group(1) == module:
+                        line = line.replace(module, name, 1)
+                    out.write(line)
+    os.replace(args.output + ".tmp", args.output)
+    print("compose: %s from the glue and %d unit netlists" % (args.output, len(parts)))
+
+
+def read_row(path):
+    if not os.path.isfile(path):
+        return None
+    with open(path) as text:
+        fields = text.readline().rstrip("\n").split("\t")
+    return fields if len(fields) == 4 else None
+
+
+def command_table(args):
+    rows = []
+    with open(args.list) as listing:
+        for line in listing:
+            if line.strip():
+                name, module, places = line.rstrip("\n").split("\t")
+                rows.append((places, name, os.path.join(args.units, name, "eq", "result.tsv")))
+    rows.append(("glue", args.glue_name, args.glue_result))
+    failed = 0
+    lines = ["%-40s %-34s %9s %-16s %8s" % ("instances", "job", "cells", "result", "seconds")]
+    for places, name, result in rows:
+        fields = read_row(result)
+        if fields is None:
+            lines.append("%-40s %-34s %9s %-16s %8s" % (places, name, "-", "missing", "-"))
+            failed = 1
+            continue
+        lines.append("%-40s %-34s %9s %-16s %8s" % (places, name, fields[1], fields[2], fields[3]))
+        if fields[2] != "equivalent":
+            failed = 1
+    with open(args.output, "w") as out:
+        out.write("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    sys.exit(failed)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    specs = commands.add_parser("specs", help="one job file a box, and the list of boxes")
+    specs.add_argument("--boxes", required=True, help="boxes file of the reference")
+    specs.add_argument("--glue", required=True, help="netlist of the top with its boxes")
+    specs.add_argument("--top", default="wg_top")
+    specs.add_argument("--out", required=True, help="folder of the job files")
+    specs.add_argument("--list", required=True, help="box, module and instances, a line each")
+
+    compose = commands.add_parser("compose", help="the whole netlist from the glue and the units")
+    compose.add_argument("--boxes", required=True)
+    compose.add_argument("--glue", required=True)
+    compose.add_argument("--list", required=True)
+    compose.add_argument("--units", required=True, help="folder of the units' synthesis folders")
+    compose.add_argument("--output", required=True)
+
+    table = commands.add_parser("table", help="one row a proof; fails unless every row is equivalent")
+    table.add_argument("--list", required=True)
+    table.add_argument("--units", required=True)
+    table.add_argument("--glue-name", required=True)
+    table.add_argument("--glue-result", required=True)
+    table.add_argument("--output", required=True)
+
+    args = parser.parse_args()
+    {"specs": command_specs, "compose": command_compose, "table": command_table}[args.command](args)
+
+
+if __name__ == "__main__":
+    main()
