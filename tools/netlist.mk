@@ -118,10 +118,10 @@ $(BOX_DIR)/%/summary.tsv: $(BOX_DIR)/specs/%.spec $(SYNTH_DEPS)
 
 # glue, box syntheses, then the whole netlist; each box runs on
 define top_compose
-	@$(MAKE) --no-print-directory $(GATES_DIR)/glue_$1/boxes.txt
+	@$(MAKE) -s --no-print-directory $(GATES_DIR)/glue_$1/boxes.txt
 	@status=0; \
 	for box in $$(cut -f 1 $(GATES_DIR)/glue_$1/boxes.txt); do \
-	  $(MAKE) --no-print-directory $(BOX_DIR)/$$box/summary.tsv || status=1; \
+	  $(MAKE) -s --no-print-directory $(BOX_DIR)/$$box/summary.tsv || status=1; \
 	done; \
 	if [ $$status -ne 0 ]; then echo "gates $1: a unit synthesis FAILED"; exit 1; fi
 	@mkdir -p $(GATES_DIR)/top_$1
@@ -188,13 +188,13 @@ eq-units:
 # target fails if the whole netlist cannot be put together.
 define eq_top_boxes
 	@status=0; \
-	$(MAKE) --no-print-directory $(GATES_DIR)/glue_$1/apart.log || status=1; \
-	$(MAKE) --no-print-directory gates-$1 || status=1; \
+	$(MAKE) -s --no-print-directory $(GATES_DIR)/glue_$1/apart.log || status=1; \
+	$(MAKE) -s --no-print-directory gates-$1 || status=1; \
 	test -f $(GATES_DIR)/glue_$1/boxes.txt || exit 1; \
 	for box in $$(cut -f 1 $(GATES_DIR)/glue_$1/boxes.txt); do \
-	  $(MAKE) --no-print-directory $(BOX_DIR)/$$box/eq/result.tsv || true; \
+	  $(MAKE) -s --no-print-directory $(BOX_DIR)/$$box/eq/result.tsv || true; \
 	done; \
-	$(MAKE) --no-print-directory $(GATES_DIR)/glue_$1/eq/result.tsv || true; \
+	$(MAKE) -s --no-print-directory $(GATES_DIR)/glue_$1/eq/result.tsv || true; \
 	$(EQ_BOXES) table --list $(GATES_DIR)/glue_$1/boxes.txt --units $(BOX_DIR) --glue-name glue_$1 \
 	  --glue-result $(GATES_DIR)/glue_$1/eq/result.tsv --output $(GATES_DIR)/eq_top_$1.txt || status=1; \
 	if [ $$status -ne 0 ]; then echo "eq-top-$1: FAILED"; exit 1; fi
