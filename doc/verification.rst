@@ -1139,13 +1139,46 @@ row's test. The table records 36 rows killed, three shown equivalent (two with e
 Netlist checks
 --------------
 
-Synthesis is checked in two ways. Each unit's netlist is proved equal to
-its RTL by an equivalence check, and the small build's whole netlist is
-simulated with the ASAP7 cell models of the platform (timing off) and the
-fakeram models of ``dv/models``. The checker's job, options and libraries
-are described in ``tools/README.rst``. The macros are compared at their
-pins, and only a proof counts. A run that ends without an answer, for
-example when its time budget is spent, is a failure.
+We check synthesis in two ways. Netlists are proved equal to their RTL by
+the equivalence checker, and whole netlists of the top are simulated with
+the ASAP7 cell models of the platform (timing off) and the fakeram models of
+``dv/models``. The checker's job, options and libraries are described in
+``tools/README.rst``. The macros are compared at their pins, and only a
+proof counts. A run that ends without an answer, for example when its time
+budget is spent, is a failure.
+
+The whole netlist of the small and the large build is too large for one
+proof, so we prove it in pieces:
+
+* every unit instance of ``wg_top``, synthesized alone at the parameters
+  that ``wg_top`` gives it, is proved equal to its RTL at those parameters.
+  Instances with the same parameters would share one proof. Within a build
+  every instance has parameters of its own (the five hashed tables and the
+  Ethernet parsers differ in key and result widths or in ``Port``), and the
+  four units without parameters (``wg_rst_sync``, ``wg_timebase``,
+  ``wg_irq``, ``wg_log_master``) are proved once for both builds;
+* the logic of ``wg_top`` between the units (the glue) is synthesized with
+  every unit instance as a black box and proved equal to the RTL of
+  ``wg_top`` with the same boxes, which are compared at their pins;
+* the netlist of the whole top is the glue netlist with the unit netlists
+  put in for the boxes. The step that writes it refuses a unit netlist
+  whose ports differ from its box;
+* the whole top is read once with a check that nothing but ports joins a
+  unit to ``wg_top``, so that the units proved apart add up to the top.
+
+Together these prove the composed netlist equal to the RTL of ``wg_top``.
+The chain rests on the equivalence checker being sound at the pins that the
+pieces share, and on a unit elaborated alone with the resolved parameter
+values of its box being the unit that ``wg_top`` elaborates. Where the RTL
+of a unit gives x, its netlist may give any value, and because the glue is
+proved for any value at a box output, this composes as well. The flat
+netlists of ``synth`` and ``gates-small-flat`` are optimized across the unit
+borders and are not covered by the chain. They serve for the timing
+estimate only.
+
+The formal build (``Build = BUILD_FORMAL``) is synthesized flat as a
+whole, because its top is laid out as a whole. Its proof is one job, and
+that job has not yet ended with an answer (see What was run).
 
 .. list-table::
    :header-rows: 1
@@ -1158,24 +1191,39 @@ example when its time budget is spent, is a failure.
      - every job of ``synth-units``, and every other unit that ``wg_top``
        instantiates at its default parameters, proved equal to its RTL; the
        table goes to ``build/gates/eq_units.txt``
-   * - equivalence, whole top
+   * - equivalence, whole top, hierarchically
      - ``eq-top-small``, ``eq-top-large``
-     - the netlist of ``wg_top`` (small or large build) proved equal to its
-       RTL
+     - every unit instance at the parameters of ``wg_top`` and the glue
+       proved equal to their RTL, the netlist composed of them and the
+       seam check clean; the table goes to ``build/gates/eq_top_<build>.txt``
+   * - equivalence, formal build
+     - ``eq-top-formal``
+     - the flat netlist of the formal build proved equal to its RTL
    * - equivalence of another netlist
      - ``eq-netlist EQ_UNIT=<job> EQ_NETLIST=<file>``
      - a routed netlist proved equal to the RTL of its synthesis job
-   * - ``top_smoke`` on the netlist
-     - ``gate-sim-smoke``
-     - the directed test passes unchanged on the small build's netlist
+       (``EQ_UNIT=top_formal`` for the formal build's top)
+   * - ``top_smoke`` on a netlist
+     - ``gate-sim-smoke`` (``GATE_BUILD``, ``GATE_NETLIST``)
+     - the directed test passes unchanged on the netlist
    * - reset from X
-     - ``gate-sim-reset``
+     - ``gate-sim-reset`` (``GATE_BUILD``, ``GATE_NETLIST``)
      - ``tb_netlist_reset`` passes on the netlist
 
-``top_smoke`` was chosen because it reaches into the design by no
-hierarchical name. The netlist keeps the RTL's ports, and
-``dv/netlist/wg_top_netlist.sv`` gives it the RTL's module name and
-``Build`` parameter, so the testbench is compiled as it is.
+The netlist runs take the composed netlist of ``gates-small`` by default,
+the formal build's with ``GATE_BUILD=formal``, and any netlist of that
+build, a routed one for instance, with ``GATE_NETLIST``. Both benches and
+the netlist reach ``wg_top`` through one bench module,
+``dv/netlist/wg_top_bench.sv``, which wires every port to the signals of
+``dv/netlist/wg_top_io.sv`` and the host interface. With ``WG_NETLIST``
+defined it instantiates the netlist's ``wg_top``, which has no ``Build``
+parameter, and a netlist of another build fails the run. ``top_smoke`` was
+chosen because it reaches into the design by no hierarchical name. At the
+formal build it loads the same policy and expects the arm-walk checksums of
+``dv/unit/top_smoke/walk_smoke_formal.txt``, which
+``dv/unit/top_smoke/gen_walk_formal.py`` writes with the walk model of
+``dv/scripts`` at the formal sizes. The bench's delays at the formal
+build are the specification's (128 and 192 cycles).
 
 ``tb_netlist_reset`` starts the netlist with every register and memory
 unknown (four states, no random start). The reset input is unknown until
@@ -1233,15 +1281,19 @@ What was run
      - 64 tests, 157 runs passed under Verilator with coverage; lines
        98.7%, branches 98.5%, 134 of 135 cover points hit (see Coverage)
 
-   * - ``gates-small``
+   * - ``gates-small-flat``
      - small build, 367,895 cells and 137 macros, estimated slack +474 ps
-       at 2.5 ns, in 137 s
+       at 2.5 ns, in 137 s (run as ``gates-small`` before the netlist was
+       composed of its units)
+   * - ``gates-small``
+     - the small build's netlist composed of the glue (5 cells, 26 boxes)
+       and 26 unit netlists, 413,691 cells with 137 macros
    * - ``gate-sim-reset``
-     - passed on the small build's netlist in 22 s. The ports opened 8,195
-       cycles after release, and the controls were known in all 8,595
-       cycles checked
+     - passed on the composed small netlist in 53 s. The ports opened
+       8,195 cycles after release, and the controls were known in all
+       8,595 cycles checked
    * - ``gate-sim-smoke``
-     - ``top_smoke`` passed on the small build's netlist in 70 s
+     - ``top_smoke`` passed on the composed small netlist in 273 s
    * - ``eq-units``
      - all 21 jobs proved equal, from 5 cells in 1 s (``wg_rst_sync``) to
        109,164 cells in 43 s (``wg_calendar``); the longest took 68 s
@@ -1254,12 +1306,43 @@ What was run
        A copy of the ``wg_epoch_ctrl`` netlist with one AND gate turned
        into an OR gate was found not equivalent
    * - ``eq-top-small``
-     - no answer: the budget of 1,800 s ran out, with about 11 GB in use
+     - all 27 rows proved equal on the RTL of this tree: the 26 unit
+       instances at the small build's parameters, from 5 cells in 4 s
+       (``wg_rst_sync``) to 51,555 cells in 51 s (``wg_calendar``), the
+       longest 177 s (``u_ipv6_label``, 43,734 cells), and the glue in
+       10 s; 1,190 s of proofs in all, on a machine shared with other work.
+       Before, the flat netlist had ended without an answer after 1,800 s
+       with about 11 GB in use. A copy of the glue netlist with the log
+       master's enable wired to its ring-clear net was found not
+       equivalent in 18 s, and a unit netlist with one input bit fewer than
+       its box was refused when the netlist was put together
    * - ``gates-large``
-     - large build, 520,606 cells and 427 macros, estimated slack +500 ps
-       at 2.5 ns, in 264 s
+     - the large build's netlist composed of the glue (7 cells, 32 boxes)
+       and 32 unit netlists, 606,564 cells with 427 macros
    * - ``eq-top-large``
-     - no answer: the budget of 1,800 s ran out, with about 3.5 GB in use
+     - all 33 rows proved equal on the RTL of this tree: the 32 unit
+       instances at the large build's parameters, from 5 cells
+       (``wg_rst_sync``) to 109,164 cells in 74 s (``wg_calendar``), the
+       longest 95 s (``u_ipv6_label``), and the glue in 6 s; 687 s of
+       proofs in all. The four units without parameters were proved once,
+       in the small build's run, and count in both tables. Before, the
+       flat netlist had ended without an answer after 1,800 s
+   * - ``gates-formal``
+     - formal build, 341,898 cells and 17 macros (flat), in 234 s
+   * - ``eq-top-formal``
+     - no answer: the budget of 1,800 s ran out (exit 2), with about
+       2.4 GB in use. This is a failure
+   * - ``gate-sim-reset GATE_BUILD=formal``, ``gate-sim-smoke
+       GATE_BUILD=formal``
+     - both passed on the formal build's netlist, the reset bench in 26 s
+       and ``top_smoke`` in 114 s. The reset bench with the small build's
+       settings failed at once on this netlist, as it should
+   * - the same two runs and ``eq-netlist EQ_UNIT=top_formal`` on the
+       routed netlist of the formal build's top
+     - the reset bench passed in 12 s and ``top_smoke`` in 48 s on the
+       routed netlist from the layout flow under development (copied into
+       the build folder). Its equivalence check (``eq-netlist
+       EQ_UNIT=top_formal``) had not ended when these notes were written
    * - ``pnr``
      - all 13 clocked jobs of ``synth-units`` routed with no design rule
        fault and no negative slack at WC and BC, and the routed netlists of
@@ -1271,10 +1354,9 @@ What was run
        proved equal again (``make pnr-eq PNR_UNITS=wg_calendar``, 55 s).
        The other twelve were not run again
 
-The rows of ``eq-top-small``, ``gates-large``, ``eq-top-large`` and
-``eq-netlist`` were run on the RTL before the round-robin arbiter and the
-trie package were added (the small netlist then had 368,229 cells). The
-other netlist rows were run again after.
+The ``eq-netlist`` row was run on the RTL before the round-robin arbiter
+and the trie package were added. The other netlist rows were run on the
+current RTL.
 
 Not run: ``coverage`` with the top-level tests, ``formal-slow`` and a
 layout of the whole top.
