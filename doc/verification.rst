@@ -1342,7 +1342,9 @@ What was run
      - the reset bench passed in 12 s and ``top_smoke`` in 48 s on the
        routed netlist from the layout flow under development (copied into
        the build folder). Its equivalence check (``eq-netlist
-       EQ_UNIT=top_formal``) had not ended when these notes were written
+       EQ_UNIT=top_formal``, 379,691 cells) ended without an answer after
+       722 s, when the memory budget of 6 GB ran out (exit 2). This is a
+       failure
    * - ``pnr``
      - all 13 clocked jobs of ``synth-units`` routed with no design rule
        fault and no negative slack at WC and BC, and the routed netlists of
