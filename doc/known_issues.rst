@@ -18,21 +18,17 @@ No test is known to fail. Two netlist checks fail:
 
    * - check
      - what was seen
-   * - ``make eq-top-small``
-     - the equivalence check of the small build's whole netlist (368,229
-       cells, 137 macros, before the round-robin arbiter was added) ended
-       without an answer when its 1,800 s budget
-       ran out (exit 2), after using about 11 GB. This is no proof and no
-       counterexample. The units that ``wg_top`` instantiates are checked one
-       by one instead (``eq-units``), but at the parameters of the
-       synthesis jobs or their own defaults, not at those ``wg_top`` gives
-       them. The hash table is checked at two of its five parameter sets,
-       and the logic of ``wg_top`` between the units is proved by no check
-   * - ``make eq-top-large``
-     - the same check of the large build's whole netlist (520,606 cells,
-       427 macros) also ended without an answer after 1,800 s (exit 2),
-       using up to about 3.5 GB. The large build is covered unit by unit
-       only, as above
+   * - ``make eq-top-formal``
+     - the equivalence check of the formal build's whole netlist (341,898
+       cells, 17 macros) ended without an answer when its 1,800 s budget
+       ran out (exit 2), using about 2.4 GB. This is no proof and no
+       counterexample, and no other check covers the formal build's
+       netlist
+   * - ``make eq-netlist EQ_UNIT=top_formal`` on the routed netlist of
+       ``top_formal``
+     - the check of the routed formal-build top (379,691 cells) ended
+       without an answer after 722 s, when its 6 GB memory budget ran out
+       (exit 2)
 
 Departures from the specification or the requirements
 -----------------------------------------------------
@@ -97,18 +93,22 @@ Verification not run yet
        of its assertions after seven. The rule-counter proof
        sends only reads, so a host write racing an update is checked in
        ``rule_counters`` only
-   * - layout of the whole top and of seven units
-     - ``make pnr`` lays out the 13 clocked jobs of ``synth-units`` one by
-       one (``doc/layout.rst``). The whole large build (520,172 cells) was
-       timed by its synthesis estimate only (``make synth``). The frame-end
-       unit, the interrupt unit, the log master and builder, the policers,
-       the reset synchronizer and the rule counters have no synthesis job
-       of their own, so they have no layout either, and the logic of
-       ``wg_top`` between the units is laid out nowhere
+   * - layouts after the failed-FCS change
+     - the layouts of ``wg_frame_end``, ``wg_host_regs``, ``wg_log_rec``
+       and ``top_formal`` in ``doc/layout.rst`` were made on the RTL
+       before a frame end with a failed FCS became a close. The three
+       units were laid out again on the current RTL (see
+       ``doc/layout.rst``), and the formal-size top was not
+   * - layout of the full-size builds
+     - the large build (520,172 cells) and the small build are laid out
+       unit by unit, and only the formal build's whole top is laid out
+       whole. The logic of ``wg_top`` between the units is therefore
+       routed only at the formal build's size
    * - netlist simulation of the large build and of other top-level tests
-     - only ``top_smoke`` and the reset bench ran on a netlist, the small
-       build's. The harness tests reach into the design by hierarchical
-       names or were not tried
+     - only ``top_smoke`` and the reset bench ran on a netlist: the small
+       build's composed netlist and the formal build's synthesized and
+       routed netlists. The harness tests reach into the design by
+       hierarchical names or were not tried
 
 Weaknesses of the tests
 -----------------------
@@ -120,23 +120,25 @@ Weaknesses of the tests
      - reason
    * - each unit is laid out against the port budget, not against its
        neighbours
-     - the inputs launch at the ideal clock edge, while the unit's own flops
-       sit behind its clock tree, so hold repair pads every input bit that
-       goes straight into a flop. The CAN key builder grows from 20,450 cells
-       after synthesis to 45,494 after layout this way. The calendar closes
-       only with its ports timed from a leaf of its own tree. The trie meets
-       setup at WC by only +10.3 ps, on a path from ``cmd_i`` into its
-       maintenance unit, which gains the tree's delay the other way
-   * - the calendar's port timing rests on one leaf of its tree
-     - ``make build/pnr/wg_calendar/verdict.txt`` meets hold by only +1.1 ps
-       at BC and +2.9 ps at WC, on input bits that go straight into queue
-       flops. Its ports are timed from the clock pin of ``phase_q[0]``,
-       which assumes that the flops of the neighbouring units inside
-       ``wg_top`` see the same arrival as that leaf. A tree of the whole top
-       with a different skew to those flops would move these slacks by the
-       difference. The other twelve units were not laid out again after
-       the change to ``syn/wg_top.sdc``, which leaves their constraints as
-       they were
+     - every layout times its ports from the clock pin of the first
+       register of its own tree, by name, which follows the tree at each
+       corner but may be an outlying leaf. In the chip the units' flops
+       see a tree of the whole top, so a different skew would move the
+       port slacks by the difference. The hold slacks at BC of the policer
+       (+2.0 ps), the calendar (+3.8 ps) and the resolve unit (+3.9 ps)
+       are positive but below the 5 ps repair margin. The top's own ports
+       use the same rule, although in the chip they face logic outside
+       the block
+   * - the whole netlists of the small and large builds are proved in
+       pieces
+     - each unit instance at ``wg_top``'s parameters and the logic between
+       the units are proved apart, and the netlist of ``gates-small`` and
+       ``gates-large`` is composed of exactly those pieces. The flat
+       netlists of ``make synth`` and ``make gates-small-flat``, which are
+       optimized across unit borders, are not proved, and the composed
+       netlists (413,691 and 606,564 cells) have no timing estimate. The
+       check that nothing but ports joins a unit to the top was never
+       shown to fail
    * - some policer checks are accepted either way
      - where a charge less than 256 cycles away or a full bucket leaves an
        admission open, the model accepts either outcome. This holds for 2
