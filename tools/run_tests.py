@@ -29,8 +29,10 @@ def parse_args():
     parser.add_argument("--unit-dir", type=Path, default=UNIT_DIR)
     parser.add_argument("--known-failing", type=Path, default=KNOWN_FAILING)
     parser.add_argument("--coverage", action="store_true",
-                        help="Verilator only: build with line and user coverage, each run writing "
-                             "<test>.<seed>.dat beside its log")
+                        help="Verilator only: runs write to build/vcov, and each passing run must "
+                             "leave its <test>.<seed>.dat there")
+    parser.add_argument("--opt-fragment", type=Path,
+                        help="write the optimization fragment of a translated model folder and stop")
     parser.add_argument("--add-files", type=Path, action="append", default=[],
                         help="Verilator only: a file list added to every build (may be repeated)")
     parser.add_argument("--seed", type=int, action="append",
@@ -81,12 +83,6 @@ def read_plusargs(test_dir):
             return [], f"{path}:{number}: not a plusarg: {line!r}"
         plusargs.append(word)
     return plusargs, None
-
-
-def model_key(test_dir, top):
-    """Tests with the same file list text and top share one compiled model."""
-    text = (test_dir / "files.f").read_bytes()
-    return f"{top}-{hashlib.sha1(text + top.encode()).hexdigest()[:10]}"
 
 
 def read_known_failing(path, names):
@@ -177,45 +173,125 @@ def run_poppy(unit_dir, test, seed, timeout, log_dir, state, top, plusargs):
     return judge(log, code, timed_out), log, time.monotonic() - started
 
 
-def build_verilator(unit_dir, test, top, model, timeout, build_dir, coverage, add_files):
-    """Builds the model of one file list and top, named for the first test that uses it.
+# Every Verilator model is built with line and user coverage, so the coverage runs and the
+# plain runs share one model. Gate optimization took 966 of the 1,039 s that the small
+# build's top-level model needed to translate, so it is off. Functions that touch no module
+# variable stay out of line and only loops of up to 200 statements are unrolled, which took
+# that model from 101 MB to 64 MB of C++.
+VERILATOR_OPTIONS = ["--main", "--exe", "--timing", "--cc", "--assert", "-Wno-fatal",
+                     "-fno-gate", "-fno-inline-funcs-eager", "--unroll-stmts", "200",
+                     "--coverage-line", "--coverage-user"]
 
-    The options keep the shared top-level models small enough to build. Gate optimization
-    took 966 of the 1,039 s that the small build's model needed to translate. Functions
-    that touch no module variable stay out of line, and only loops of up to 200 statements
-    are unrolled, which took the model from 101 MB to 64 MB of C++. The C++ is compiled
-    at -O1 in place of -Os.
+# Each testbench process with a wait becomes one coroutine, and a top-level scenario with
+# every task it calls copied in runs to 50,000 lines of C++. GCC took about 15 minutes on one
+# such file at -O1 and 23 s at -O0, so a file that holds a coroutine of over COROUTINE_LINES
+# lines is compiled at -O0. Those run once per test, while the design's evaluation stays at
+# -O1.
+OPT_DEFAULT = "-O1"
+OPT_COROUTINE = "-O0"
+COROUTINE_LINES = 1000
+
+
+def longest_coroutine(text):
+    longest = 0
+    start = None
+    for number, line in enumerate(text.splitlines()):
+        if line.startswith("VlCoroutine "):
+            start = number
+        elif start is not None and line.startswith("}"):
+            longest = max(longest, number - start)
+            start = None
+    return longest
+
+
+def model_key(test_dir, top, add_files):
+    """Tests with the same file lists and top share one compiled model."""
+    digest = hashlib.sha1(top.encode())
+    for path in [test_dir / "files.f", *add_files]:
+        digest.update(path.read_bytes() + b"\0")
+    return f"{top}-{digest.hexdigest()[:10]}"
+
+
+def write_opt_fragment(obj):
+    """Make fragment of the optimization level of every object of a translated model."""
+    prefix = next(obj.glob("V*__ver.d")).name[:-len("__ver.d")]
+    lines = [f"OPT_FAST := {OPT_DEFAULT}", f"OPT_GLOBAL := {OPT_DEFAULT}",
+             f"OPT_SLOW := {OPT_COROUTINE}"]
+    slow = []
+    for source in sorted(obj.glob(f"{prefix}*.cpp")):
+        if longest_coroutine(source.read_text(errors="replace")) > COROUTINE_LINES:
+            slow.append(source.with_suffix(".o").name)
+    if slow:
+        lines.append(f"{' '.join(slow)}: OPT_FAST := {OPT_COROUTINE}")
+    (obj / "wg_opt.mk").write_text("\n".join(lines) + "\n")
+    return len(slow)
+
+
+def build_verilator_all(unit_dir, users, tops, jobs, timeout, model_dir, add_files):
+    """Builds every model under one make, so all compiles share jobs slots.
+
+    Each model is translated, then compiled by its own make under the top make's job
+    server, so no more than jobs compilers run at once. The largest file lists go first.
+    Returns {model: (error, log, translate seconds, compile seconds)}.
     """
-    obj = build_dir / model
-    log = build_dir / f"{model}.build.log"
-    command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
-               "-fno-gate", "-fno-inline-funcs-eager", "--unroll-stmts", "200",
-               "-CFLAGS", "-O1",
-               "-f", str(unit_dir / test / "files.f"), "--top-module", top,
-               "-Mdir", str(obj), "-j", "2"]
-    if coverage:
-        command += ["--coverage-line", "--coverage-user"]
-    for path in add_files:
-        command += ["-f", str(path)]
-    started = time.monotonic()
-    code, timed_out = run_logged(command, log, timeout)
-    seconds = time.monotonic() - started
-    if timed_out:
-        return "build time-out", log, seconds
-    if code != 0:
-        return f"build failed, exit code {code}", log, seconds
-    return None, log, seconds
+    model_dir.mkdir(parents=True, exist_ok=True)
+    order = sorted(users, key=lambda m: (-len(users[m]), m))
+    rules = []
+    for model in order:
+        test = users[model][0]
+        top = tops[test]
+        obj = model_dir / model
+        log = model_dir / f"{model}.build.log"
+        result = model_dir / f"{model}.result"
+        result.unlink(missing_ok=True)
+        command = ["verilator", *VERILATOR_OPTIONS, "-f", str(unit_dir / test / "files.f")]
+        for path in add_files:
+            command += ["-f", str(path)]
+        command += ["--top-module", top, "-Mdir", str(obj)]
+        script = model_dir / f"{model}.sh"
+        script.write_text("\n".join([
+            "start=$(date +%s)",
+            f"echo '$ {shlex.join(command)}' > {shlex.quote(str(log))}",
+            f"timeout -s KILL {int(timeout)} {shlex.join(command)} >> {log} 2>&1",
+            "rc=$?",
+            "middle=$(date +%s)",
+            f"if [ $rc -eq 0 ]; then python3 {shlex.quote(__file__)} --opt-fragment {obj} >> {log} 2>&1; rc=$?; fi",
+            f"if [ $rc -eq 0 ]; then timeout -s KILL {int(timeout)} make -C {obj} -f V{top}.mk -f wg_opt.mk V{top} >> {log} 2>&1; rc=$?; fi",
+            f"echo $rc $((middle - start)) $(( $(date +%s) - middle )) > {result}",
+            ""]))
+        rules.append(f"{model}:\n\t+@sh {script}\n")
+    makefile = model_dir / "models.mk"
+    makefile.write_text(".PHONY: all " + " ".join(order) + "\nall: " + " ".join(order) + "\n\n"
+                        + "\n".join(rules))
+    subprocess.run(["make", "--no-print-directory", "-k", f"-j{max(1, jobs)}", "-f", str(makefile)],
+                   stdin=subprocess.DEVNULL, check=False)
+    results = {}
+    for model in order:
+        log = model_dir / f"{model}.build.log"
+        result = model_dir / f"{model}.result"
+        if not result.is_file():
+            results[model] = ("build left no result", log, 0.0, 0.0)
+            continue
+        words = result.read_text().split()
+        code, translate, compile_time = int(words[0]), float(words[1]), float(words[2])
+        error = None
+        if code == 137:
+            error = "build time-out"
+        elif code != 0:
+            error = f"build failed, exit code {code}"
+        results[model] = (error, log, translate, compile_time)
+    return results
 
 
-def run_verilator(test, seed, timeout, build_dir, state, top, model, plusargs, coverage):
-    log = build_dir / f"{test}.{seed}.log"
-    command = [str(build_dir / model / f"V{top}"), f"+verilator+seed+{seed}", *plusargs]
+def run_verilator(test, seed, timeout, log_dir, model_dir, state, top, model, plusargs, coverage):
+    log = log_dir / f"{test}.{seed}.log"
+    command = [str(model_dir / model / f"V{top}"), f"+verilator+seed+{seed}", *plusargs]
 
-    # A passing run must leave its own coverage file, so an old one is removed first.
-    data = build_dir / f"{test}.{seed}.dat"
-    if coverage:
-        data.unlink(missing_ok=True)
-        command.append(f"+verilator+coverage+file+{data}")
+    # Every model counts coverage, and a run without a file named would write logs/ in the
+    # tree. A passing coverage run must leave its own file, so an old one is removed first.
+    data = log_dir / f"{test}.{seed}.dat"
+    data.unlink(missing_ok=True)
+    command.append(f"+verilator+coverage+file+{data}")
 
     # Verilator draws every variable without an initializer from its own seed, the
     # testbench's included; the module name and seed form do not apply.
@@ -231,6 +307,11 @@ def run_verilator(test, seed, timeout, build_dir, state, top, model, plusargs, c
 
 def main():
     args = parse_args()
+    if args.opt_fragment:
+        count = write_opt_fragment(args.opt_fragment)
+        print(f"{count} files with coroutines over {COROUTINE_LINES} lines at {OPT_COROUTINE}, "
+              f"the rest at {OPT_DEFAULT}")
+        return 0
     os.chdir(Path(__file__).resolve().parent.parent)
 
     if args.simulator != "verilator" and (args.coverage or args.add_files):
@@ -294,29 +375,28 @@ def main():
     problems += [("known_failing", "-", e) for e in known_errors]
 
     # BUILD (Verilator only)
-    # One model per file list text and top, so tests that differ only in plusargs share it.
+    # One model per file lists and top, so tests that differ only in plusargs share it.
     runnable = dict(tests)
     models = {}
+    model_dir = Path("build/vmodel")
     if args.simulator == "verilator" and tests:
         users = {}
         for test in tests:
-            models[test] = model_key(args.unit_dir / test, tops[test])
+            models[test] = model_key(args.unit_dir / test, tops[test], args.add_files)
             users.setdefault(models[test], []).append(test)
         started = time.monotonic()
-        with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // 2)) as pool:
-            builds = {m: pool.submit(build_verilator, args.unit_dir, names[0], tops[names[0]], m,
-                                     args.build_timeout, log_dir, args.coverage, args.add_files)
-                      for m, names in users.items()}
-            for model, future in builds.items():
-                error, log, seconds = future.result()
-                print(f"{'BUILT' if error is None else 'FAIL':5} {model} for {len(users[model])} "
-                      f"tests {seconds:.1f} s" + ("" if error is None else f": {error} ({log})"),
-                      flush=True)
-                if error:
-                    for test in users[model]:
-                        del runnable[test]
-                        problems.append((test, "-", f"{error} ({log})"))
-        print(f"build time {time.monotonic() - started:.1f} s, {len(users)} models", flush=True)
+        builds = build_verilator_all(args.unit_dir, users, tops, args.jobs, args.build_timeout,
+                                     model_dir, args.add_files)
+        for model, (error, log, translate, compile_time) in builds.items():
+            print(f"{'BUILT' if error is None else 'FAIL':5} {model} for {len(users[model])} tests, "
+                  f"translate {translate:.0f} s, compile {compile_time:.0f} s"
+                  + ("" if error is None else f": {error} ({log})"), flush=True)
+            if error:
+                for test in users[model]:
+                    del runnable[test]
+                    problems.append((test, "-", f"{error} ({log})"))
+        print(f"build time {time.monotonic() - started:.1f} s, {len(users)} models, "
+              f"{args.jobs} jobs", flush=True)
 
     # RUNS
     results = {}
@@ -330,8 +410,8 @@ def main():
                                          states[test], tops[test], plusargs[test])
                 else:
                     future = pool.submit(run_verilator, test, seed, args.timeout, log_dir,
-                                         states[test], tops[test], models[test], plusargs[test],
-                                         args.coverage)
+                                         model_dir, states[test], tops[test], models[test],
+                                         plusargs[test], args.coverage)
                 futures[future] = (test, seed)
         for future in concurrent.futures.as_completed(futures):
             test, seed = futures[future]
