@@ -36,6 +36,13 @@ package wg_tb_pkg;
   localparam int unsigned ScenWalkEntry = 40;
   localparam int unsigned ScenMeet = 41;
 
+  // Arm, walk and DRAIN without port traffic
+  localparam int unsigned ScenWalkTop = 50;
+  localparam int unsigned ScenArmEngine = 51;
+  localparam int unsigned ScenRearm = 52;
+  localparam int unsigned ScenDrainHold = 53;
+  localparam int unsigned ScenDrainCommand = 54;
+
   // Scenario of a +scenario= plusarg, given by name or number, or ScenUnknown
   localparam int unsigned ScenUnknown = 32'hFFFF_FFFF;
 
@@ -67,6 +74,11 @@ package wg_tb_pkg;
       "cuckoo_flip": return ScenCuckooFlip;
       "walk_entry": return ScenWalkEntry;
       "meet": return ScenMeet;
+      "walk_top": return ScenWalkTop;
+      "arm_engine": return ScenArmEngine;
+      "rearm": return ScenRearm;
+      "drain_hold": return ScenDrainHold;
+      "drain_command": return ScenDrainCommand;
       default: return ScenUnknown;
     endcase
   endfunction

@@ -1900,6 +1900,7 @@ module wg_top_harness
   `include "dv/top/wg_scen_corner.svh"
   `include "wg_scen_police.svh"
   `include "dv/top/wg_scen_meet.svh"
+  `include "dv/top/wg_scen_arm.svh"
 
   // First open cycle after the last reset
   always @(posedge clk) begin
@@ -1976,12 +1977,14 @@ module wg_top_harness
       ScenFrameEnd: `WG_SCENARIO(scenario_frame_end())
       ScenEccRmw: `WG_SCENARIO(scenario_ecc_rmw())
       ScenWalkEntry, ScenMeet: scenario_meet_dispatch();
+      ScenWalkTop, ScenArmEngine, ScenRearm, ScenDrainHold, ScenDrainCommand:
+      scenario_arm_dispatch();
       ScenReset: `WG_SCENARIO(scenario_reset())
       default: fail($sformatf("no scenario %0d", scenario));
     endcase
     log_final();
     police_final();
-    report();
+    if (!traffic_free) report();
     if (errors == 0) $display("TEST PASSED");
     else begin
       $display("TEST FAILED: %0d errors", errors);
