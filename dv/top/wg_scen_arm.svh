@@ -22,7 +22,6 @@
   localparam int unsigned GlobalBytes = 26;
 
   // Flip placement of the DRAIN scenarios
-  localparam int unsigned DrainCycles = 53;
   localparam int unsigned FlipSlot = 2;  // slot 1 before it is spare
   localparam longint unsigned FlipLead = 16000;  // cycles from the arm to the flip
 
