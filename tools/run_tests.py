@@ -221,8 +221,14 @@ def write_opt_fragment(obj):
     for source in sorted(obj.glob(f"{prefix}*.cpp")):
         if longest_coroutine(source.read_text(errors="replace")) > COROUTINE_LINES:
             slow.append(source.with_suffix(".o").name)
+    # The fast precompiled header is built at OPT_FAST, and GCC refuses one built at another
+    # level, so these objects take the slow header, which is built at the same level. Private
+    # keeps the settings from reaching the headers they depend on.
     if slow:
-        lines.append(f"{' '.join(slow)}: OPT_FAST := {OPT_COROUTINE}")
+        objects = " ".join(slow)
+        lines += [f"{objects}: private OPT_FAST := {OPT_COROUTINE}",
+                  f"{objects}: private VK_PCH_I_FAST := $(VK_PCH_I_SLOW)",
+                  f"{objects}: $(VK_PCH_H).slow.gch"]
     (obj / "wg_opt.mk").write_text("\n".join(lines) + "\n")
     return len(slow)
 
