@@ -268,6 +268,7 @@ def main():
         hit_count += count > 0
         out.append(f"  {state:9} {count:>9}  {module}.{label}  ({item})")
     out.append(f"  {hit_count} of {len(plan)} cover points hit")
+    missed = len(plan) - hit_count
     planned = {(m, l) for _, m, l in plan}
     others = sorted(k for k in points if k not in planned and k[0].startswith("wg_"))
     if others:
@@ -284,6 +285,9 @@ def main():
         if figure < args.minimum:
             out.append(f"{name} coverage {figure:.1f}% is under the floor of {args.minimum:g}%")
             status = 1
+    if missed:
+        out.append(f"{missed} cover points of the test plan missed")
+        status = 1
     print("\n".join(out))
     return status
 
