@@ -64,13 +64,14 @@ include tools/pnr.mk
 
 .PHONY: ci check-tools lint lint-verilator lint-slang test vtest vtest-top coverage coverage-report elab formal formal-slow model policer-stall check-rtl clean FORCE
 
-# Lint, elaboration and the proofs run in parallel, then the tests and the
-# mutants, which use every core.
+# Lint, elaboration and the proofs run in parallel, then the tests, the
+# mutants and the coverage runs, which use every core.
 ci:
 	@status=0; \
 	$(MAKE) --no-print-directory -k -j$(NPROC) -O lint elab formal || status=1; \
 	$(MAKE) --no-print-directory test || status=1; \
 	$(MAKE) --no-print-directory mutants || status=1; \
+	$(MAKE) --no-print-directory coverage || status=1; \
 	if [ $$status -ne 0 ]; then echo "ci: FAILED"; else echo "ci: passed"; fi; \
 	exit $$status
 
@@ -166,19 +167,22 @@ TEST_TIMEOUT ?= 600
 test:
 	$(SIM_TEST_RUNNER) --jobs $(NPROC) --timeout $(TEST_TIMEOUT)
 
+# Verilator models are built with coverage and the cover points of dv/cover,
+# so vtest, vtest-top and coverage share them (build/vmodel).
 vtest:
 	@command -v verilator >/dev/null || { echo "vtest: verilator not found"; exit 1; }
-	$(SIM_TEST_RUNNER) --simulator verilator --jobs $(NPROC) --timeout $(TEST_TIMEOUT)
+	$(SIM_TEST_RUNNER) --simulator verilator --add-files $(COVERAGE_FILES) --jobs $(NPROC) --timeout $(TEST_TIMEOUT)
 
-# The top-level part of vtest, which builds one model per build and one per directed bench
-TOP_TESTS := $(sort $(notdir $(wildcard dv/unit/top_*))) walk_top cex_arm_engine cex_rearm cex_drain_hold
+# Every test of the shared top-level benches of dv/top, one model per build,
+# and top_smoke on its own bench
+TOP_TESTS := $(sort $(patsubst dv/unit/%/files.f,%,$(shell grep -l 'dv/top/tb_top_' dv/unit/*/files.f)) top_smoke)
 
 vtest-top:
 	@command -v verilator >/dev/null || { echo "vtest-top: verilator not found"; exit 1; }
-	$(SIM_TEST_RUNNER) --simulator verilator --jobs $(NPROC) --timeout $(TEST_TIMEOUT) $(TOP_TESTS)
+	$(SIM_TEST_RUNNER) --simulator verilator --add-files $(COVERAGE_FILES) --jobs $(NPROC) --timeout $(TEST_TIMEOUT) $(TOP_TESTS)
 
 # COVERAGE
-# Every test of COVERAGE_TESTS is built under Verilator with line and user
+# Every test of COVERAGE_TESTS runs under Verilator with line and user
 # coverage and the cover points of dv/cover bound in, and every run writes its
 # own data. coverage-report merges the data of build/vcov with a census model
 # of wg_top, run for no cycle with its counts set to zero, so every point of
@@ -186,21 +190,22 @@ vtest-top:
 # takes line and branch points of rtl/*.sv apart, drops the lines of
 # dv/cover/exclusions.txt and lists the plan's cover points. It fails on a
 # missing tool or file, an unparsed line, an exclusion or cover point that
-# matches nothing and a figure below COVERAGE_FLOOR. COVERAGE_TARGET is the
-# required figure it compares with, and the floor is set to the same.
+# matches nothing, a missed cover point of the plan and a figure below
+# COVERAGE_FLOOR. COVERAGE_TARGET is the required figure it compares with,
+# and the floor is set to the same.
 
 COVERAGE_DIR := $(BUILD_DIR)/coverage
 COVERAGE_TARGET ?= 90
 COVERAGE_FLOOR ?= 90
 COVERAGE_JOBS ?= $(NPROC)
-# The large build's shared bench and the five directed top-level benches each
-# need a whole-top model of their own, and the large build's did not finish
-# compiling with coverage in 40 minutes, so their tests are left out.
-COVERAGE_SKIP := top_all_ports top_all_ports_act cex_arm_engine cex_drain_hold cex_rearm top_smoke walk_top
+# top_smoke keeps a bench of its own for the netlist runs, so it would need a
+# whole-top model of its own, and every check it makes is also made on the
+# shared benches (top_e2e, top_host, top_protect).
+COVERAGE_SKIP := top_smoke
 COVERAGE_TESTS ?= $(filter-out $(COVERAGE_SKIP),$(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f))))
 COVERAGE_CENSUS_BUILD ?= BUILD_SMALL
 COVERAGE_FILES := dv/cover/cover.f
-COVERAGE_SCOPE ?= $(words $(COVERAGE_TESTS)) tests of dv/unit, the large build's top-level tests and the directed top-level benches left out
+COVERAGE_SCOPE ?= $(words $(COVERAGE_TESTS)) tests of dv/unit, every unit and top-level test of both builds but top_smoke
 
 coverage:
 	@command -v verilator >/dev/null || { echo "coverage: verilator not found"; exit 1; }
@@ -225,7 +230,7 @@ coverage-report:
 	value="$(call build_value,$(COVERAGE_CENSUS_BUILD))"; \
 	[ -n "$$value" ] || { echo "coverage: $(COVERAGE_CENSUS_BUILD) not found in $(PKG_FILE)"; exit 1; }; \
 	verilator --binary -Wno-fatal --coverage-line --coverage-user -f $(RTL_LIST) -f $(COVERAGE_FILES) \
-	  --top-module wg_top -GBuild=$$value -Mdir $(COVERAGE_DIR)/census -j 2 \
+	  --top-module wg_top -GBuild=$$value -Mdir $(COVERAGE_DIR)/census -j $(COVERAGE_JOBS) \
 	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" > $(COVERAGE_DIR)/census.build.log 2>&1 \
 	  || { tail -n 20 $(COVERAGE_DIR)/census.build.log; echo "coverage: census model failed to build"; exit 1; }; \
 	$(COVERAGE_DIR)/census/Vwg_top +verilator+coverage+file+$(COVERAGE_DIR)/census.raw.dat \
