@@ -233,16 +233,36 @@ def write_opt_fragment(obj):
     return len(slow)
 
 
-def build_verilator_all(unit_dir, users, tops, jobs, timeout, model_dir, add_files):
-    """Builds every model under one make, so all compiles share jobs slots.
+def verilator_run_command(test, seed, log_dir, model_dir, state, top, model, plusargs):
+    # Every model counts coverage, and a run without a file named would write logs/ in the
+    # tree. A passing coverage run must leave its own file, so an old one is removed first.
+    data = log_dir / f"{test}.{seed}.dat"
+    data.unlink(missing_ok=True)
+    command = [str(model_dir / model / f"V{top}"), f"+verilator+seed+{seed}", *plusargs,
+               f"+verilator+coverage+file+{data}"]
+
+    # Verilator draws every variable without an initializer from its own seed, the
+    # testbench's included; the module name and seed form do not apply.
+    if state is not None:
+        command.append("+verilator+rand+reset+2")
+    return command, data
+
+
+def verilator_make(unit_dir, users, tops, runs, jobs, build_timeout, run_timeout, model_dir,
+                   log_dir, add_files):
+    """Builds every model and runs every test under one make, so all share jobs slots.
 
     Each model is translated, then compiled by its own make under the top make's job
-    server, so no more than jobs compilers run at once. The largest file lists go first.
-    Returns {model: (error, log, translate seconds, compile seconds)}.
+    server, and each run takes a slot of its own once its model is built, so no more than
+    jobs compilers and runs go at once. The models with the most tests go first.
+    runs maps a model to its (test, seed, command) list. Returns the build results
+    {model: (error, log, translate seconds, compile seconds)} and the run results
+    {(test, seed): (exit code or None, timed out, seconds)}.
     """
     model_dir.mkdir(parents=True, exist_ok=True)
     order = sorted(users, key=lambda m: (-len(users[m]), m))
     rules = []
+    goals = []
     for model in order:
         test = users[model][0]
         top = tops[test]
@@ -258,25 +278,45 @@ def build_verilator_all(unit_dir, users, tops, jobs, timeout, model_dir, add_fil
         script.write_text("\n".join([
             "start=$(date +%s)",
             f"echo '$ {shlex.join(command)}' > {shlex.quote(str(log))}",
-            f"timeout -s KILL {int(timeout)} {shlex.join(command)} >> {log} 2>&1",
+            f"timeout -s KILL {int(build_timeout)} {shlex.join(command)} >> {log} 2>&1",
             "rc=$?",
             "middle=$(date +%s)",
             f"if [ $rc -eq 0 ]; then python3 {shlex.quote(__file__)} --opt-fragment {obj} >> {log} 2>&1; rc=$?; fi",
-            f"if [ $rc -eq 0 ]; then timeout -s KILL {int(timeout)} make -C {obj} -f V{top}.mk -f wg_opt.mk V{top} >> {log} 2>&1; rc=$?; fi",
+            f"if [ $rc -eq 0 ]; then timeout -s KILL {int(build_timeout)} make -C {obj} -f V{top}.mk -f wg_opt.mk V{top} >> {log} 2>&1; rc=$?; fi",
             f"echo $rc $((middle - start)) $(( $(date +%s) - middle )) > {result}",
+            f"echo \"built {model}: exit code $rc\"",
             ""]))
         rules.append(f"{model}:\n\t+@sh {script}\n")
+        goals.append(model)
+        for test, seed, run in runs.get(model, []):
+            name = f"run.{test}.{seed}"
+            run_log = log_dir / f"{test}.{seed}.log"
+            run_result = log_dir / f"{test}.{seed}.result"
+            run_result.unlink(missing_ok=True)
+            run_script = log_dir / f"{test}.{seed}.sh"
+            run_script.write_text("\n".join([
+                f"read rc rest < {result}; [ \"$rc\" = 0 ] || exit 0",
+                "start=$(date +%s%N)",
+                f"echo '$ {shlex.join(run)}' > {run_log}",
+                f"timeout -s KILL {int(run_timeout)} {shlex.join(run)} >> {run_log} 2>&1 < /dev/null",
+                "rc=$?",
+                f"[ $rc -eq 137 ] && echo 'runner: killed after {int(run_timeout)} s' >> {run_log}",
+                f"echo $rc $(( ($(date +%s%N) - start) / 1000000 )) > {run_result}",
+                ""]))
+            rules.append(f"{name}: {model}\n\t@sh {run_script}\n")
+            goals.append(name)
     makefile = model_dir / "models.mk"
-    makefile.write_text(".PHONY: all " + " ".join(order) + "\nall: " + " ".join(order) + "\n\n"
+    makefile.write_text(".PHONY: all " + " ".join(goals) + "\nall: " + " ".join(goals) + "\n\n"
                         + "\n".join(rules))
     subprocess.run(["make", "--no-print-directory", "-k", f"-j{max(1, jobs)}", "-f", str(makefile)],
                    stdin=subprocess.DEVNULL, check=False)
-    results = {}
+
+    builds = {}
     for model in order:
         log = model_dir / f"{model}.build.log"
         result = model_dir / f"{model}.result"
         if not result.is_file():
-            results[model] = ("build left no result", log, 0.0, 0.0)
+            builds[model] = ("build left no result", log, 0.0, 0.0)
             continue
         words = result.read_text().split()
         code, translate, compile_time = int(words[0]), float(words[1]), float(words[2])
@@ -285,30 +325,17 @@ def build_verilator_all(unit_dir, users, tops, jobs, timeout, model_dir, add_fil
             error = "build time-out"
         elif code != 0:
             error = f"build failed, exit code {code}"
-        results[model] = (error, log, translate, compile_time)
-    return results
-
-
-def run_verilator(test, seed, timeout, log_dir, model_dir, state, top, model, plusargs, coverage):
-    log = log_dir / f"{test}.{seed}.log"
-    command = [str(model_dir / model / f"V{top}"), f"+verilator+seed+{seed}", *plusargs]
-
-    # Every model counts coverage, and a run without a file named would write logs/ in the
-    # tree. A passing coverage run must leave its own file, so an old one is removed first.
-    data = log_dir / f"{test}.{seed}.dat"
-    data.unlink(missing_ok=True)
-    command.append(f"+verilator+coverage+file+{data}")
-
-    # Verilator draws every variable without an initializer from its own seed, the
-    # testbench's included; the module name and seed form do not apply.
-    if state is not None:
-        command.append("+verilator+rand+reset+2")
-    started = time.monotonic()
-    code, timed_out = run_logged(command, log, timeout)
-    error = judge(log, code, timed_out)
-    if error is None and coverage and not data.is_file():
-        error = f"no coverage file {data}"
-    return error, log, time.monotonic() - started
+        builds[model] = (error, log, translate, compile_time)
+    results = {}
+    for model in order:
+        for test, seed, _ in runs.get(model, []):
+            run_result = log_dir / f"{test}.{seed}.result"
+            if not run_result.is_file():
+                results[(test, seed)] = (None, False, 0.0)
+                continue
+            code, milliseconds = (int(w) for w in run_result.read_text().split())
+            results[(test, seed)] = (code, code == 137, milliseconds / 1000)
+    return builds, results
 
 
 def main():
@@ -380,19 +407,28 @@ def main():
     known, known_errors = read_known_failing(args.known_failing, all_names)
     problems += [("known_failing", "-", e) for e in known_errors]
 
-    # BUILD (Verilator only)
+    # BUILD AND RUNS (Verilator)
     # One model per file lists and top, so tests that differ only in plusargs share it.
+    results = {}
     runnable = dict(tests)
-    models = {}
-    model_dir = Path("build/vmodel")
+    started = time.monotonic()
     if args.simulator == "verilator" and tests:
+        model_dir = Path("build/vmodel")
+        models = {}
         users = {}
+        runs = {}
+        data = {}
         for test in tests:
             models[test] = model_key(args.unit_dir / test, tops[test], args.add_files)
             users.setdefault(models[test], []).append(test)
-        started = time.monotonic()
-        builds = build_verilator_all(args.unit_dir, users, tops, args.jobs, args.build_timeout,
-                                     model_dir, args.add_files)
+            for seed in tests[test]:
+                command, data[(test, seed)] = verilator_run_command(
+                    test, seed, log_dir, model_dir, states[test], tops[test], models[test],
+                    plusargs[test])
+                runs.setdefault(models[test], []).append((test, seed, command))
+        builds, ran = verilator_make(args.unit_dir, users, tops, runs, args.jobs,
+                                     args.build_timeout, args.timeout, model_dir, log_dir,
+                                     args.add_files)
         for model, (error, log, translate, compile_time) in builds.items():
             print(f"{'BUILT' if error is None else 'FAIL':5} {model} for {len(users[model])} tests, "
                   f"translate {translate:.0f} s, compile {compile_time:.0f} s"
@@ -401,33 +437,41 @@ def main():
                 for test in users[model]:
                     del runnable[test]
                     problems.append((test, "-", f"{error} ({log})"))
-        print(f"build time {time.monotonic() - started:.1f} s, {len(users)} models, "
-              f"{args.jobs} jobs", flush=True)
-
-    # RUNS
-    results = {}
-    started = time.monotonic()
-    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
-        futures = {}
-        for test, seeds in runnable.items():
-            for seed in seeds:
-                if args.simulator == "poppy":
-                    future = pool.submit(run_poppy, args.unit_dir, test, seed, args.timeout, log_dir,
-                                         states[test], tops[test], plusargs[test])
-                else:
-                    future = pool.submit(run_verilator, test, seed, args.timeout, log_dir,
-                                         model_dir, states[test], tops[test], models[test],
-                                         plusargs[test], args.coverage)
-                futures[future] = (test, seed)
-        for future in concurrent.futures.as_completed(futures):
-            test, seed = futures[future]
-            error, log, seconds = future.result()
+        for (test, seed), (code, timed_out, seconds) in sorted(ran.items()):
+            if test not in runnable:
+                continue
+            log = log_dir / f"{test}.{seed}.log"
+            if code is None and not timed_out:
+                error = "run left no result"
+            else:
+                error = judge(log, code, timed_out)
+            if error is None and args.coverage and not data[(test, seed)].is_file():
+                error = f"no coverage file {data[(test, seed)]}"
             results[(test, seed)] = (error, log)
             state = "PASS" if error is None else "FAIL"
             if error is not None and test in known:
                 state = "KNOWN"
             print(f"{state:5} {test} seed {seed} {seconds:.1f} s"
                   + ("" if error is None else f": {error} ({log})"), flush=True)
+
+    # RUNS (simulator)
+    if args.simulator == "poppy":
+        with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+            futures = {}
+            for test, seeds in runnable.items():
+                for seed in seeds:
+                    future = pool.submit(run_poppy, args.unit_dir, test, seed, args.timeout,
+                                         log_dir, states[test], tops[test], plusargs[test])
+                    futures[future] = (test, seed)
+            for future in concurrent.futures.as_completed(futures):
+                test, seed = futures[future]
+                error, log, seconds = future.result()
+                results[(test, seed)] = (error, log)
+                state = "PASS" if error is None else "FAIL"
+                if error is not None and test in known:
+                    state = "KNOWN"
+                print(f"{state:5} {test} seed {seed} {seconds:.1f} s"
+                      + ("" if error is None else f": {error} ({log})"), flush=True)
 
     # SUMMARY
     passed = 0
