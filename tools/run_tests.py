@@ -253,8 +253,9 @@ def verilator_make(unit_dir, users, tops, runs, jobs, build_timeout, run_timeout
     """Builds every model and runs every test under one make, so all share jobs slots.
 
     Each model is translated, then compiled by its own make under the top make's job
-    server, and each run takes a slot of its own once its model is built, so no more than
-    jobs compilers and runs go at once. The models with the most tests go first.
+    server, and then its runs are made by another make under the same server, so no more
+    than jobs compilers and runs go at once, and every run starts as soon as a slot is free
+    after its model is built. The models with the most tests go first.
     runs maps a model to its (test, seed, command) list. Returns the build results
     {model: (error, log, translate seconds, compile seconds)} and the run results
     {(test, seed): (exit code or None, timed out, seconds)}.
@@ -274,6 +275,29 @@ def verilator_make(unit_dir, users, tops, runs, jobs, build_timeout, run_timeout
         for path in add_files:
             command += ["-f", str(path)]
         command += ["--top-module", top, "-Mdir", str(obj)]
+        # Runs of the model, made by the model's own script once it is built
+        run_rules = []
+        run_goals = []
+        for test, seed, run in runs.get(model, []):
+            name = f"run.{test}.{seed}"
+            run_log = log_dir / f"{test}.{seed}.log"
+            run_result = log_dir / f"{test}.{seed}.result"
+            run_result.unlink(missing_ok=True)
+            run_script = log_dir / f"{test}.{seed}.sh"
+            run_script.write_text("\n".join([
+                "start=$(date +%s%N)",
+                f"echo '$ {shlex.join(run)}' > {run_log}",
+                f"timeout -s KILL {int(run_timeout)} {shlex.join(run)} >> {run_log} 2>&1 < /dev/null",
+                "rc=$?",
+                f"[ $rc -eq 137 ] && echo 'runner: killed after {int(run_timeout)} s' >> {run_log}",
+                f"echo $rc $(( ($(date +%s%N) - start) / 1000000 )) > {run_result}",
+                ""]))
+            run_rules.append(f"{name}:\n\t@sh {run_script}\n")
+            run_goals.append(name)
+        run_makefile = model_dir / f"{model}.runs.mk"
+        run_makefile.write_text(".PHONY: all " + " ".join(run_goals) + "\nall: "
+                                + " ".join(run_goals) + "\n\n" + "\n".join(run_rules))
+
         script = model_dir / f"{model}.sh"
         script.write_text("\n".join([
             "start=$(date +%s)",
@@ -285,26 +309,11 @@ def verilator_make(unit_dir, users, tops, runs, jobs, build_timeout, run_timeout
             f"if [ $rc -eq 0 ]; then timeout -s KILL {int(build_timeout)} make -C {obj} -f V{top}.mk -f wg_opt.mk V{top} >> {log} 2>&1; rc=$?; fi",
             f"echo $rc $((middle - start)) $(( $(date +%s) - middle )) > {result}",
             f"echo \"built {model}: exit code $rc\"",
+            f"if [ $rc -eq 0 ]; then make --no-print-directory -k -f {run_makefile}; fi",
             ""]))
         rules.append(f"{model}:\n\t+@sh {script}\n")
         goals.append(model)
-        for test, seed, run in runs.get(model, []):
-            name = f"run.{test}.{seed}"
-            run_log = log_dir / f"{test}.{seed}.log"
-            run_result = log_dir / f"{test}.{seed}.result"
-            run_result.unlink(missing_ok=True)
-            run_script = log_dir / f"{test}.{seed}.sh"
-            run_script.write_text("\n".join([
-                f"read rc rest < {result}; [ \"$rc\" = 0 ] || exit 0",
-                "start=$(date +%s%N)",
-                f"echo '$ {shlex.join(run)}' > {run_log}",
-                f"timeout -s KILL {int(run_timeout)} {shlex.join(run)} >> {run_log} 2>&1 < /dev/null",
-                "rc=$?",
-                f"[ $rc -eq 137 ] && echo 'runner: killed after {int(run_timeout)} s' >> {run_log}",
-                f"echo $rc $(( ($(date +%s%N) - start) / 1000000 )) > {run_result}",
-                ""]))
-            rules.append(f"{name}: {model}\n\t@sh {run_script}\n")
-            goals.append(name)
+
     makefile = model_dir / "models.mk"
     makefile.write_text(".PHONY: all " + " ".join(goals) + "\nall: " + " ".join(goals) + "\n\n"
                         + "\n".join(rules))
