@@ -184,9 +184,11 @@ vtest-top:
 # COVERAGE
 # Every test of COVERAGE_TESTS runs under Verilator with line and user
 # coverage and the cover points of dv/cover bound in, and every run writes its
-# own data. coverage-report merges the data of build/vcov with a census model
-# of wg_top, run for no cycle with its counts set to zero, so every point of
-# the RTL is counted and a line that no test builds is missed. The report
+# own data. coverage-report merges the data of build/vcov with a census of
+# wg_top with its counts set to zero, so every point of the RTL is counted and
+# a line that no test builds is missed. The census is the data of a run of
+# the build's shared top-level bench, which holds every point of its wg_top,
+# or else a model of wg_top alone, run for no cycle. The report
 # takes line and branch points of rtl/*.sv apart, drops the lines of
 # dv/cover/exclusions.txt and lists the plan's cover points. It fails on a
 # missing tool or file, an unparsed line, an exclusion or cover point that
@@ -204,6 +206,7 @@ COVERAGE_JOBS ?= $(NPROC)
 COVERAGE_SKIP := top_smoke
 COVERAGE_TESTS ?= $(filter-out $(COVERAGE_SKIP),$(notdir $(patsubst %/files.f,%,$(wildcard dv/unit/*/files.f))))
 COVERAGE_CENSUS_BUILD ?= BUILD_SMALL
+COVERAGE_CENSUS_BENCH = $(if $(filter BUILD_SMALL,$(COVERAGE_CENSUS_BUILD)),tb_top_small,tb_top_large)
 COVERAGE_FILES := dv/cover/cover.f
 COVERAGE_SCOPE ?= $(words $(COVERAGE_TESTS)) tests of dv/unit, every unit and top-level test of both builds but top_smoke
 
@@ -227,14 +230,20 @@ coverage-report:
 	done
 	@rm -rf $(COVERAGE_DIR); mkdir -p $(COVERAGE_DIR)
 	@status=0; start=$$SECONDS; \
-	value="$(call build_value,$(COVERAGE_CENSUS_BUILD))"; \
-	[ -n "$$value" ] || { echo "coverage: $(COVERAGE_CENSUS_BUILD) not found in $(PKG_FILE)"; exit 1; }; \
-	verilator --binary -Wno-fatal --coverage-line --coverage-user -f $(RTL_LIST) -f $(COVERAGE_FILES) \
-	  --top-module wg_top -GBuild=$$value -Mdir $(COVERAGE_DIR)/census -j $(COVERAGE_JOBS) \
-	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" > $(COVERAGE_DIR)/census.build.log 2>&1 \
-	  || { tail -n 20 $(COVERAGE_DIR)/census.build.log; echo "coverage: census model failed to build"; exit 1; }; \
-	$(COVERAGE_DIR)/census/Vwg_top +verilator+coverage+file+$(COVERAGE_DIR)/census.raw.dat \
-	  > $(COVERAGE_DIR)/census.log 2>&1 || { echo "coverage: census model failed"; exit 1; }; \
+	census_run=$$(grep -l -m 1 "$(COVERAGE_CENSUS_BENCH)\.u_harness\.u_dut" $(BUILD_DIR)/vcov/*.dat 2>/dev/null | head -n 1 || true); \
+	if [ -n "$$census_run" ]; then \
+	  echo "coverage: census taken from $$census_run"; \
+	  cp $$census_run $(COVERAGE_DIR)/census.raw.dat; \
+	else \
+	  value="$(call build_value,$(COVERAGE_CENSUS_BUILD))"; \
+	  [ -n "$$value" ] || { echo "coverage: $(COVERAGE_CENSUS_BUILD) not found in $(PKG_FILE)"; exit 1; }; \
+	  verilator --binary -Wno-fatal --coverage-line --coverage-user -f $(RTL_LIST) -f $(COVERAGE_FILES) \
+	    --top-module wg_top -GBuild=$$value -Mdir $(COVERAGE_DIR)/census -j $(COVERAGE_JOBS) \
+	    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" > $(COVERAGE_DIR)/census.build.log 2>&1 \
+	    || { tail -n 20 $(COVERAGE_DIR)/census.build.log; echo "coverage: census model failed to build"; exit 1; }; \
+	  $(COVERAGE_DIR)/census/Vwg_top +verilator+coverage+file+$(COVERAGE_DIR)/census.raw.dat \
+	    > $(COVERAGE_DIR)/census.log 2>&1 || { echo "coverage: census model failed"; exit 1; }; \
+	fi; \
 	sed -E "s/^(C '.*') [0-9]+$$/\1 0/" $(COVERAGE_DIR)/census.raw.dat > $(COVERAGE_DIR)/census.dat; \
 	echo "coverage: census $$((SECONDS - start)) s"; start=$$SECONDS; \
 	runs=$$(ls $(BUILD_DIR)/vcov/*.dat 2>/dev/null | wc -l); \
