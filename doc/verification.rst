@@ -282,9 +282,11 @@ with the model's head. At the end of each phase and of the test it waits
 until the log is idle and requires every predicted record to be written or
 counted in ``LOG_OVF``. Every interrupt line is checked in every cycle
 against the enable register, and every read of ``IRQ_STATUS`` or
-``IRQ_PENDING`` against ``irq_o`` of the same cycle. ``top_smoke``,
-``walk_top`` and the three counterexample tests below have testbenches of
-their own.
+``IRQ_PENDING`` against ``irq_o`` of the same cycle. ``top_smoke`` has a
+testbench of its own, which also runs on the netlist. ``walk_top``, the
+counterexample tests below and ``top_drain_command`` are scenarios of the
+harness (``dv/top/wg_scen_arm.svh``) that drive no port traffic, run on the
+small build only and skip the end-of-test decision count.
 
 Every harness test runs one of two testbenches, ``tb_top_small`` and
 ``tb_top_large`` in ``dv/top``, which differ only in the build. The test's
@@ -292,7 +294,7 @@ folder names the testbench in ``top``, reads the file list
 ``dv/top/tb_top_<build>.f`` from its ``files.f``, and selects the scenario
 and its traffic with the plusargs in ``plusargs``. The tests of one build
 therefore share one compiled model, and under Verilator the runner builds
-each model once per run. The settings are:
+each model once, for ``vtest`` and ``coverage`` alike. The settings are:
 
 .. list-table::
    :header-rows: 1
@@ -675,13 +677,22 @@ few label entries need no case file.
      - a default action written two cycles after the flip is answered at
        ``b + 54`` with the state DRAIN until then, and the test lookup
        dispatched at ``b - 16`` still decides with the old action
+   * - ``top_drain_command``
+     - E3
+     - a ``CMD_GO`` of an IPv4 label insert written in DRAIN is answered
+       after DRAIN ends with ``ST_OK``, the key is found in view 0 (the new
+       shadow) and not in view 1, and a walk of the new shadow view gives
+       the label table's zlib checksum with the entry
    * - ``epoch_ctrl``, ``hash_cuckoo``, ``hash_table``, ``walk_top``
      - E1, E4, H1, H2, H3, H4
      - HELD waits for busy engines and DRAIN length against the model; the
        revisit path and lookups during every move; inserts with scrub
        running; an insert refused while armed
 
-Each of these tests was run on a copy of the RTL with one decision undone.
+Each of these tests was run on a copy of the RTL with one decision undone,
+while ``cex_arm_engine``, ``cex_rearm`` and ``cex_drain_hold`` still had
+benches of their own. They were then moved into the harness with the same
+sequence and checks, and the copies were not run again on the harness.
 ``cex_drain_hold`` fails with writes not held in DRAIN and with DRAIN 52 or
 36 cycles long. ``hash_cuckoo`` fails when the search may reuse a slot of
 its own path. ``cex_rearm`` fails when a hashed table does not restart a
@@ -745,13 +756,17 @@ Coverage
 --------
 
 ``make coverage`` measures line and branch coverage of ``rtl/*.sv`` under
-Verilator. Every test of ``COVERAGE_TESTS`` is built with ``--coverage-line``
-and ``--coverage-user`` and the bind files of ``dv/cover``, and each run
-writes its own data file. ``make coverage-report`` then merges the data of
-every run with a census of ``wg_top`` (the small build, run for no cycle,
-every count set to zero) using ``verilator_coverage``. The census lists
-every point of the RTL, so a line that no test builds counts as missed
-instead of dropping out of the total. The benches and models are not
+Verilator. Every Verilator model is built with ``--coverage-line`` and
+``--coverage-user`` and the bind files of ``dv/cover``, so ``vtest``,
+``vtest-top`` and ``coverage`` share one model per file list and top
+(``build/vmodel``). Each run of ``COVERAGE_TESTS`` writes its own data
+file. ``make coverage-report`` then merges the data of
+every run with a census of ``wg_top`` (the small build, every count set to
+zero) using ``verilator_coverage``. The census is the data file of one run
+of ``tb_top_small``, which holds every point of its ``wg_top``, or, when no
+such run left data, that of a model of ``wg_top`` alone run for no cycle.
+The census lists every point of the RTL, so a line that no test builds
+counts as missed instead of dropping out of the total. The benches and models are not
 instrumented, and the report (``dv/scripts/coverage_report.py``) counts
 ``rtl/*.sv`` only. It gives the hit and total lines and branches of every
 file and of the whole RTL, each exclusion with its reason and the points it
@@ -779,9 +794,10 @@ Every instance and every build adds to the same source line, and a loop
 adds every iteration to one point. The required figure is 90% for each
 (``COVERAGE_TARGET``). The target fails on a failed test, a missing tool or
 file, a run that left no data, an unparsed line of the data, an exclusion
-or cover point that matches nothing, and a figure under ``COVERAGE_FLOOR``
-(85%). The floor sits under the figure of the unit tests alone, so a loss
-fails while the top-level tests do not run under Verilator.
+or cover point that matches nothing, a cover point of the plan that no run
+hit, and a figure under ``COVERAGE_FLOOR``, which is set to the required
+90%. ``make ci`` runs ``coverage`` after the mutants, so each of these fails
+CI.
 
 Exclusions are listed in ``dv/cover/exclusions.txt`` by file and the text of
 their first and last line, each with a reason. Three kinds are excluded:
@@ -793,6 +809,56 @@ of the enum. They remove 128 points, eight of them hit (the calendar's
 wait-bound checker). ``wg_fakeram_tile`` is built only with ``WG_FAKERAM``
 for synthesis and has no point in simulation.
 
+Model builds
+------------
+
+We timed the build of the small build's top-level model with coverage
+before changing it. Verilator translates it in about 33 s (``--stats``: 43 MB
+of sources into 64 MB of C++ in 115 files, split at the default
+``--output-split``), so nearly all of the time goes into the C++ compile.
+Each scenario of the harness runs in a process of its own with every task it
+calls copied in, and Verilator emits each such process as one coroutine,
+which ``--output-split-cfuncs`` does not split (with ``--output-split 5000``
+and ``--output-split-cfuncs 2000`` the largest stayed at 52,398 lines).
+GCC needs about 15 minutes for the file that holds the largest at ``-O1``
+and 23 s at ``-O0``. The whole model compiled at ``-O0`` in 420 s of
+processor time. Such a coroutine runs once per test, while the design is
+evaluated every cycle, so the runner (``tools/run_tests.py``) compiles each
+file that holds a coroutine of over 1,000 lines at ``-O0`` and the rest at
+``-O1``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - make variable
+     - level
+     - files
+   * - ``OPT_FAST``
+     - ``-O1``, ``-O0`` for a file with a coroutine over 1,000 lines
+     - the evaluation of the design and the testbench processes
+   * - ``OPT_SLOW``
+     - ``-O0``
+     - construction, coverage set-up and the initial blocks
+   * - ``OPT_GLOBAL``
+     - ``-O1``
+     - the Verilator run-time library
+
+All models and runs of a Verilator test run go under one make with
+``--jobs`` slots. Each model's compile shares the slots through the job
+server, and each model's runs are made right after its build under the same
+slots, so runs of small models go on while the top-level models still
+compile. The models with the most tests start first. A model is built once
+with coverage and serves ``vtest``, ``vtest-top`` and ``coverage``, and
+Verilator skips a translation whose sources are unchanged. The directed
+benches ``walk_top``,
+``cex_arm_engine``, ``cex_rearm`` and ``cex_drain_hold`` are scenarios of
+the harness now, so each build has one top-level model. ``top_smoke`` keeps
+its own bench for the netlist runs and is left out of ``coverage``, because
+it would need a whole-top model of its own and its checks (a programmed
+policy, an arm and a flip, decisions and their cycles, a test lookup and
+SLVERR) are also made by ``top_e2e``, ``top_host`` and ``top_protect``.
+``make vtest-top`` still runs it.
+
 Four unit tests failed under Verilator, each by a fault of its bench, and
 pass now. Verilator stopped with an internal error on an enum item reached
 through the hierarchy in the hash environment, ``lookup_ctl`` drew too few
@@ -802,13 +868,13 @@ Verilator did not apply, and ``fv_calendar`` left a port at a light load for
 the whole run on one seed. A fifth, ``eth_parser_hint``, wrote the lanes of
 a snoop beat one by one in the same way, and writes each beat whole now.
 
-``make coverage`` runs the unit tests and the 24 tests of the small build's
-shared top-level bench (64 tests, 157 runs, all passing). The large build's
-two tests and the five directed top-level benches are left out, because each
-needs a whole-top model of its own and the large build's did not finish
-compiling with coverage in 40 minutes. The figures below were measured on
-the tree with the per-port late-close registers, with the runner's command
-of ``make coverage`` and then ``make coverage-report``.
+``make coverage`` runs every test of ``dv/unit`` but ``top_smoke`` (71
+tests, 170 runs): the unit tests, the top-level tests of both builds and the
+arm scenarios. The figures below were measured with ``make coverage
+COVERAGE_JOBS=3`` on a machine shared with other work, at a load of 25 to
+40 on eight cores. All 170 runs passed. Because ``TEST_TIMEOUT`` counts
+wall time, the limit of the runs not yet started was raised to 3,000 s by
+hand during that run, and no run came near 600 s of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -823,19 +889,30 @@ of ``make coverage`` and then ``make coverage-report``.
      - 2,417 of 2,454
      - 98.5%
    * - cover points of the plan
-     - 134 of 135
+     - 135 of 135
      -
 
-Both figures meet the required 90%. The lowest files are ``wg_crc_walk``
-(85.4% of lines), ``wg_host_write_channel``
-(88.9%) and ``wg_trie_maint`` (93.1%). The missed cover point is a shadow
-table command held in DRAIN (``CmdHeldInDrain_C``). With six jobs on a
-machine shared with other work, the models took about 35 minutes to build,
-most of it the small build's top-level model (about 34 minutes with two
-compile jobs, its last compile unit alone about 15 minutes), the 157 runs
-8 minutes at five at a time and the census and report 78 s. That is too
-long for CI, which stays within half an hour, so ``make coverage`` runs
-outside it.
+Both figures meet the required 90%, and they equal those of the unit tests
+and the small build's top-level tests alone, so the large build's tests
+and the arm scenarios reach no further line or branch. The lowest files are
+``wg_crc_walk`` (85.4% of lines) and ``wg_host_write_channel`` (88.9%).
+The 21 exclusions remove 167 points. The cover point last missed, a shadow
+table command held in DRAIN (``CmdHeldInDrain_C``), was bound to ``go_i``
+of ``wg_host_cmd`` in IDLE with a shadow command and DRAIN's hold, which
+``GoOnlyWhenFree_A`` rules out, because a held ``CMD_GO`` never raises
+``go_i``. It now watches the ``CMD_GO`` write request, and
+``top_drain_command`` hits it.
+
+The run took 3,225 s, 6,570 s of processor time, with part of the two
+top-level models compiled by an earlier attempt. The Verilator runs report
+their own processor time: 4,193 s for the 85 top-level runs (141 s at most,
+``cex_rearm``) and 726 s for the 85 unit runs (185 s at most,
+``hash_cuckoo``). A whole build from a clean folder adds an estimated
+600 s for each top-level model, so ``make coverage`` needs about two
+processor hours, about 17 minutes on eight free cores, and ``make ci``
+about 35 minutes with it. This is an estimate from these figures, not a
+timed CI run. On two cores the coverage step alone would take about an
+hour, so there it would have to leave CI.
 
 Cover points
 ------------
@@ -1232,6 +1309,10 @@ What was run
    * - ``coverage`` (test step, then ``coverage-report``)
      - 64 tests, 157 runs passed under Verilator with coverage; lines
        98.7%, branches 98.5%, 134 of 135 cover points hit (see Coverage)
+   * - ``coverage`` over every test but ``top_smoke``
+     - 71 tests, 170 runs passed under Verilator with coverage; lines
+       98.7%, branches 98.5%, 135 of 135 cover points hit, in 3,225 s with
+       three jobs on a machine shared with other work (see Coverage)
 
    * - ``gates-small``
      - small build, 367,895 cells and 137 macros, estimated slack +474 ps
@@ -1276,6 +1357,7 @@ The rows of ``eq-top-small``, ``gates-large``, ``eq-top-large`` and
 trie package were added (the small netlist then had 368,229 cells). The
 other netlist rows were run again after.
 
-Not run: ``coverage`` with the top-level tests, ``formal-slow`` and a
-layout of the whole top.
+Not run: ``vtest-top`` after the arm scenarios moved into the harness (its
+tests but ``top_smoke`` ran in the coverage run above, on the same models),
+``formal-slow`` and a layout of the whole top.
 
