@@ -69,8 +69,9 @@ hand-written SystemVerilog, targeting ASAP7.
 - SECDED on every table RAM, with continuous scrub. RAMs over 4,096 bits map
   to ASAP7 fakeram macros.
 - Token-bucket policers checked in the lookup pipeline, charged with each
-  Ethernet frame's end or closed by the next header or a timeout, and 64-bit
-  packet and byte counters per ACL rule.
+  Ethernet frame's end, or closed without charge by the next header, a
+  timeout or a frame end with a failed FCS (counted in `FE_FCS`), and
+  64-bit packet and byte counters per ACL rule.
 - Event log of deny-with-log, safe, overrun and lost-header records, written
   as 32-byte records to a host ring by a 128-bit AXI4 master with up to four
   writes outstanding, with overflow counting.
@@ -80,29 +81,37 @@ These and other open points are listed in
 
 ## Measured results
 
+Figures were measured on the tree before a frame end with a failed FCS
+became a close where the row says so. That change touches `wg_frame_end`,
+the host counters, `wg_log_rec` (no netlist change) and the wiring of
+`wg_top`.
+
 | result | figure | requirement | measured by |
 |---|---|---|---|
 | fixed delay, large build | 1G 320, 2.5G 160, CAN 4,160 cycles, zero variation | 320, 160, 4,800 cycles at most | `make test` (top_all_ports) |
 | fixed delay, small build | 1G 192, CAN 1,088 cycles, zero variation | 320, 4,800 cycles at most | `make test` (top_e2e) |
 | decisions under minimum-size frames on all 26 ports, policers active | 9,720 of 9,720 headers (5,560 1G, 3,480 2.5G, 680 CAN) | 100% | `make test` (top_all_ports, seed 1) |
-| policy flip | 16 activation times across a slot, and on a boundary, mid-slot and at phase 15 under full traffic, each at the first boundary at or after the time | never early, at most 16 cycles late | `make test` (top_flip_sweep, top_all_ports_act, top_step), `make formal` (epoch_flip) |
+| policy flip | 16 activation times across a slot, and on a boundary, mid-slot and at phase 15 under full traffic, each at the first boundary at or after the time | never early, at most 16 cycles late | `make test` (top_flip_sweep, top_all_ports_act, top_step), `make formal` (epoch_flip, top_epoch) |
+| every decision under exactly one epoch, one decision per header | proved for unbounded time in pieces on `wg_top` and its units at the formal build, with a reset in any cycle; the view protection of the hashed tables and the trie is not proved (doc/known_issues.rst) | every decision, every header | `make formal` (top_epoch, top_header, release_once, calendar_wait, epoch_flip, acl_view, policer_view), `make formal-slow` (top_globals) |
 | policer accuracy, 1 ms window, 1 to 1,000 Mb/s, increment trimmed by +100 and -100 ppm | worst 1,393 bytes over at 1 Mb/s with 1,518-byte frames, within one maximum frame; -36 bytes (-0.03%) at 1,000 Mb/s with 64-byte frames | within 0.1% of rate x time + burst, or one maximum frame | `make test` (policer_accuracy_plus, policer_accuracy_minus) |
-| policer accuracy through `wg_top`, 1 ms, +100 ppm | 10, 500 and 1,000 Mb/s each within one frame of the traffic (worst 430 bytes over at 10 Mb/s and -174 bytes at 500 Mb/s over seeds 1 to 3) | as above | `make test` (top_policer_accuracy) |
+| policer accuracy through `wg_top`, 1 ms, +100 and -100 ppm | 1, 10, 500 and 1,000 Mb/s at +100 ppm and 1, 10 and 1,000 Mb/s at -100 ppm, each within one frame of the traffic over seeds 1 to 3 (worst +318 bytes at 10 Mb/s; at 1 Mb/s +196 bytes at +100 ppm and +186 at -100 ppm; at 1,000 Mb/s -122 bytes, -0.09%, at -100 ppm) | as above | `make test` (top_policer_accuracy) |
+| charge or close after the later of its frame end and decision | longest 13 cycles (small build) and 30 cycles (large) with every Ethernet frame end in one cycle, seeds 1 to 3 | less than 256 cycles | `make test` (top_charge_window, top_charge_window_large) |
 | arm walk under minimum-size frames, scrub and host writes | longest 45,018 cycles (large) and 10,938 cycles (small); the specified ACT_TIME lead is 250 us and 60 us | none | `make test` (top_all_ports_act, top_all_ports_act_small) |
-| synthesis, large build, slow corner | 520,172 cells and 427 macros, estimated slack +511 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
-| synthesis, small build, slow corner | 367,895 cells and 137 macros, estimated slack +474 ps at 2.5 ns (synthesis aimed at 2.05 ns) | none | `make gates-small` (estimate before placement) |
-| netlist equal to its RTL, unit by unit | the 14 jobs of `synth-units` and the 7 other units of `wg_top` proved equal (5 to 109,164 cells, 1 to 68 s each) | every routed netlist equal to its RTL | `make eq-units` |
-| layout, unit by unit, WC and BC corners | all 13 clocked jobs of `synth-units` routed with every net wired, no design rule fault and no negative slack (411 to 144,939 cells; worst setup +10.3 ps at WC in the trie, worst hold +1.1 ps at BC in the calendar). The calendar was run again alone after its ports were timed from a leaf of its own tree, the other 12 were not | every net routed, no router design rule fault, no negative setup or hold slack at 400 MHz | `make pnr` (doc/layout.rst); the calendar alone `make build/pnr/wg_calendar/verdict.txt` |
-| routed netlists equal to their RTL | all 13 routed units proved equal, the calendar included (411 to 144,939 cells, 1 to 295 s each; the calendar again after its last layout, 55 s) | every routed netlist equal to its RTL | `make pnr-eq` (the calendar alone `make pnr-eq PNR_UNITS=wg_calendar`) |
-| whole netlist equal to its RTL | no answer after the 1,800 s budget for either build (a failure, see doc/known_issues.rst) | as above | `make eq-top-small`, `make eq-top-large` |
-| small build's netlist runs a top-level test | `top_smoke` passed on the netlist (70 s) | one top-level test passes | `make gate-sim-smoke` |
-| small build's netlist leaves reset from X | every control output known from the first cycle after release through the open cycle (8,195 cycles after release) and 400 cycles more | every control output known | `make gate-sim-reset` |
+| synthesis, large build, slow corner (before the FCS change) | 520,172 cells and 427 macros, estimated slack +511 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
+| synthesis, small build, slow corner (before the FCS change) | 367,895 cells and 137 macros, estimated slack +474 ps at 2.5 ns (synthesis aimed at 2.05 ns) | none | `make gates-small-flat` (estimate before placement) |
+| layout, unit by unit, WC and BC corners | all 20 clocked units routed with every net wired, no design rule fault and no negative slack (10 to 145,395 cells; worst setup +335.0 ps at WC in the trie, worst hold +2.0 ps at BC in the policer), ports timed from the first register of each unit's own tree | every net routed, no router design rule fault, no negative setup or hold slack at 400 MHz | `make pnr` (doc/layout.rst) |
+| layout of the whole top, formal build (before the FCS change) | 379,691 cells and 17 macros, every one of 382,018 nets routed, no design rule fault, setup +703.3 ps at WC, hold +11.7 ps at BC | as above | `make build/pnr/top_formal/verdict.txt` (part of `make pnr`) |
+| routed netlists equal to their RTL (before the FCS change) | all 20 routed units proved equal (6 to 105 s each); the formal-build top's routed netlist gave no answer (a failure, see doc/known_issues.rst) | every routed netlist equal to its RTL | `make pnr-eq` |
+| whole netlist equal to its RTL (before the FCS change) | small and large builds proved in pieces: every unit instance at `wg_top`'s parameters and the logic between the units (27 and 33 proofs, 2 to 177 s each), with the netlist composed of them (413,691 and 606,564 cells); the formal build's flat netlist gave no answer after 1,800 s (a failure) | every routed netlist equal to its RTL | `make eq-top-small`, `make eq-top-large`, `make eq-top-formal` |
+| netlists run a top-level test (before the FCS change) | `top_smoke` passed on the small build's composed netlist (273 s) and on the formal build's synthesized and routed netlists (114 s and 48 s) | one top-level test passes | `make gate-sim-smoke` (`GATE_BUILD=formal`, and `GATE_NETLIST=` for the routed one) |
+| netlists leave reset from X (before the FCS change) | every control output known from the first cycle after release through the open cycle and 400 cycles more, on the same three netlists | every control output known | `make gate-sim-reset` |
 | mutants | 41 rows: 36 killed, 3 proved equivalent, 2 waived | every row killed, equivalent or waived (at most two) | `make mutants` |
-| line and branch coverage of `rtl/*.sv`, unit tests and the 24 small-build tests of the shared top-level bench (157 runs) | lines 98.7% (2,238 of 2,268), branches 98.5% (2,417 of 2,454); 134 of 135 cover points of the plan hit | 90% of lines and of branches | `make coverage` |
+| line and branch coverage of `rtl/*.sv`, every unit test and every top-level test of both builds but `top_smoke` (170 runs) | lines 98.7% (2,238 of 2,268), branches 98.5% (2,417 of 2,454); 135 of 135 cover points of the plan hit | 90% of lines and of branches | `make coverage` |
 
-The whole top has no layout, coverage leaves out the large build's
-top-level tests and the directed top-level benches, and the netlist of
-either build was proved equal to its RTL only unit by unit.
+The full-size builds are laid out unit by unit, because they are over ten
+times the 40,000 cells up to which a block is laid out whole, and only the
+formal build's top is laid out whole. That size times and routes the logic
+of `wg_top` between the units.
 
 ## Checks
 
@@ -112,32 +121,22 @@ make ci
 
 runs lint on both builds (Verilator and slang), the elaboration check for
 latches, loops and undriven or multiply driven nets, the formal proofs, every
-unit and top-level test, and the mutants. A top-level test is one of two
-shared testbenches (large and small build) with its scenario and settings
-given as plusargs in its folder. `make model` runs the two protocol models,
-`make formal-slow` runs the ACL scan's proof (about 9 minutes),
-`make synth` synthesizes the large build and `make pnr` lays out and routes
-its units one by one ([doc/layout.rst](doc/layout.rst)). These run outside
-CI.
+unit and top-level test, the mutants, and line and branch coverage under
+Verilator, which fails below 90% of lines or of branches or on a missed
+cover point of the plan. A top-level test is one of two shared testbenches
+(large and small build) with its scenario and settings given as plusargs in
+its folder. `vtest`, `vtest-top` and `coverage` share one Verilator model
+per file list, so each build has one top-level model. Coverage takes about
+two processor hours, so it fits a CI run on eight cores and not on two.
 
-`make vtest` runs the tests under Verilator, and `make vtest-top` runs only
-the top-level ones, which build seven models (one per build for the shared
-benches and one for each of the five directed benches). With two jobs on a
-shared machine the small build's model took 12 minutes to build (58 MB of
-C++), the large build's 21 minutes (68 MB) and the five directed models 14
-minutes together, with at most 2 GB for each compiler process, and the 85
-runs took 18 minutes. At about 65 minutes from a clean build folder,
-`make vtest-top` stays outside CI. How the testbenches are kept small enough
-for Verilator is noted in [doc/known_issues.rst](doc/known_issues.rst).
-
-`make coverage` runs the unit tests and the small build's top-level tests
-under Verilator with line coverage and the cover points of `dv/cover`, and
-reports the line and branch figures of `rtl/*.sv` per file and in total
-against the required 90%, with every exclusion and its reason (see the
-coverage section of the test plan). Building its models took about 35
-minutes with six jobs on a shared machine, most of it the small build's
-top-level model, and the 157 runs took 8 minutes, so it also stays outside
-CI.
+These run outside CI: `make model` runs the two protocol models,
+`make formal-slow` the proofs that take longer than a CI run allows
+(`doc/verification.rst`), `make formal-bug` the hashed-table proof on a
+copy of the RTL with a deliberate move bug, `make synth` synthesizes the
+large build, `make pnr` lays out and routes every unit and the formal
+build's top and proves the routed netlists equal to their RTL
+([doc/layout.rst](doc/layout.rst)), and `make eq-top-small` and
+`make eq-top-large` prove the whole netlists in pieces.
 
 The specification is [doc/interface.rst](doc/interface.rst), and the tools behind each step and
 their versions are listed in [tools/README.rst](tools/README.rst).
