@@ -94,11 +94,12 @@ Verification not run yet
        sends only reads, so a host write racing an update is checked in
        ``rule_counters`` only
    * - layouts after the failed-FCS change
-     - the layouts of ``wg_frame_end``, ``wg_host_regs``, ``wg_log_rec``
-       and ``top_formal`` in ``doc/layout.rst`` were made on the RTL
-       before a frame end with a failed FCS became a close. The three
-       units were laid out again on the current RTL (see
-       ``doc/layout.rst``), and the formal-size top was not
+     - the layout of ``top_formal`` was made on the RTL before a frame end
+       with a failed FCS became a close, and so were the synthesis
+       estimates of ``make synth``, the hierarchical equivalence proofs of
+       ``eq-top-small`` and ``eq-top-large`` and the netlist runs. The
+       frame-end unit, the host registers and the log record unit were laid
+       out and proved equal again on the current RTL, and met
    * - layout of the full-size builds
      - the large build (520,172 cells) and the small build are laid out
        unit by unit, and only the formal build's whole top is laid out

@@ -269,18 +269,18 @@ they are several times those of an idle machine.
      - all 549
      - 284
    * - ``wg_host_regs``
-     - 38,712
-     - 48,301
+     - 40,901
+     - 49,986
      - 0
-     - 6,866
-     - 120.5 x 120.5
-     - +466.9
-     - +9.8
-     - +738.3
-     - +24.1
+     - 6,891
+     - 121.0 x 121.0
+     - +542.0
+     - +5.3
+     - +771.6
+     - +11.9
      - 0
-     - all 52,013
-     - 917
+     - all 53,716
+     - 161
    * - ``wg_rst_sync``
      - 5
      - 10
@@ -334,18 +334,18 @@ they are several times those of an idle machine.
      - all 21,599
      - 438
    * - ``wg_frame_end``
-     - 16,869
-     - 19,077
+     - 17,210
+     - 19,466
      - 0
-     - 2,900
-     - 81.6 x 81.6
-     - +512.4
-     - +13.9
-     - +760.8
-     - +31.1
+     - 2,927
+     - 81.9 x 81.9
+     - +518.8
+     - +13.5
+     - +760.3
+     - +29.4
      - 0
-     - all 19,408
-     - 511
+     - all 19,807
+     - 110
    * - ``wg_policer``
      - 15,982
      - 17,425
@@ -585,9 +585,9 @@ All 20 routed netlists are equivalent to their RTL.
      - equivalent
      - 9
    * - ``wg_host_regs``
-     - 48,301
+     - 49,986
      - equivalent
-     - 82
+     - 35
    * - ``wg_rst_sync``
      - 10
      - equivalent
@@ -599,15 +599,15 @@ All 20 routed netlists are equivalent to their RTL.
    * - ``wg_log_rec``
      - 22,940
      - equivalent
-     - 37
+     - 21
    * - ``wg_log_master``
      - 21,223
      - equivalent
      - 28
    * - ``wg_frame_end``
-     - 19,077
+     - 19,466
      - equivalent
-     - 33
+     - 15
    * - ``wg_policer``
      - 17,425
      - equivalent
@@ -621,10 +621,15 @@ All 20 routed netlists are equivalent to their RTL.
 Not run
 -------
 
-The whole top has no reference in the equivalence rules yet, so
-``pnr-eq`` leaves it out, and its routed netlist was not checked here.
+``pnr-eq`` leaves the whole top out. Its routed netlist was checked with
+``make eq-netlist EQ_UNIT=top_formal`` and gave no answer when the 6 GB
+memory budget ran out after 722 s, which counts as a failure (see the known
+issues).
 
-The units were laid out on the sources of this tree. The frame-end unit,
-the host registers, the log record unit and the top have since changed on
-another branch (a frame end with a failed FCS and its counter), so those
-four layouts and their checks will be run again after that change.
+The units were first laid out before a frame end with a failed FCS became
+a close. The frame-end unit, the host registers and the log record unit
+were then laid out again on the current sources, one at a time
+(``make build/pnr/<unit>/verdict.txt``), and their rows above and their
+equivalence (``make pnr-eq PNR_UNITS=...``) are from those runs. The log
+record unit's netlist did not change, and its layout gave the same figures.
+The whole top of the formal build was not laid out again after that change.
