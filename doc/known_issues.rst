@@ -38,9 +38,7 @@ None is known.
 Targets not met
 ---------------
 
-None are known. Line and branch coverage meet 90% over the tests that
-``make coverage`` runs, which leave out the large build's top-level tests
-and the directed top-level benches (see below).
+None are known.
 
 Verification not run yet
 ------------------------
@@ -50,16 +48,17 @@ Verification not run yet
 
    * - item
      - reason
-   * - coverage of the large build's top-level tests and the directed
-       top-level benches
-     - each needs a whole-top model with coverage, and the large build's
-       did not finish compiling in 40 minutes. ``make coverage`` runs the
-       unit tests and the 24 tests of the small build's shared bench. Its
-       one missed cover point of the plan is a shadow table command held in
-       DRAIN (``CmdHeldInDrain_C``)
-   * - ``make vtest-top`` in CI
-     - it takes about 65 minutes from a clean build folder, 33 of them
-       building the two shared models, twice a CI run of 30 minutes
+   * - ``top_smoke`` under Verilator in CI
+     - ``make coverage`` runs every unit test and every top-level test of
+       both builds under Verilator but ``top_smoke``, which would need a
+       whole-top model of its own. Its checks are also made by
+       ``top_e2e``, ``top_host`` and ``top_protect``. It runs under
+       Verilator in ``make vtest-top``, which is outside CI
+   * - the arm scenarios against their planted bugs
+     - ``cex_arm_engine``, ``cex_rearm`` and ``cex_drain_hold`` moved into
+       the shared harness with the same sequence and checks after the
+       copies of the RTL with each decision undone were run against their
+       old benches, and were not run against those copies again
    * - proofs of the decision invariants
      - the invariants are proved in pieces on ``wg_top`` and its units
        (Top-level invariants in the verification plan). Not proved: the
@@ -247,6 +246,16 @@ Verilator
 
    * - item
      - reason
+   * - testbench coroutines over 1,000 lines of C++ are compiled at -O0
+     - each harness scenario becomes one coroutine of up to 52,000 lines,
+       which ``--output-split-cfuncs`` does not split. GCC took about 15
+       minutes on one at -O1 and 23 s at -O0. The design's files stay at
+       -O1. The rule is set in ``tools/run_tests.py``
+   * - run limits count wall time
+     - on a loaded machine a top-level run took 482 s of wall time for 141 s
+       of processor time, so a 600 s ``TEST_TIMEOUT`` can end a passing run
+       there. Coverage takes about two processor hours, so a CI run on two
+       cores would need it moved out of CI
    * - a module task is copied into every call
      - Verilator keeps a task out of line only if it touches no module
        variable, and stops with ``IMPURE`` on ``/*verilator no_inline_task*/``
