@@ -93,12 +93,13 @@ Verification not run yet
        sends only reads, so a host write racing an update is checked in
        ``rule_counters`` only
    * - layouts after the failed-FCS change
-     - the layout of ``top_formal`` was made on the RTL before a frame end
-       with a failed FCS became a close, and so were the synthesis
-       estimates of ``make synth``, the hierarchical equivalence proofs of
-       ``eq-top-small`` and ``eq-top-large`` and the netlist runs. The
-       frame-end unit, the host registers and the log record unit were laid
-       out and proved equal again on the current RTL, and met
+     - the synthesis estimates of ``make synth``, the hierarchical
+       equivalence proofs of ``eq-top-small`` and ``eq-top-large``, the
+       equivalence attempt on the routed formal-build top and the netlist
+       runs were made on the RTL before a frame end with a failed FCS
+       became a close. The frame-end unit, the host registers, the log
+       record unit and the formal-build top were laid out again on the
+       current RTL and met, and the three units were proved equal again
    * - layout of the full-size builds
      - the large build (520,172 cells) and the small build are laid out
        unit by unit, and only the formal build's whole top is laid out

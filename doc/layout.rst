@@ -100,18 +100,18 @@ they are several times those of an idle machine.
      - routed nets
      - wall (s)
    * - ``top_formal``
-     - 341,898
-     - 379,691
+     - 341,949
+     - 375,574
      - 17
-     - 57,845
+     - 57,706
      - 353.2 x 353.2
-     - +703.3
-     - +11.7
-     - +1274.7
-     - +23.9
+     - +568.6
+     - +8.6
+     - +1211.4
+     - +25.6
      - 0
-     - all 382,018
-     - 4094
+     - all 377,923
+     - 1247
    * - ``wg_eth_parser``
      - 8,364
      - 9,197
@@ -391,11 +391,12 @@ and +11.7 ps of hold slack at BC. Both worst paths start at the reset
 synchronizer (``u_rst_sync.sync_q[1]``), whose output reaches the reset pin
 of every flop in the block. Its routed netlist is
 ``build/pnr/top_formal/results/asap7/top_formal/base/6_final.v``. The
-formal build synthesizes to 341,898 cells with 81,119 flops. The 34,118
+formal build synthesizes to 341,949 cells with 81,151 flops. The 34,118
 cells that the proofs count are word-level cells, and most of their 4,431
 flip-flop cells hold whole words.
-Its layout took 4,094 s on two cores and 5.6 GB at its peak, in detailed
-routing. The 20 units took 10,289 s in all, one or two cores each.
+Its first layout took 4,094 s on two cores and 5.6 GB at its peak, in
+detailed routing, and the one in the table, on the current sources, 1,247 s
+on three. The 20 units took 10,289 s in all, one or two cores each.
 
 With the ports timed from the tree, hold repair no longer pads every port
 bit by the insertion delay. The CAN key builder ended at 27,724 cells, where
@@ -632,4 +633,7 @@ were then laid out again on the current sources, one at a time
 (``make build/pnr/<unit>/verdict.txt``), and their rows above and their
 equivalence (``make pnr-eq PNR_UNITS=...``) are from those runs. The log
 record unit's netlist did not change, and its layout gave the same figures.
-The whole top of the formal build was not laid out again after that change.
+The whole top of the formal build was laid out again on the current
+sources too (``make build/pnr/top_formal/verdict.txt``), and its row is
+from that run. Its routed netlist's equivalence was tried only on the
+first layout.
