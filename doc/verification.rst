@@ -1672,14 +1672,19 @@ What was run
      - result
    * - ``ci`` in a fresh clone (through ``.ci/run``)
      - lint clean on 45 top and build pairs with Verilator and slang, the
-       elaboration check clean on the same 45, the nine proofs passed
-       (``calendar_wait`` 213 s, ``frame_end_spill_wait`` 39 s,
-       ``release_once`` 33 s, ``log_master_order`` 32 s,
-       ``rule_counters_once`` 27 s, ``policer_walk_drop`` 9 s,
-       ``rr_arbiter_bound`` 5 s, ``epoch_flip`` 4 s, ``rule_counters_stall``
-       3 s, each with its cover task), 170 test runs passed and none
-       failed, and the 41 mutant rows passed (36 killed, 3 equivalent, 2
-       waived). The whole run took 750 s on a machine shared with other work
+       elaboration check clean on the same 45, the 14 proofs passed
+       (``calendar_wait`` 220 s, ``acl_view`` 131 s, ``acl_lowest`` 121 s,
+       ``top_epoch`` 90 s, ``release_once`` 86 s, ``top_header`` 60 s,
+       ``rule_counters_once`` 39 s, ``frame_end_spill_wait`` 34 s,
+       ``log_master_order`` 29 s, ``policer_walk_drop`` 9 s,
+       ``policer_view`` 5 s, ``epoch_flip``, ``rr_arbiter_bound`` and
+       ``rule_counters_stall`` 3 s, each with its cover task where it has
+       one), 180 test runs passed and none failed, the 41 mutant rows
+       passed (36 killed, 3 equivalent, 2 waived), and coverage passed over
+       179 Verilator runs (lines 98.7%, 2,247 of 2,277, branches 98.5%,
+       2,420 of 2,457, 135 of 135 cover points; its runs took 1,250 s). The
+       whole run took 2,128 s on eight cores, with a layout running beside
+       it at low priority
    * - ``formal`` and ``formal-slow``, the three log and counter proofs
        alone on the current tree
      - ``log_master_order`` passed in 23 s, ``rule_counters_once`` in 19 s
