@@ -165,7 +165,9 @@ Weaknesses of the tests
        six) and in ``top_frame_end``. ``host_counters`` reaches the
        saturation of ``FE_FCS`` by forcing the count near its top, because
        2^32 events would take hours. The plan has no cover point of
-       ``FE_FCS``
+       ``FE_FCS``. ``top_reset`` does not read ``FE_FCS`` after its
+       resets, and ``top_frame_end`` does, with failed frame ends during
+       reset
    * - assumptions of the table view proofs
      - ``hash_view`` assumes no insert, delete, repair or SYNC in flight at
        a flip. That rests on ``epoch_flip`` and on two behaviours that no
