@@ -101,7 +101,7 @@ Verification not run yet
        record unit and the formal-build top were laid out again on the
        current RTL and met, and the three units were proved equal again
    * - layout of the full-size builds
-     - the large build (520,172 cells) and the small build are laid out
+     - the large build (520,395 cells) and the small build are laid out
        unit by unit, and only the formal build's whole top is laid out
        whole. The logic of ``wg_top`` between the units is therefore
        routed only at the formal build's size
@@ -354,6 +354,6 @@ Design notes
        read and the 257-bit ACL lane read, the 32-bit fraction add of the
        timebase and the read decode of the host registers. The timing of
        the netlist itself, with ideal clocks and wires by fan-out and before
-       the buffering of layout, shows -2,214 ps on the ACL's write-data nets
+       the buffering of layout, shows -2,193 ps on the ACL's write-data nets
        (a full adder driving 16 macro pins). The ACL scan's own layout met
        setup by +337 ps after repair (``make pnr``)

@@ -2,7 +2,7 @@ Layout
 ======
 
 We lay out Wight-ACL on ASAP7 at 400 MHz. The large build synthesizes to
-520,172 cells and 427 fakeram macros, over ten times the 40,000 cells up to
+520,395 cells and 427 fakeram macros, over ten times the 40,000 cells up to
 which a block is laid out whole, so the large build is laid out unit by
 unit, each unit closed on its own against the port budget of the top. The
 logic of ``wg_top`` between the units is laid out with the whole top at the

@@ -1704,9 +1704,9 @@ What was run
        cycle, a lost header's key kept, or shadow writes let through DRAIN,
        ``top_epoch``, ``top_header`` and ``top_globals`` failed
    * - ``synth``
-     - large build, 520,172 cells and 427 macros, estimated slack +511 ps
+     - large build, 520,395 cells and 427 macros, estimated slack +497 ps
        at 2.5 ns with synthesis aimed at 2.05 ns (before placement), in
-       134 s, on the tree with the per-port late-close registers
+       146 s, on the tree with the failed-FCS close
    * - ``model``
      - hash-move model 2,821,320 states with each switch giving its
        counterexample, run after the two-step moves; the epoch model was

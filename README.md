@@ -97,7 +97,7 @@ the host counters, `wg_log_rec` (no netlist change) and the wiring of
 | policer accuracy through `wg_top`, 1 ms, +100 and -100 ppm | 1, 10, 500 and 1,000 Mb/s at +100 ppm and 1, 10 and 1,000 Mb/s at -100 ppm, each within one frame of the traffic over seeds 1 to 3 (worst +318 bytes at 10 Mb/s; at 1 Mb/s +196 bytes at +100 ppm and +186 at -100 ppm; at 1,000 Mb/s -122 bytes, -0.09%, at -100 ppm) | as above | `make test` (top_policer_accuracy) |
 | charge or close after the later of its frame end and decision | longest 13 cycles (small build) and 30 cycles (large) with every Ethernet frame end in one cycle, seeds 1 to 3 | less than 256 cycles | `make test` (top_charge_window, top_charge_window_large) |
 | arm walk under minimum-size frames, scrub and host writes | longest 45,018 cycles (large) and 10,938 cycles (small); the specified ACT_TIME lead is 250 us and 60 us | none | `make test` (top_all_ports_act, top_all_ports_act_small) |
-| synthesis, large build, slow corner (before the FCS change) | 520,172 cells and 427 macros, estimated slack +511 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
+| synthesis, large build, slow corner | 520,395 cells and 427 macros, estimated slack +497 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
 | synthesis, small build, slow corner (before the FCS change) | 367,895 cells and 137 macros, estimated slack +474 ps at 2.5 ns (synthesis aimed at 2.05 ns) | none | `make gates-small-flat` (estimate before placement) |
 | layout, unit by unit, WC and BC corners | all 20 clocked units routed with every net wired, no design rule fault and no negative slack (10 to 145,395 cells; worst setup +335.0 ps at WC in the trie, worst hold +2.0 ps at BC in the policer), ports timed from the first register of each unit's own tree | every net routed, no router design rule fault, no negative setup or hold slack at 400 MHz | `make pnr` (doc/layout.rst) |
 | layout of the whole top, formal build | 375,574 cells and 17 macros, every one of 377,923 nets routed, no design rule fault, setup +568.6 ps at WC, hold +8.6 ps at BC | as above | `make build/pnr/top_formal/verdict.txt` (part of `make pnr`) |
