@@ -93,13 +93,13 @@ Verification not run yet
        sends only reads, so a host write racing an update is checked in
        ``rule_counters`` only
    * - layouts after the failed-FCS change
-     - the synthesis estimates of ``make synth``, the hierarchical
-       equivalence proofs of ``eq-top-small`` and ``eq-top-large``, the
-       equivalence attempt on the routed formal-build top and the netlist
-       runs were made on the RTL before a frame end with a failed FCS
-       became a close. The frame-end unit, the host registers, the log
-       record unit and the formal-build top were laid out again on the
-       current RTL and met, and the three units were proved equal again
+     - the flat synthesis of the small build, the equivalence attempts on
+       the formal build's synthesized and routed netlists and the netlist
+       runs of the formal build were made on the RTL before a frame end
+       with a failed FCS became a close. The layouts of the changed units
+       and of the formal-build top, their routed equivalence, the large
+       build's synthesis, the hierarchical proofs of both builds and the
+       small build's netlist runs were made again on the current RTL
    * - layout of the full-size builds
      - the large build (520,395 cells) and the small build are laid out
        unit by unit, and only the formal build's whole top is laid out
@@ -137,7 +137,7 @@ Weaknesses of the tests
        ``gates-large`` is composed of exactly those pieces. The flat
        netlists of ``make synth`` and ``make gates-small-flat``, which are
        optimized across unit borders, are not proved, and the composed
-       netlists (413,691 and 606,564 cells) have no timing estimate. The
+       netlists (413,976 and 609,094 cells) have no timing estimate. The
        check that nothing but ports joins a unit to the top was never
        shown to fail
    * - some policer checks are accepted either way

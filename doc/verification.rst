@@ -1732,13 +1732,15 @@ What was run
        composed of its units)
    * - ``gates-small``
      - the small build's netlist composed of the glue (5 cells, 26 boxes)
-       and 26 unit netlists, 413,691 cells with 137 macros
+       and 26 unit netlists, 413,691 cells with 137 macros (413,976 after
+       the failed-FCS close)
    * - ``gate-sim-reset``
      - passed on the composed small netlist in 53 s. The ports opened
        8,195 cycles after release, and the controls were known in all
        8,595 cycles checked
    * - ``gate-sim-smoke``
-     - ``top_smoke`` passed on the composed small netlist in 273 s
+     - ``top_smoke`` passed on the composed small netlist in 273 s, and in
+       77 s after the failed-FCS close (``gate-sim-reset`` then 20 s)
    * - ``eq-units``
      - all 21 jobs proved equal, from 5 cells in 1 s (``wg_rst_sync``) to
        109,164 cells in 43 s (``wg_calendar``); the longest took 68 s
@@ -1763,7 +1765,8 @@ What was run
        its box was refused when the netlist was put together
    * - ``gates-large``
      - the large build's netlist composed of the glue (7 cells, 32 boxes)
-       and 32 unit netlists, 606,564 cells with 427 macros
+       and 32 unit netlists, 606,564 cells with 427 macros (609,094 after
+       the failed-FCS close)
    * - ``eq-top-large``
      - all 33 rows proved equal on the RTL of this tree: the 32 unit
        instances at the large build's parameters, from 5 cells
@@ -1772,6 +1775,9 @@ What was run
        proofs in all. The four units without parameters were proved once,
        in the small build's run, and count in both tables. Before, the
        flat netlist had ended without an answer after 1,800 s
+   * - ``eq-top-small`` and ``eq-top-large`` after the failed-FCS close
+     - all 27 and all 33 rows proved equal again, 1 to 66 s and 1 to 79 s
+       each, the glue included
    * - ``gates-formal``
      - formal build, 341,898 cells and 17 macros (flat), in 234 s
    * - ``eq-top-formal``

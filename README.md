@@ -81,10 +81,10 @@ These and other open points are listed in
 
 ## Measured results
 
-Figures were measured on the tree before a frame end with a failed FCS
-became a close where the row says so. That change touches `wg_frame_end`,
-the host counters, `wg_log_rec` (no netlist change) and the wiring of
-`wg_top`.
+Figures were measured on the current tree, except where a row says that
+they come from the tree before a frame end with a failed FCS became a
+close. That change touches `wg_frame_end`, the host counters, `wg_log_rec`
+(no netlist change) and the wiring of `wg_top`.
 
 | result | figure | requirement | measured by |
 |---|---|---|---|
@@ -102,9 +102,9 @@ the host counters, `wg_log_rec` (no netlist change) and the wiring of
 | layout, unit by unit, WC and BC corners | all 20 clocked units routed with every net wired, no design rule fault and no negative slack (10 to 145,395 cells; worst setup +335.0 ps at WC in the trie, worst hold +2.0 ps at BC in the policer), ports timed from the first register of each unit's own tree | every net routed, no router design rule fault, no negative setup or hold slack at 400 MHz | `make pnr` (doc/layout.rst) |
 | layout of the whole top, formal build | 375,574 cells and 17 macros, every one of 377,923 nets routed, no design rule fault, setup +568.6 ps at WC, hold +8.6 ps at BC | as above | `make build/pnr/top_formal/verdict.txt` (part of `make pnr`) |
 | routed netlists equal to their RTL | all 20 routed units proved equal (6 to 105 s each; the frame-end unit, host registers and log builder again after the FCS change); the formal-build top's routed netlist gave no answer (a failure, see doc/known_issues.rst) | every routed netlist equal to its RTL | `make pnr-eq` |
-| whole netlist equal to its RTL (before the FCS change) | small and large builds proved in pieces: every unit instance at `wg_top`'s parameters and the logic between the units (27 and 33 proofs, 2 to 177 s each), with the netlist composed of them (413,691 and 606,564 cells); the formal build's flat netlist gave no answer after 1,800 s (a failure) | every routed netlist equal to its RTL | `make eq-top-small`, `make eq-top-large`, `make eq-top-formal` |
-| netlists run a top-level test (before the FCS change) | `top_smoke` passed on the small build's composed netlist (273 s) and on the formal build's synthesized and routed netlists (114 s and 48 s) | one top-level test passes | `make gate-sim-smoke` (`GATE_BUILD=formal`, and `GATE_NETLIST=` for the routed one) |
-| netlists leave reset from X (before the FCS change) | every control output known from the first cycle after release through the open cycle and 400 cycles more, on the same three netlists | every control output known | `make gate-sim-reset` |
+| whole netlist equal to its RTL | small and large builds proved in pieces: every unit instance at `wg_top`'s parameters and the logic between the units (27 and 33 proofs, 1 to 79 s each), with the netlist composed of them (413,976 and 609,094 cells); the formal build's flat netlist gave no answer after 1,800 s on the tree before the FCS change (a failure) | every routed netlist equal to its RTL | `make eq-top-small`, `make eq-top-large`, `make eq-top-formal` |
+| netlists run a top-level test | `top_smoke` passed on the small build's composed netlist (77 s), and, before the FCS change, on the formal build's synthesized and routed netlists (114 s and 48 s) | one top-level test passes | `make gate-sim-smoke` (`GATE_BUILD=formal`, and `GATE_NETLIST=` for the routed one) |
+| netlists leave reset from X | every control output known from the first cycle after release through the open cycle and 400 cycles more, on the small build's composed netlist (20 s) and, before the FCS change, on the formal build's synthesized and routed netlists | every control output known | `make gate-sim-reset` |
 | mutants | 41 rows: 36 killed, 3 proved equivalent, 2 waived | every row killed, equivalent or waived (at most two) | `make mutants` |
 | line and branch coverage of `rtl/*.sv`, every unit test and every top-level test of both builds but `top_smoke` (179 runs) | lines 98.7% (2,247 of 2,277), branches 98.5% (2,420 of 2,457); 135 of 135 cover points of the plan hit | 90% of lines and of branches | `make coverage` |
 
