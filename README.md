@@ -132,7 +132,8 @@ two processor hours, so it fits a CI run on eight cores and not on two.
 
 These run outside CI: `make model` runs the two protocol models,
 `make formal-slow` the proofs that take longer than a CI run allows
-(`doc/verification.rst`), `make formal-bug` the hashed-table proof on a
+(`doc/verification.rst`), and fails because `hash_view` among them is
+undecided, `make formal-bug` the hashed-table proof on a
 copy of the RTL with a deliberate move bug, `make synth` synthesizes the
 large build, `make pnr` lays out and routes every unit and the formal
 build's top and proves the routed netlists equal to their RTL
