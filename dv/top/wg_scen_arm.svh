@@ -25,6 +25,10 @@
   localparam int unsigned FlipSlot = 2;  // slot 1 before it is spare
   localparam longint unsigned FlipLead = 16000;  // cycles from the arm to the flip
 
+  // Kept apart from the package's DrainCycles, because a wrong value there would move the
+  // DRAIN checks along with the design.
+  localparam longint unsigned DrainLength = 53;  // LookupLat + 1
+
   typedef bit [WalkSlots-1:0][31:0] walk_crc_t;
 
   bit traffic_free = 0;  // no port traffic, so no decision count at the end
@@ -665,7 +669,7 @@
     // While the write waits: DRAIN, the old shadow word, and the test lookup ends
     while (axil_responses() == 0 && cycle < flip + 200) begin
       rd(RegEpochState, word, at);
-      if (axil_responses() == 0 && at < flip + DrainCycles && word[2:0] != 3'(EPOCH_DRAIN)) begin
+      if (axil_responses() == 0 && at < flip + DrainLength && word[2:0] != 3'(EPOCH_DRAIN)) begin
         fail($sformatf("EPOCH_STATE 0x%08h at flip + %0d", word, at - flip));
       end
       rd(RegDefaultAction, word, at);
@@ -680,14 +684,14 @@
     $display("flip at %0d: write taken at +%0d, answered at +%0d", flip, write_taken - flip,
              write_done - flip);
     if (resp != RespOkay) fail($sformatf("held write got response %0d", resp));
-    if (write_done < flip + DrainCycles + 1 || write_done > flip + DrainCycles + 3) begin
+    if (write_done < flip + DrainLength + 1 || write_done > flip + DrainLength + 3) begin
       fail($sformatf(
            "held write answered at flip + %0d, DRAIN ends at flip + %0d",
            write_done - flip,
-           DrainCycles
+           DrainLength
            ));
     end
-    if (done_at == 0 || done_at >= flip + DrainCycles) begin
+    if (done_at == 0 || done_at >= flip + DrainLength) begin
       fail("the test lookup did not end during DRAIN");
     end
 
@@ -752,7 +756,7 @@
     // DRAIN lasts while the command waits
     while (axil_responses() == 0 && cycle < flip + 400) begin
       rd(RegEpochState, word, at);
-      if (axil_responses() == 0 && at < flip + DrainCycles && word[2:0] != 3'(EPOCH_DRAIN)) begin
+      if (axil_responses() == 0 && at < flip + DrainLength && word[2:0] != 3'(EPOCH_DRAIN)) begin
         fail($sformatf("EPOCH_STATE 0x%08h at flip + %0d", word, at - flip));
       end
     end
@@ -760,11 +764,11 @@
     $display("flip at %0d: CMD_GO taken at +%0d, answered at +%0d", flip, go_taken - flip,
              go_done - flip);
     if (resp != RespOkay) fail($sformatf("held CMD_GO got response %0d", resp));
-    if (go_done < flip + DrainCycles + 1) begin
+    if (go_done < flip + DrainLength + 1) begin
       fail($sformatf(
            "held CMD_GO answered at flip + %0d, DRAIN ends at flip + %0d",
            go_done - flip,
-           DrainCycles
+           DrainLength
            ));
     end
     read_ok(RegCmdStatus, word);
