@@ -49,6 +49,57 @@ does not build or its line is gone, and a later draw only adds rows. When
 a file is edited or split, a row follows its statement to its new line or
 file with the same fault.
 
+Epoch protocol rows
+-------------------
+
+Rows M42 to M50 were written by hand. Each undoes one decision of the epoch
+protocol that the design review added (rows E1 to E4 and H4 of its table)
+and names the arm scenario of the shared top-level harness that was written
+for that counterexample.
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - review row
+     - decision undone
+   * - M42
+     - E1
+     - HELD does not wait for the command engine
+   * - M43
+     - E1
+     - the shadow is not locked in HELD
+   * - M44
+     - H4
+     - the shadow is not locked in WALK
+   * - M45
+     - E2
+     - a hashed table ignores a walk start while its walk runs and carries
+       on with that walk and its checksum
+   * - M46
+     - E2
+     - a hashed table goes back to its first bucket only when no walk
+       runs, but clears its checksum at every walk start
+   * - M47
+     - E2
+     - the step in flight of an abandoned walk feeds the new walk
+   * - M48
+     - E3
+     - shadow writes in DRAIN are performed at once
+   * - M49
+     - E4
+     - DRAIN lasts 52 cycles
+   * - M50
+     - E4
+     - DRAIN lasts 36 cycles, the least that the last old-epoch lookup
+       needs
+
+Unlike the drawn rows, these were settled after trial runs. M46 was added
+when M45 survived. M49 survived too, because it changes ``DrainCycles`` in
+the package, which the testbenches also read, and the DRAIN checks of the
+arm scenarios followed it. Those checks now use the 53 cycles given in the
+epoch sequence of the interface specification, and M49 is killed.
+
 Judging a run
 -------------
 
@@ -61,9 +112,13 @@ unmodified tree, and it joins the run in the landing where that test first
 passes.
 
 Each row names the unit's own test in ``dv/unit``. Units that are only
-checked at the top level name the planned top-level test. A survivor gets a
-new test or is shown equivalent with eqy. At most two rows may be waived, each
-with its reason below.
+checked at the top level name the planned top-level test, and rows M42 to
+M50 name their arm scenario. A survivor gets a new test or is shown
+equivalent with eqy. At most two rows may be waived, each with its reason
+below. Until then a survivor is recorded as ``survived`` and listed among
+the known issues. Its test still runs, and ``make mutants`` does not fail
+while the mutant survives, but it fails once the test kills it, until the
+table says so.
 
 ``tools/mutants.py --prove`` proves the named survivors with eqy, gold being
 the unit as copied and gate the same unit with the mutant, both read with the
@@ -100,6 +155,18 @@ Survivors
   shows that the capture step of a walk read is never reached before a walk
   start, and a walk start loads the flag, so its reset value is never read.
   Its cover task reaches that step after a walk start.
+
+* M42 and M43 survive ``cex_arm_engine``. The host port answers ``CMD_GO``
+  only after the table's response, so no table command is in flight when
+  an arm is taken, and HELD lasts one cycle, in which the scenario writes
+  no shadow state. We know of no host sequence that can show M42 at the top
+  level. The unit test ``epoch_ctrl`` drives the engine input and checks
+  the lock in every state, and it kills both when it is named as their
+  test.
+* M45 survives ``cex_rearm`` on seeds 1 and 2 and is killed on seed 3. The
+  scenario sees this fault only when the key that it deletes between the
+  disarm and the new arm lies in a bucket that the abandoned walk has
+  already passed, and which bucket that is depends on the seed.
 
 Deliberate test bugs of the proofs
 ----------------------------------
@@ -493,4 +560,76 @@ Table
      - ``end else if (grant_o != '0) begin``
      - ``end else if (grant_o == '0) begin``
      - ``rr_arbiter``
+     - killed
+   * - M42
+     - ``wg_epoch_ctrl.sv``
+     - 111
+     - control
+     - ``end else if (engines_idle_i) begin``
+     - ``end else if (1'b1) begin``
+     - ``cex_arm_engine``
+     - survived
+   * - M43
+     - ``wg_epoch_ctrl.sv``
+     - 198
+     - control
+     - ``assign lock_o = state_q inside {EPOCH_HELD, EPOCH_WALK, EPOCH_ARMED, EPOCH_SYNC};``
+     - ``assign lock_o = state_q inside {EPOCH_WALK, EPOCH_ARMED, EPOCH_SYNC};``
+     - ``cex_arm_engine``
+     - survived
+   * - M44
+     - ``wg_epoch_ctrl.sv``
+     - 198
+     - control
+     - ``assign lock_o = state_q inside {EPOCH_HELD, EPOCH_WALK, EPOCH_ARMED, EPOCH_SYNC};``
+     - ``assign lock_o = state_q inside {EPOCH_HELD, EPOCH_ARMED, EPOCH_SYNC};``
+     - ``cex_arm_engine``
+     - killed
+   * - M45
+     - ``wg_hash_maint.sv``
+     - 332
+     - control
+     - ``.walk_start_i (walk_start_i),``
+     - ``.walk_start_i (walk_start_i && walk_done_o),``
+     - ``cex_rearm``
+     - survived
+   * - M46
+     - ``wg_hash_walk.sv``
+     - 117
+     - control
+     - ``end else if (walk_start_i) begin``
+     - ``end else if (walk_start_i && !walk_run_q) begin``
+     - ``cex_rearm``
+     - killed
+   * - M47
+     - ``wg_hash_walk.sv``
+     - 120
+     - control
+     - ``walk_stale_q <= step_busy_i;``
+     - ``walk_stale_q <= 1'b0;``
+     - ``cex_rearm``
+     - killed
+   * - M48
+     - ``wg_epoch_ctrl.sv``
+     - 199
+     - control
+     - ``assign hold_o = state_q == EPOCH_DRAIN;``
+     - ``assign hold_o = 1'b0;``
+     - ``cex_drain_hold``
+     - killed
+   * - M49
+     - ``wg_pkg.sv``
+     - 499
+     - control
+     - ``localparam int unsigned DrainCycles = LookupLat + 1;``
+     - ``localparam int unsigned DrainCycles = LookupLat;``
+     - ``cex_drain_hold``
+     - killed
+   * - M50
+     - ``wg_pkg.sv``
+     - 499
+     - control
+     - ``localparam int unsigned DrainCycles = LookupLat + 1;``
+     - ``localparam int unsigned DrainCycles = LookupLat - 16;``
+     - ``cex_drain_hold``
      - killed

@@ -1553,11 +1553,14 @@ Mutants
 
 Thirty one-line RTL mutants were drawn once across the units, half in
 control logic, ten more from the policer, frame-end, rule-counter and
-log units when they were built, and one from the round-robin arbiter. Each
+log units when they were built, and one from the round-robin arbiter. Nine
+more were written by hand, each undoing one decision of the epoch protocol
+under the arm scenario that covers it. Each
 is kept with the test that catches it in the table of ``mutants.rst``.
 ``make mutants`` applies each row to its own copy of the tree and runs the
-row's test. The table records 36 rows killed, three shown equivalent (two with eqy, one with eqy and the proof
-``policer_walk_drop``) and two waived, each with its reason.
+row's test. The table records 42 rows killed, three shown equivalent (two with eqy, one with eqy and the proof
+``policer_walk_drop``), two waived, each with its reason, and three known
+survivors of the arm scenarios (M42, M43 and M45).
 
 Netlist checks
 --------------
