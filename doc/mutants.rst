@@ -157,12 +157,13 @@ Survivors
   Its cover task reaches that step after a walk start.
 
 * M42 and M43 survive ``cex_arm_engine``. The host port answers ``CMD_GO``
-  only after the table's response, so no table command is in flight when
-  an arm is taken, and HELD lasts one cycle, in which the scenario writes
-  no shadow state. We know of no host sequence that can show M42 at the top
-  level. The unit test ``epoch_ctrl`` drives the engine input and checks
-  the lock in every state, and it kills both when it is named as their
-  test.
+  only after the table's response and takes the arm as a later write, so no
+  table command is in flight at an arm and HELD lasts one cycle. In that
+  cycle the port is answering the arm and performs no other write. We know
+  of no sequence at the ports that shows M42. M43 shows only in
+  ``STATUS.LOCKED`` read in that one cycle, which the scenario does not do.
+  The unit test ``epoch_ctrl`` drives the engine input and checks the lock
+  in every state, and it kills both when it is named as their test.
 * M45 survives ``cex_rearm`` on seeds 1 and 2 and is killed on seed 3. The
   scenario sees this fault only when the key that it deletes between the
   disarm and the new arm lies in a bucket that the abandoned walk has
