@@ -214,5 +214,9 @@ module wg_epoch_ctrl
   `WG_ASSERT(WalkDoneOnlyWalking_A, walk_done_i |-> state_q inside {EPOCH_WALK, EPOCH_IDLE})
   `WG_ASSERT(SyncDoneOnlySyncing_A, sync_done_i |-> state_q == EPOCH_SYNC)
   `WG_ASSERT(CommandsOneHot_A, $onehot0({arm_i, disarm_i, sync_i}))
+  `WG_ASSERT(WalkOnlyEnginesIdle_A,
+             state_q == EPOCH_HELD && state_d == EPOCH_WALK |-> engines_idle_i)
+  `WG_ASSERT(ArmedOnlyAfterWalk_A, state_d == EPOCH_ARMED && state_q != EPOCH_ARMED |->
+                                   state_q == EPOCH_WALK && walk_done_i && walk_ok_i)
 
 endmodule

@@ -295,5 +295,10 @@ module wg_host_cmd
              (state_q == CMD_ISSUE) && !(|(cmd_valid_o & cmd_ready_i)) |=> state_q == CMD_ISSUE)
   `WG_ASSERT(NoStrayResponse_A, (rsp_valid_i != '0) |-> state_q inside {CMD_WAIT, CMD_SYNC})
   `WG_ASSERT(SyncOnlyWhenIdle_A, sync_start_i |-> state_q == CMD_IDLE)
+  `WG_ASSERT(LockedShadowRefused_A, state_q == CMD_IDLE && go_i && !sync_start_i && shadow && lock_i
+                                   |-> state_d == CMD_REFUSE)
+  `WG_ASSERT(IssueOnlyUnlocked_A,
+             state_q == CMD_IDLE && state_d == CMD_ISSUE |-> listed && !(shadow && lock_i))
+  `WG_ASSERT(FieldsHeldInFlight_A, wr_valid_i |-> state_q inside {CMD_IDLE, CMD_SYNC})
 
 endmodule
