@@ -17,6 +17,7 @@ module wg_epoch_ctrl_fv
 );
 
   localparam int unsigned LateW = 5;
+  localparam int unsigned FlipW = $clog2(DrainCycles + 1);
 
   // SLOT PHASE
 
@@ -86,6 +87,10 @@ module wg_epoch_ctrl_fv
   logic [TimeW-1:0] time_q;
   logic [TimeW-1:0] act_q;
   logic [LateW-1:0] late_q;  // consecutive earlier cycles armed and due
+  logic idle_q;
+  logic walk_done_q;
+  logic walk_ok_q;
+  logic [FlipW-1:0] since_flip_q;  // cycles since the last change, saturated at a drain
 
   assign reached = time_next_i >= act_time_i;
   assign due = state == EPOCH_ARMED && reached;
@@ -100,6 +105,10 @@ module wg_epoch_ctrl_fv
       time_q <= '0;
       act_q <= '0;
       late_q <= '0;
+      idle_q <= 1'b0;
+      walk_done_q <= 1'b0;
+      walk_ok_q <= 1'b0;
+      since_flip_q <= FlipW'(DrainCycles);
     end else begin
       started_q <= 1'b1;
       epoch_q <= epoch;
@@ -109,6 +118,14 @@ module wg_epoch_ctrl_fv
       time_q <= time_next_i;
       act_q <= act_time_i;
       late_q <= due ? late_q + 1'b1 : '0;
+      idle_q <= engines_idle_i;
+      walk_done_q <= walk_done_i;
+      walk_ok_q <= walk_ok_i;
+      if (epoch != epoch_q) begin
+        since_flip_q <= FlipW'(1);
+      end else if (since_flip_q != FlipW'(DrainCycles)) begin
+        since_flip_q <= since_flip_q + 1'b1;
+      end
     end
   end
 
@@ -119,12 +136,29 @@ module wg_epoch_ctrl_fv
   logic bound_ok;
   logic lock_ok;
   logic state_ok;
+  logic walk_entry_ok;
+  logic armed_entry_ok;
+  logic spacing_ok;
+  logic drain_ok;
+  logic [FlipW-1:0] flip_age;
 
   assign changed = started_q && epoch != epoch_q;
   assign change_ok = !changed || (phase_before_q == PhaseW'(SlotCycles - 1) &&
       state_q == EPOCH_ARMED && reached_q && phase_q == '0);
   assign bound_ok = !due || (late_q <= LateW'(phase_q));
   assign lock_ok = !(state inside {EPOCH_HELD, EPOCH_WALK, EPOCH_ARMED}) || lock;
+  // The walk starts only with the engines idle, and ARMED follows only a good walk.
+  assign walk_entry_ok = !(started_q && state_q == EPOCH_HELD && state == EPOCH_WALK) || idle_q;
+  assign armed_entry_ok = !(started_q && state_q != EPOCH_ARMED && state == EPOCH_ARMED) ||
+      (state_q == EPOCH_WALK && walk_done_q && walk_ok_q);
+
+  // Flips at least a drain apart, and DRAIN counts the cycles since the flip
+  assign flip_age = changed ? '0 : since_flip_q;
+  assign spacing_ok = !changed || since_flip_q == FlipW'(DrainCycles);
+  assign drain_ok = (state == EPOCH_DRAIN) ?
+      32'(flip_age) + 32'(u_dut.drain_q) == DrainCycles - 1 :
+      (!changed && since_flip_q == FlipW'(DrainCycles));
+
   assign state_ok = state inside {EPOCH_IDLE, EPOCH_HELD, EPOCH_WALK, EPOCH_ARMED, EPOCH_DRAIN,
       EPOCH_SYNC} && flip == changed && (!started_q || late_q == '0 || state_q == EPOCH_ARMED);
 
@@ -151,10 +185,15 @@ module wg_epoch_ctrl_fv
       assert (bound_ok);
       assert (lock_ok);
       assert (state_ok);
+      assert (walk_entry_ok);
+      assert (armed_entry_ok);
+      assert (spacing_ok);
+      assert (drain_ok);
       cover (changed);
       cover (changed && late_q == LateW'(SlotCycles));
       cover (state == EPOCH_ARMED && disarm_i);
       cover (reject && reject_reason == REJECT_LATE);
+      cover (state_q == EPOCH_HELD && state == EPOCH_WALK);
     end
   end
 
@@ -199,6 +238,24 @@ module wg_epoch_ctrl_fv
       ##[1:SlotCycles] (epoch != $past(
       epoch
   ) || disarmed))
+  else begin
+    fails_q++;
+    $error("%m failed");
+  end
+  WalkEntryP :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_entry_ok)
+  else begin
+    fails_q++;
+    $error("%m failed");
+  end
+  ArmedEntryP :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) armed_entry_ok)
+  else begin
+    fails_q++;
+    $error("%m failed");
+  end
+  SpacingP :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spacing_ok && drain_ok)
   else begin
     fails_q++;
     $error("%m failed");
