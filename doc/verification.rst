@@ -1187,8 +1187,13 @@ machine shared with other work, where all ten proofs passed in 512 s.
      - ``wg_epoch_ctrl``
      - the epoch changes only at a boundary, from ARMED, with the time
        reached in the cycle before; once armed and due it flips within one
-       slot unless disarmed; the shadow is locked in HELD, WALK and ARMED
-     - smtbmc with yices, 4 (cover 40)
+       slot unless disarmed; the shadow is locked in HELD, WALK and ARMED.
+       WALK follows HELD only with the command engine idle
+       (``WalkOnlyEnginesIdle_A``), ARMED follows only a walk that ended
+       without error (``ArmedOnlyAfterWalk_A``), and a flip comes at least
+       ``DrainCycles`` (53) cycles after the one before, with DRAIN
+       lasting exactly that long
+     - smtbmc with yices, 4 (4 s with its cover). Cover 40 with yices
    * - ``frame_end_spill_wait``
      - ``wg_frame_end``
      - with the policer refusing a charge for at most ``ChargeStall`` cycles
@@ -1228,6 +1233,27 @@ machine shared with other work, where all ten proofs passed in 512 s.
        minutes. ``read`` assumes the invariants of ``prove`` and counts
        only once ``prove`` passes. ``make formal-bug`` runs ``prove`` on a
        deliberate test bug
+   * - ``host_cmd``
+     - ``wg_host_cmd``
+     - a command started by ``CMD_GO`` is sent once, to the table that
+       ``CMD_TABLE`` names, with the op, target, view, index, count and
+       data that the registers held at ``CMD_GO``. A command whose op is
+       not listed for its table, or that changes shadow state while the
+       shadow is locked, reaches no table and ends with SLVERR
+       (``LockedShadowRefused_A``, ``IssueOnlyUnlocked_A``). SYNC is sent
+       once to every table and ends only when every table has answered.
+       While the engine is idle no command is in flight at any table. The
+       harness decodes the fields and the listed ops itself, from the
+       specification. Assumed of the register file and the epoch
+       controller, and proved of them by ``top_cmd``: ``CMD_GO`` is a write
+       of its own address that comes only when the engine lets it, writes
+       are word aligned and none comes while a command runs
+       (``FieldsHeldInFlight_A``), and SYNC starts only with the engine
+       idle. Assumed of the tables: a response comes only for a command
+       taken in an earlier cycle and not yet answered
+     - smtbmc with yices, 3 (21 s with its cover,
+       ``make build/formal/host_cmd.status``). Cover 12 with yices: a
+       locked write refused, a policer write taken and the end of a SYNC
    * - ``log_master_order``
      - ``wg_log_master``
      - every record accepted is numbered. The writes carry the taken
@@ -1349,6 +1375,27 @@ machine shared with other work, where all ten proofs passed in 512 s.
        ``fv_rule_counters`` checks this bound as well
      - abc pdr (4 s with its cover). Cover 40 with yices: a refusal run of
        exactly 4 cycles
+   * - ``top_cmd``
+     - ``wg_top`` (host register file and epoch controller; every table's
+       ready, response and walk outputs, the time, the phase and the walk of
+       the globals cut)
+     - every table's epoch input is the epoch register, and every table
+       gets the walk start. Outside SYNC a command reaches only the table
+       instance of the id named at its ``CMD_GO``, with that ``CMD_GO``'s op
+       and view, and never as a shadow-changing command refused under the
+       lock. SYNC reaches the tables only in the SYNC state. A command that
+       may write (write, fill, insert, delete, repair or SYNC) is taken by
+       one of the eight tables with two views only in IDLE or HELD, or for
+       SYNC in SYNC. At every flip no such command is in flight at any of
+       them, the walk of each has ended, and the flip before came at least
+       ``DrainCycles`` (53) cycles earlier. The environment that
+       ``host_cmd`` assumes holds. Assumed of each table: a response comes
+       only for a command taken in an earlier cycle and not yet answered,
+       and a walk that has ended stays ended until the next walk start.
+       Resets may come in any cycle
+     - smtbmc with yices, 3 (116 s with its cover). Cover 30 with yices: a
+       no-op in flight at the ACL at a flip (step 9), an FDB insert and a
+       trie SYNC taken
    * - ``top_epoch``
      - ``wg_top`` (calendar, epoch controller, lookup control, resolve and
        release; every other unit cut)
@@ -1539,6 +1586,64 @@ included). Of the table proofs only ``acl_view`` and ``policer_view``
 pass, and the write path of table commands (command engine to each
 table's shadow view) has no top-level proof, so this invariant is proved
 for the globals only.
+
+For the tables, ``top_cmd`` runs the register file and the epoch controller
+as wired and proves what the table proofs assume of their neighbours at a
+flip. ``host_cmd`` proves the command engine alone under the environment
+that ``top_cmd`` shows, and ``epoch_flip`` proves the controller's part.
+The table below matches each neighbour assumption of the table proofs with
+the proof that discharges it. Two of them are not met as the ACL proofs
+state them, and one has no proof.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assumption
+     - made by
+     - discharged by
+   * - the table's epoch input is the epoch register
+     - every view proof
+     - ``top_cmd``
+   * - no write, fill, insert, delete, repair or SYNC in flight at a flip
+     - ``hash_view``, the trie's view proof
+     - ``top_cmd``
+   * - no command of any kind in flight at a flip
+     - ``acl_view``, ``acl_lowest``
+     - not met. A no-op or read started in WALK or ARMED may still be in
+       flight at the ACL when the epoch flips (a cover of ``top_cmd``
+       reaches it at step 9). Only commands that may write are excluded
+   * - no checksum walk running at a flip
+     - ``acl_view``, ``acl_lowest``
+     - ``top_cmd``, with the tables' walk behaviour below
+   * - flips at least ``DrainCycles`` apart
+     - ``acl_view``, ``acl_lowest``
+     - ``top_cmd``, ``epoch_flip``
+   * - at most one ACL start a slot, at most two hashed lookups a slot,
+       trie starts whole slots apart
+     - ``acl_view``, ``hash_view``, the trie's view proof
+     - ``top_epoch`` (each issue only at its offset after a dispatch, and
+       dispatches only in phase 0)
+   * - an ACL start tagged with the epoch, or within ``OfsAclStart``
+       cycles after a flip with the one before
+     - ``acl_view``
+     - ``top_epoch`` for traffic. Not met by a test lookup, which carries
+       ``TEST_VIEW`` and may search the shadow view
+   * - no lookup before the table's initialization
+     - ``acl_view``, ``hash_view``
+     - no proof. The ports and the host port open only once every table
+       reports initialization
+   * - every word read decodes without error
+     - every view proof
+     - none. It is an assumption about the memories, not about a
+       neighbour
+
+``top_cmd`` and ``host_cmd`` in turn assume two things of each table, whose
+outputs they cut: a response comes only for a command taken in an earlier
+cycle and not yet answered, and a walk that has ended stays ended until the
+next walk start. The first is part of the invariant that ``acl_view`` proves
+for the ACL. For the other tables both are read from the RTL (each walk's
+done flag is the inverse of a busy flag that only the walk start sets), and
+no proof covers them.
 
 The same properties run in simulation in every top-level test as
 assertions of ``wg_top``: ``FlipAtBoundary_A``, ``DispatchView_A``, one
