@@ -1396,6 +1396,18 @@ machine shared with other work, where all ten proofs passed in 512 s.
      - smtbmc with yices, 3 (116 s with its cover). Cover 30 with yices: a
        no-op in flight at the ACL at a flip (step 9), an FDB insert and a
        trie SYNC taken
+   * - ``top_cmd_tables``
+     - ``wg_acl_scan``, ``wg_hash_table`` (IPv4 label parameters),
+       ``wg_trie``, ``wg_policer`` and ``wg_rule_counters``, one task each,
+       with every RAM's read data and error flags cut
+     - a table answers only a command that it took in an earlier cycle and
+       has not yet answered, a walk that has ended stays ended until the
+       next walk start, and initialization once done stays done. Every
+       input is free
+     - abc pdr (50 s for the five tasks and their covers). Cover 40 with
+       yices: a response of the ACL, a hashed table, the policer and the
+       rule counters. The trie has no cover task, because its
+       initialization takes over 256 cycles
    * - ``top_epoch``
      - ``wg_top`` (calendar, epoch controller, lookup control, resolve and
        release; every other unit cut)
@@ -1630,8 +1642,11 @@ state them, and one has no proof.
        ``TEST_VIEW`` and may search the shadow view
    * - no lookup before the table's initialization
      - ``acl_view``, ``hash_view``
-     - no proof. The ports and the host port open only once every table
-       reports initialization
+     - no single proof. The block opens only once every table reports
+       initialization, which then stays done (``top_cmd_tables``), a header
+       completes only while the block is open (``top_header``), and the
+       host port takes a test lookup only while open (``ClosedUntilOpen_A``,
+       checked in simulation only)
    * - every word read decodes without error
      - every view proof
      - none. It is an assumption about the memories, not about a
@@ -1640,10 +1655,7 @@ state them, and one has no proof.
 ``top_cmd`` and ``host_cmd`` in turn assume two things of each table, whose
 outputs they cut: a response comes only for a command taken in an earlier
 cycle and not yet answered, and a walk that has ended stays ended until the
-next walk start. The first is part of the invariant that ``acl_view`` proves
-for the ACL. For the other tables both are read from the RTL (each walk's
-done flag is the inverse of a busy flag that only the walk start sets), and
-no proof covers them.
+next walk start. ``top_cmd_tables`` proves both for every kind of table.
 
 The same properties run in simulation in every top-level test as
 assertions of ``wg_top``: ``FlipAtBoundary_A``, ``DispatchView_A``, one
