@@ -1397,17 +1397,19 @@ machine shared with other work, where all ten proofs passed in 512 s.
        no-op in flight at the ACL at a flip (step 9), an FDB insert and a
        trie SYNC taken
    * - ``top_cmd_tables``
-     - ``wg_acl_scan``, ``wg_hash_table`` (IPv4 label parameters),
-       ``wg_trie``, ``wg_policer`` and ``wg_rule_counters``, one task each,
-       with every RAM's read data and error flags cut
+     - ``wg_acl_scan``, ``wg_hash_table`` at the parameters of each of the
+       five hashed tables, ``wg_trie``, ``wg_policer`` and
+       ``wg_rule_counters``, one task each, with every RAM's read data and
+       error flags cut
      - a table answers only a command that it took in an earlier cycle and
        has not yet answered, a walk that has ended stays ended until the
        next walk start, and initialization once done stays done. Every
        input is free
-     - abc pdr (50 s for the five tasks and their covers). Cover 40 with
-       yices: a response of the ACL, a hashed table, the policer and the
-       rule counters. The trie has no cover task, because its
-       initialization takes over 256 cycles
+     - abc pdr (158 s for the nine tasks and their covers,
+       ``make build/formal/top_cmd_tables.status``). Cover 40 with yices: a
+       response of the ACL, the IPv4 label table, the policer and the rule
+       counters. The trie has no cover task, because its initialization
+       takes over 256 cycles
    * - ``top_epoch``
      - ``wg_top`` (calendar, epoch controller, lookup control, resolve and
        release; every other unit cut)

@@ -1,6 +1,10 @@
 [tasks]
 acl acl_kind proofs
 hash hash_kind proofs
+hash_mac hash_mac_kind proofs
+hash_ipv6 hash_ipv6_kind proofs
+hash_fdb hash_fdb_kind proofs
+hash_can hash_can_kind proofs
 trie trie_kind proofs
 policer policer_kind proofs
 counters counters_kind proofs
@@ -21,6 +25,10 @@ covers: smtbmc yices
 [script]
 acl_kind: read_slang -D FORMAL -D SYNTHESIS -G Kind=0 --top wg_top_cmd_tables_fv wg_pkg.sv wg_secded_pkg.sv wg_hash_pkg.sv wg_policer_pkg.sv wg_trie_pkg.sv wg_secded_enc.sv wg_secded_dec.sv wg_fakeram_tile.sv wg_ram_1p.sv wg_ecc_ram.sv wg_fifo.sv wg_crc32.sv wg_crc_walk.sv wg_hash_func.sv wg_hash_lookup.sv wg_hash_cuckoo.sv wg_hash_stash.sv wg_hash_report.sv wg_hash_plan.sv wg_hash_walk.sv wg_hash_maint.sv wg_hash_table.sv wg_acl_best.sv wg_acl_checksum.sv wg_acl_maint.sv wg_acl_scan.sv wg_trie_walk.sv wg_trie_image.sv wg_trie_decide.sv wg_trie_checksum.sv wg_trie_maint.sv wg_trie.sv wg_policer_pipe.sv wg_policer_maint.sv wg_policer.sv wg_rule_counters.sv wg_top_cmd_tables_fv.sv
 hash_kind: read_slang -D FORMAL -D SYNTHESIS -G Kind=1 --top wg_top_cmd_tables_fv wg_pkg.sv wg_secded_pkg.sv wg_hash_pkg.sv wg_policer_pkg.sv wg_trie_pkg.sv wg_secded_enc.sv wg_secded_dec.sv wg_fakeram_tile.sv wg_ram_1p.sv wg_ecc_ram.sv wg_fifo.sv wg_crc32.sv wg_crc_walk.sv wg_hash_func.sv wg_hash_lookup.sv wg_hash_cuckoo.sv wg_hash_stash.sv wg_hash_report.sv wg_hash_plan.sv wg_hash_walk.sv wg_hash_maint.sv wg_hash_table.sv wg_acl_best.sv wg_acl_checksum.sv wg_acl_maint.sv wg_acl_scan.sv wg_trie_walk.sv wg_trie_image.sv wg_trie_decide.sv wg_trie_checksum.sv wg_trie_maint.sv wg_trie.sv wg_policer_pipe.sv wg_policer_maint.sv wg_policer.sv wg_rule_counters.sv wg_top_cmd_tables_fv.sv
+hash_mac_kind: read_slang -D FORMAL -D SYNTHESIS -G Kind=1 -G Table=1 --top wg_top_cmd_tables_fv wg_pkg.sv wg_secded_pkg.sv wg_hash_pkg.sv wg_policer_pkg.sv wg_trie_pkg.sv wg_secded_enc.sv wg_secded_dec.sv wg_fakeram_tile.sv wg_ram_1p.sv wg_ecc_ram.sv wg_fifo.sv wg_crc32.sv wg_crc_walk.sv wg_hash_func.sv wg_hash_lookup.sv wg_hash_cuckoo.sv wg_hash_stash.sv wg_hash_report.sv wg_hash_plan.sv wg_hash_walk.sv wg_hash_maint.sv wg_hash_table.sv wg_acl_best.sv wg_acl_checksum.sv wg_acl_maint.sv wg_acl_scan.sv wg_trie_walk.sv wg_trie_image.sv wg_trie_decide.sv wg_trie_checksum.sv wg_trie_maint.sv wg_trie.sv wg_policer_pipe.sv wg_policer_maint.sv wg_policer.sv wg_rule_counters.sv wg_top_cmd_tables_fv.sv
+hash_ipv6_kind: read_slang -D FORMAL -D SYNTHESIS -G Kind=1 -G Table=3 --top wg_top_cmd_tables_fv wg_pkg.sv wg_secded_pkg.sv wg_hash_pkg.sv wg_policer_pkg.sv wg_trie_pkg.sv wg_secded_enc.sv wg_secded_dec.sv wg_fakeram_tile.sv wg_ram_1p.sv wg_ecc_ram.sv wg_fifo.sv wg_crc32.sv wg_crc_walk.sv wg_hash_func.sv wg_hash_lookup.sv wg_hash_cuckoo.sv wg_hash_stash.sv wg_hash_report.sv wg_hash_plan.sv wg_hash_walk.sv wg_hash_maint.sv wg_hash_table.sv wg_acl_best.sv wg_acl_checksum.sv wg_acl_maint.sv wg_acl_scan.sv wg_trie_walk.sv wg_trie_image.sv wg_trie_decide.sv wg_trie_checksum.sv wg_trie_maint.sv wg_trie.sv wg_policer_pipe.sv wg_policer_maint.sv wg_policer.sv wg_rule_counters.sv wg_top_cmd_tables_fv.sv
+hash_fdb_kind: read_slang -D FORMAL -D SYNTHESIS -G Kind=1 -G Table=4 --top wg_top_cmd_tables_fv wg_pkg.sv wg_secded_pkg.sv wg_hash_pkg.sv wg_policer_pkg.sv wg_trie_pkg.sv wg_secded_enc.sv wg_secded_dec.sv wg_fakeram_tile.sv wg_ram_1p.sv wg_ecc_ram.sv wg_fifo.sv wg_crc32.sv wg_crc_walk.sv wg_hash_func.sv wg_hash_lookup.sv wg_hash_cuckoo.sv wg_hash_stash.sv wg_hash_report.sv wg_hash_plan.sv wg_hash_walk.sv wg_hash_maint.sv wg_hash_table.sv wg_acl_best.sv wg_acl_checksum.sv wg_acl_maint.sv wg_acl_scan.sv wg_trie_walk.sv wg_trie_image.sv wg_trie_decide.sv wg_trie_checksum.sv wg_trie_maint.sv wg_trie.sv wg_policer_pipe.sv wg_policer_maint.sv wg_policer.sv wg_rule_counters.sv wg_top_cmd_tables_fv.sv
+hash_can_kind: read_slang -D FORMAL -D SYNTHESIS -G Kind=1 -G Table=5 --top wg_top_cmd_tables_fv wg_pkg.sv wg_secded_pkg.sv wg_hash_pkg.sv wg_policer_pkg.sv wg_trie_pkg.sv wg_secded_enc.sv wg_secded_dec.sv wg_fakeram_tile.sv wg_ram_1p.sv wg_ecc_ram.sv wg_fifo.sv wg_crc32.sv wg_crc_walk.sv wg_hash_func.sv wg_hash_lookup.sv wg_hash_cuckoo.sv wg_hash_stash.sv wg_hash_report.sv wg_hash_plan.sv wg_hash_walk.sv wg_hash_maint.sv wg_hash_table.sv wg_acl_best.sv wg_acl_checksum.sv wg_acl_maint.sv wg_acl_scan.sv wg_trie_walk.sv wg_trie_image.sv wg_trie_decide.sv wg_trie_checksum.sv wg_trie_maint.sv wg_trie.sv wg_policer_pipe.sv wg_policer_maint.sv wg_policer.sv wg_rule_counters.sv wg_top_cmd_tables_fv.sv
 trie_kind: read_slang -D FORMAL -D SYNTHESIS -G Kind=2 --top wg_top_cmd_tables_fv wg_pkg.sv wg_secded_pkg.sv wg_hash_pkg.sv wg_policer_pkg.sv wg_trie_pkg.sv wg_secded_enc.sv wg_secded_dec.sv wg_fakeram_tile.sv wg_ram_1p.sv wg_ecc_ram.sv wg_fifo.sv wg_crc32.sv wg_crc_walk.sv wg_hash_func.sv wg_hash_lookup.sv wg_hash_cuckoo.sv wg_hash_stash.sv wg_hash_report.sv wg_hash_plan.sv wg_hash_walk.sv wg_hash_maint.sv wg_hash_table.sv wg_acl_best.sv wg_acl_checksum.sv wg_acl_maint.sv wg_acl_scan.sv wg_trie_walk.sv wg_trie_image.sv wg_trie_decide.sv wg_trie_checksum.sv wg_trie_maint.sv wg_trie.sv wg_policer_pipe.sv wg_policer_maint.sv wg_policer.sv wg_rule_counters.sv wg_top_cmd_tables_fv.sv
 policer_kind: read_slang -D FORMAL -D SYNTHESIS -G Kind=3 --top wg_top_cmd_tables_fv wg_pkg.sv wg_secded_pkg.sv wg_hash_pkg.sv wg_policer_pkg.sv wg_trie_pkg.sv wg_secded_enc.sv wg_secded_dec.sv wg_fakeram_tile.sv wg_ram_1p.sv wg_ecc_ram.sv wg_fifo.sv wg_crc32.sv wg_crc_walk.sv wg_hash_func.sv wg_hash_lookup.sv wg_hash_cuckoo.sv wg_hash_stash.sv wg_hash_report.sv wg_hash_plan.sv wg_hash_walk.sv wg_hash_maint.sv wg_hash_table.sv wg_acl_best.sv wg_acl_checksum.sv wg_acl_maint.sv wg_acl_scan.sv wg_trie_walk.sv wg_trie_image.sv wg_trie_decide.sv wg_trie_checksum.sv wg_trie_maint.sv wg_trie.sv wg_policer_pipe.sv wg_policer_maint.sv wg_policer.sv wg_rule_counters.sv wg_top_cmd_tables_fv.sv
 counters_kind: read_slang -D FORMAL -D SYNTHESIS -G Kind=4 --top wg_top_cmd_tables_fv wg_pkg.sv wg_secded_pkg.sv wg_hash_pkg.sv wg_policer_pkg.sv wg_trie_pkg.sv wg_secded_enc.sv wg_secded_dec.sv wg_fakeram_tile.sv wg_ram_1p.sv wg_ecc_ram.sv wg_fifo.sv wg_crc32.sv wg_crc_walk.sv wg_hash_func.sv wg_hash_lookup.sv wg_hash_cuckoo.sv wg_hash_stash.sv wg_hash_report.sv wg_hash_plan.sv wg_hash_walk.sv wg_hash_maint.sv wg_hash_table.sv wg_acl_best.sv wg_acl_checksum.sv wg_acl_maint.sv wg_acl_scan.sv wg_trie_walk.sv wg_trie_image.sv wg_trie_decide.sv wg_trie_checksum.sv wg_trie_maint.sv wg_trie.sv wg_policer_pipe.sv wg_policer_maint.sv wg_policer.sv wg_rule_counters.sv wg_top_cmd_tables_fv.sv

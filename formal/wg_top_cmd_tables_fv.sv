@@ -3,8 +3,17 @@ module wg_top_cmd_tables_fv
   import wg_pkg::*;
 #(
     parameter int unsigned Kind = 0,  // 0 ACL, 1 hashed, 2 trie, 3 policer, 4 rule counters
+    parameter int unsigned Table = TableIpv4Label,  // id of the hashed table, for its parameters
     parameter build_e Build = BUILD_FORMAL,
-    localparam int unsigned AuxW = 1024
+    localparam int unsigned AuxW = 1024,
+    localparam build_cfg_t Cfg = build_cfg(Build),
+    localparam int unsigned HashKeyW = (Table == TableIpv4Label) ? Ipv4KeyW :
+        (Table == TableIpv6Label) ? Ipv6KeyW : (Table == TableCanRoute) ? CanRouteKeyW :
+        MacVlanKeyW,
+    localparam int unsigned HashResW = (Table inside {TableFdb, TableCanRoute}) ? RouteResW :
+        LabelW,
+    localparam int unsigned HashBuckets = (Table == TableCanRoute) ? Cfg.canrt_buckets :
+        Cfg.label_buckets
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -63,15 +72,15 @@ module wg_top_cmd_tables_fv
   end else if (Kind == 1) begin : g_hash
     wg_hash_table #(
         .Build  (Build),
-        .KeyW   (Ipv4KeyW),
-        .ResW   (LabelW),
-        .Buckets(build_cfg(Build).label_buckets)
+        .KeyW   (HashKeyW),
+        .ResW   (HashResW),
+        .Buckets(HashBuckets)
     ) u_dut (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
         .epoch_i       (epoch_i),
         .lkp_valid_i   (start_i),
-        .lkp_key_i     (aux_i[Ipv4KeyW-1:0]),
+        .lkp_key_i     (aux_i[HashKeyW-1:0]),
         .lkp_epoch_i   (start_epoch_i),
         .res_valid_o   (),
         .res_o         (),
