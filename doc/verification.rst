@@ -1249,8 +1249,9 @@ machine shared with other work, where all ten proofs passed in 512 s.
        of its own address that comes only when the engine lets it, writes
        are word aligned and none comes while a command runs
        (``FieldsHeldInFlight_A``), and SYNC starts only with the engine
-       idle. Assumed of the tables: a response comes only for a command
-       taken in an earlier cycle and not yet answered
+       idle. Assumed of the tables, and proved of them by
+       ``top_cmd_tables``: a response comes only for a command taken in an
+       earlier cycle and not yet answered
      - smtbmc with yices, 3 (21 s with its cover,
        ``make build/formal/host_cmd.status``). Cover 12 with yices: a
        locked write refused, a policer write taken and the end of a SYNC
@@ -1389,10 +1390,11 @@ machine shared with other work, where all ten proofs passed in 512 s.
        SYNC in SYNC. At every flip no such command is in flight at any of
        them, the walk of each has ended, and the flip before came at least
        ``DrainCycles`` (53) cycles earlier. The environment that
-       ``host_cmd`` assumes holds. Assumed of each table: a response comes
-       only for a command taken in an earlier cycle and not yet answered,
-       and a walk that has ended stays ended until the next walk start.
-       Resets may come in any cycle
+       ``host_cmd`` assumes holds. Assumed of each table, and proved of
+       them by ``top_cmd_tables``: a response comes only for a command
+       taken in an earlier cycle and not yet answered, and a walk that has
+       ended stays ended until the next walk start. Resets may come in any
+       cycle
      - smtbmc with yices, 3 (116 s with its cover). Cover 30 with yices: a
        no-op in flight at the ACL at a flip (step 9), an FDB insert and a
        trie SYNC taken
