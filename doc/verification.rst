@@ -1245,9 +1245,9 @@ machine shared with other work, where all ten proofs passed in 512 s.
        While the engine is idle no command is in flight at any table. The
        harness decodes the fields and the listed ops itself, from the
        specification. Assumed of the register file and the epoch
-       controller, and proved of them by ``top_cmd``: ``CMD_GO`` is a write
-       of its own address that comes only when the engine lets it, writes
-       are word aligned and none comes while a command runs
+       controller, and proved of them by ``top_cmd_path``: ``CMD_GO`` is a
+       write of its own address that comes only when the engine lets it,
+       writes are word aligned and none comes while a command runs
        (``FieldsHeldInFlight_A``), and SYNC starts only with the engine
        idle. Assumed of the tables, and proved of them by
        ``top_cmd_tables``: a response comes only for a command taken in an
@@ -1376,10 +1376,11 @@ machine shared with other work, where all ten proofs passed in 512 s.
        ``fv_rule_counters`` checks this bound as well
      - abc pdr (4 s with its cover). Cover 40 with yices: a refusal run of
        exactly 4 cycles
-   * - ``top_cmd``
+   * - ``top_cmd_path``
      - ``wg_top`` (host register file and epoch controller; every table's
-       ready, response and walk outputs, the time, the phase and the walk of
-       the globals cut)
+       ready, response and walk outputs, the time, the phase, the walk of
+       the globals and the test and log state that the write decode reads
+       cut)
      - every table's epoch input is the epoch register, and every table
        gets the walk start. Outside SYNC a command reaches only the table
        instance of the id named at its ``CMD_GO``, with that ``CMD_GO``'s op
@@ -1395,7 +1396,8 @@ machine shared with other work, where all ten proofs passed in 512 s.
        taken in an earlier cycle and not yet answered, and a walk that has
        ended stays ended until the next walk start. Resets may come in any
        cycle
-     - smtbmc with yices, 3 (116 s with its cover). Cover 30 with yices: a
+     - smtbmc with yices, 3 (40 s with its cover,
+       ``make build/formal/top_cmd_path.status``). Cover 30 with yices: a
        no-op in flight at the ACL at a flip (step 9), an FDB insert and a
        trie SYNC taken
    * - ``top_cmd_tables``
@@ -1603,13 +1605,14 @@ pass, and the write path of table commands (command engine to each
 table's shadow view) has no top-level proof, so this invariant is proved
 for the globals only.
 
-For the tables, ``top_cmd`` runs the register file and the epoch controller
-as wired and proves what the table proofs assume of their neighbours at a
-flip. ``host_cmd`` proves the command engine alone under the environment
-that ``top_cmd`` shows, and ``epoch_flip`` proves the controller's part.
-The table below matches each neighbour assumption of the table proofs with
-the proof that discharges it. Two of them are not met as the ACL proofs
-state them, and one has no proof.
+For the tables, ``top_cmd_path`` runs the register file and the epoch
+controller as wired and proves what the table proofs assume of their
+neighbours at a flip. ``host_cmd`` proves the command engine alone under
+the environment that ``top_cmd_path`` shows, and ``epoch_flip`` proves the
+controller's part. The table below matches each neighbour assumption of the
+table proofs with the proof that discharges it. Two of them are not met as
+the ACL proofs state them, and one rests on several proofs and a
+simulation check.
 
 .. list-table::
    :header-rows: 1
@@ -1619,21 +1622,21 @@ state them, and one has no proof.
      - discharged by
    * - the table's epoch input is the epoch register
      - every view proof
-     - ``top_cmd``
+     - ``top_cmd_path``
    * - no write, fill, insert, delete, repair or SYNC in flight at a flip
      - ``hash_view``, the trie's view proof
-     - ``top_cmd``
+     - ``top_cmd_path``
    * - no command of any kind in flight at a flip
      - ``acl_view``, ``acl_lowest``
      - not met. A no-op or read started in WALK or ARMED may still be in
-       flight at the ACL when the epoch flips (a cover of ``top_cmd``
+       flight at the ACL when the epoch flips (a cover of ``top_cmd_path``
        reaches it at step 9). Only commands that may write are excluded
    * - no checksum walk running at a flip
      - ``acl_view``, ``acl_lowest``
-     - ``top_cmd``, with the tables' walk behaviour below
+     - ``top_cmd_path``, with the tables' walk behaviour below
    * - flips at least ``DrainCycles`` apart
      - ``acl_view``, ``acl_lowest``
-     - ``top_cmd``, ``epoch_flip``
+     - ``top_cmd_path``, ``epoch_flip``
    * - at most one ACL start a slot, at most two hashed lookups a slot,
        trie starts whole slots apart
      - ``acl_view``, ``hash_view``, the trie's view proof
@@ -1656,9 +1659,9 @@ state them, and one has no proof.
      - none. It is an assumption about the memories, not about a
        neighbour
 
-``top_cmd`` and ``host_cmd`` in turn assume two things of each table, whose
-outputs they cut: a response comes only for a command taken in an earlier
-cycle and not yet answered, and a walk that has ended stays ended until the
+``top_cmd_path`` and ``host_cmd`` in turn assume two things of each table,
+whose outputs they cut: a response comes only for a command taken in an
+earlier cycle and not yet answered, and a walk that has ended stays ended until the
 next walk start. ``top_cmd_tables`` proves both for every kind of table.
 
 The same properties run in simulation in every top-level test as
