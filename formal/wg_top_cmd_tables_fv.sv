@@ -1,4 +1,4 @@
-// Proof harness of the table behaviour that top_cmd assumes of every table.
+// Proof harness of the table behaviour that top_cmd_path assumes of every table.
 module wg_top_cmd_tables_fv
   import wg_pkg::*;
 #(
