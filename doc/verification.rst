@@ -1644,11 +1644,11 @@ simulation check.
        dispatches only in phase 0)
    * - an ACL start tagged with the epoch, or within ``OfsAclStart``
        cycles after a flip with the one before
-     - ``acl_view``
+     - ``acl_view``, ``acl_lowest``
      - ``top_epoch`` for traffic. Not met by a test lookup, which carries
        ``TEST_VIEW`` and may search the shadow view
    * - no lookup before the table's initialization
-     - ``acl_view``, ``hash_view``
+     - ``acl_view``, ``acl_lowest``, ``hash_view``
      - no single proof. The block opens only once every table reports
        initialization, which then stays done (``top_cmd_tables``), a header
        completes only while the block is open (``top_header``), and the
