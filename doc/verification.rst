@@ -1391,7 +1391,8 @@ machine shared with other work, where all ten proofs passed in 512 s.
        SYNC in SYNC. At every flip no such command is in flight at any of
        them, the walk of each has ended, and the flip before came at least
        ``DrainCycles`` (53) cycles earlier. The environment that
-       ``host_cmd`` assumes holds. Assumed of each table, and proved of
+       ``host_cmd`` assumes holds, and the host port takes no write before
+       the block opens. Assumed of each table, and proved of
        them by ``top_cmd_tables``: a response comes only for a command
        taken in an earlier cycle and not yet answered, and a walk that has
        ended stays ended until the next walk start. Resets may come in any
@@ -1611,8 +1612,7 @@ neighbours at a flip. ``host_cmd`` proves the command engine alone under
 the environment that ``top_cmd_path`` shows, and ``epoch_flip`` proves the
 controller's part. The table below matches each neighbour assumption of the
 table proofs with the proof that discharges it. Two of them are not met as
-the ACL proofs state them, and one rests on several proofs and a
-simulation check.
+the ACL proofs state them, and one rests on several proofs together.
 
 .. list-table::
    :header-rows: 1
@@ -1652,8 +1652,7 @@ simulation check.
      - no single proof. The block opens only once every table reports
        initialization, which then stays done (``top_cmd_tables``), a header
        completes only while the block is open (``top_header``), and the
-       host port takes a test lookup only while open (``ClosedUntilOpen_A``,
-       checked in simulation only)
+       host port takes a test lookup only once open (``top_cmd_path``)
    * - every word read decodes without error
      - every view proof
      - none. It is an assumption about the memories, not about a

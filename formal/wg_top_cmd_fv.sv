@@ -290,6 +290,7 @@ module wg_top_cmd_fv
   logic writer_ok;
   logic flip_ok;
   logic engine_env_ok;
+  logic closed_ok;
 
   assign flip = started_q && epoch != epoch_q;
 
@@ -334,6 +335,9 @@ module wg_top_cmd_fv
   assign flip_ok = !flip ||
       ((in_flight_q[NumShadow-1:0] & writer_q[NumShadow-1:0]) == '0 && &walk_done &&
        since_flip_q == FlipW'(DrainCycles));
+
+  // The host port takes no write before the block opens
+  assign closed_ok = u_dut.open || (!s_axil_awready && !s_axil_wready);
 
   // The environment that host_cmd assumes of the register file and the epoch controller
   assign engine_env_ok = (!go || (!go_wait && wr_valid && wr_addr == AddrGo)) &&
@@ -397,6 +401,7 @@ module wg_top_cmd_fv
       assert (writer_ok);
       assert (flip_ok);
       assert (engine_env_ok);
+      assert (closed_ok);
       assert (invariant_ok);
       cover (flip && in_flight_q[TableAcl] && !writer_q[TableAcl]);
       cover (take[TableFdb] && cmd[TableFdb].op == TBL_INSERT);
