@@ -1391,13 +1391,14 @@ machine shared with other work, where all ten proofs passed in 512 s.
        SYNC in SYNC. At every flip no such command is in flight at any of
        them, the walk of each has ended, and the flip before came at least
        ``DrainCycles`` (53) cycles earlier. The environment that
-       ``host_cmd`` assumes holds, and the host port takes no write before
-       the block opens. Assumed of each table, and proved of
+       ``host_cmd`` assumes holds. The block opens only with every table
+       initialized, and the host port takes no write before. Assumed of
+       each table, and proved of
        them by ``top_cmd_tables``: a response comes only for a command
        taken in an earlier cycle and not yet answered, and a walk that has
        ended stays ended until the next walk start. Resets may come in any
        cycle
-     - smtbmc with yices, 3 (40 s with its cover,
+     - smtbmc with yices, 3 (59 s with its cover,
        ``make build/formal/top_cmd_path.status``). Cover 30 with yices: a
        no-op in flight at the ACL at a flip (step 9), an FDB insert and a
        trie SYNC taken
@@ -1650,9 +1651,10 @@ the ACL proofs state them, and one rests on several proofs together.
    * - no lookup before the table's initialization
      - ``acl_view``, ``acl_lowest``, ``hash_view``
      - no single proof. The block opens only once every table reports
-       initialization, which then stays done (``top_cmd_tables``), a header
-       completes only while the block is open (``top_header``), and the
-       host port takes a test lookup only once open (``top_cmd_path``)
+       initialization (``top_cmd_path``), which then stays done
+       (``top_cmd_tables``), a header completes only while the block is
+       open (``top_header``), and the host port takes a test lookup only
+       once open (``top_cmd_path``)
    * - every word read decodes without error
      - every view proof
      - none. It is an assumption about the memories, not about a

@@ -336,8 +336,9 @@ module wg_top_cmd_fv
       ((in_flight_q[NumShadow-1:0] & writer_q[NumShadow-1:0]) == '0 && &walk_done &&
        since_flip_q == FlipW'(DrainCycles));
 
-  // The host port takes no write before the block opens
-  assign closed_ok = u_dut.open || (!s_axil_awready && !s_axil_wready);
+  // The block opens only with every table initialized, and the host port takes no write before
+  assign closed_ok = u_dut.open == (&u_dut.init_done) &&
+      (u_dut.open || (!s_axil_awready && !s_axil_wready));
 
   // The environment that host_cmd assumes of the register file and the epoch controller
   assign engine_env_ok = (!go || (!go_wait && wr_valid && wr_addr == AddrGo)) &&
