@@ -207,8 +207,8 @@ module wg_host_cmd_fv
   assign idle_ok = !engines_idle || (!open_q && !sync_q && in_flight_q == '0);
 
   // Environment: CMD_GO is a write of its own address that comes only when the engine lets it,
-  // writes are word aligned and none comes while a command runs, SYNC starts only from an idle engine, and a table
-  // answers only a command it took earlier.
+  // writes are word aligned and none comes while a command runs, SYNC starts only from an idle
+  // engine, and a table answers only a command it took earlier.
   logic environment_ok;
 
   assign environment_ok = (!go_i || (!go_wait && wr_valid_i && wr_addr_i == AddrGo)) &&

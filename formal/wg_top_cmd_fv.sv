@@ -1,4 +1,4 @@
-// Proof harness of the table command path through wg_top: routing, lock and what each table sees at a flip.
+// Proof harness of the table command path through wg_top, from the host port to each table.
 module wg_top_cmd_fv
   import wg_pkg::*;
 #(
