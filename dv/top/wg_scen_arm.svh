@@ -603,6 +603,16 @@
     wr(RegEpochCmd, DisarmCmd);
   endtask
 
+  // The deleted key is placed in bucket 0 of both ways. A walk abandoned in mid-table
+  // has passed it, so only a walk restarted by the new arm misses it.
+  task automatic first_bucket_address(output bit [31:0] address);
+    for (int tries = 0; tries < 1 << 20; tries++) begin
+      address = $urandom();
+      if (bucket_of(128'(address), 0) == 0 && bucket_of(128'(address), 1) == 0) return;
+    end
+    fail("no address found with bucket 0 in both ways");
+  endtask
+
   task automatic scenario_rearm();
     int unsigned delays[$] = '{0, 1, 2, 3, 5, 8, 20, 90, 700, 3000, 7000, 10000};
 
@@ -611,6 +621,7 @@
       rearm_address[i] = $urandom();
       rearm_label[i]   = 8'($urandom_range(255, 1));
     end
+    first_bucket_address(rearm_address[0]);
     for (int i = 0; i < 2; i++) delays.push_back($urandom_range(10000));
     arm_start();
 
