@@ -187,7 +187,7 @@ def main():
     active = [row for row in active if row["test"] in seeds]
 
     started = time.monotonic()
-    results, failed, known_survivors = {}, [], []
+    results, failed = {}, []
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
         # Every test must pass on the unmodified copy, or no kill can be trusted.
         base = {test: pool.submit(run_baseline, test, seed, args.timeout) for test, seed in seeds.items()}
@@ -206,15 +206,7 @@ def main():
             results[row["id"]] = (state, detail, row.get("moved"))
             print(f"{state.upper():9} {row['id']} {row['file']}:{row.get('moved') or row['line']} {row['kind']} "
                   f"{row['test']} seed {seeds[row['test']]}: {detail}", flush=True)
-            # A row the table gives as survived is a known issue until its test kills it.
-            if row["result"].startswith("survived"):
-                if state == "survived":
-                    known_survivors.append(row["id"])
-                elif state == "killed":
-                    failed.append(f"{row['id']}: killed now, record it in the table")
-                else:
-                    failed.append(f"{row['id']}: {state} ({detail})")
-            elif state not in ("killed", "equivalent", "waived"):
+            if state not in ("killed", "equivalent", "waived"):
                 failed.append(f"{row['id']}: {state} ({detail})")
 
     print(f"time {time.monotonic() - started:.1f} s, copies and logs in {WORK_DIR}")
@@ -222,12 +214,10 @@ def main():
         print("pending, not run: " + ", ".join(f"{r['id']} ({r['test']})" for r in sorted(pending, key=lambda r: r["id"])))
     for line in sorted(failed) + problems:
         print(f"FAILED {line}")
-    if known_survivors:
-        print("known survivors: " + ", ".join(sorted(known_survivors)))
     if args.record and results:
         TABLE.write_text(record(text, results))
         print(f"results written to {TABLE}")
-    print(f"{len(results) - len(failed) - len(known_survivors)} passed, {len(failed) + len(problems)} failed")
+    print(f"{len(results) - len(failed)} passed, {len(failed) + len(problems)} failed")
     return 1 if failed or problems or not results else 0
 
 
