@@ -53,9 +53,11 @@ Epoch protocol rows
 -------------------
 
 Rows M42 to M50 were written by hand. Each undoes one decision of the epoch
-protocol that the design review added (rows E1 to E4 and H4 of its table)
-and names the arm scenario of the shared top-level harness that was written
-for that counterexample.
+protocol that the design review added (rows E1 to E4 and H4 of its table).
+Rows M44 to M50 name the arm scenario of the shared top-level harness that
+was written for that counterexample. M42 and M43 name the unit test of the
+epoch controller, because the arm scenario does not reach them (see
+Survivors).
 
 .. list-table::
    :header-rows: 1
@@ -112,13 +114,9 @@ unmodified tree, and it joins the run in the landing where that test first
 passes.
 
 Each row names the unit's own test in ``dv/unit``. Units that are only
-checked at the top level name the planned top-level test, and rows M42 to
-M50 name their arm scenario. A survivor gets a new test or is shown
-equivalent with eqy. At most two rows may be waived, each with its reason
-below. Until then a survivor is recorded as ``survived`` and listed among
-the known issues. Its test still runs, and ``make mutants`` does not fail
-while the mutant survives, but it fails once the test kills it, until the
-table says so.
+checked at the top level name the planned top-level test. A survivor gets
+a new test or is shown equivalent with eqy. At most two rows may be waived,
+each with its reason below. Every other survivor fails ``make mutants``.
 
 ``tools/mutants.py --prove`` proves the named survivors with eqy, gold being
 the unit as copied and gate the same unit with the mutant, both read with the
@@ -156,18 +154,22 @@ Survivors
   start, and a walk start loads the flag, so its reset value is never read.
   Its cover task reaches that step after a walk start.
 
-* M42 and M43 survive ``cex_arm_engine``. The host port answers ``CMD_GO``
-  only after the table's response and takes the arm as a later write, so no
-  table command is in flight at an arm and HELD lasts one cycle. In that
-  cycle the port is answering the arm and performs no other write. We know
-  of no sequence at the ports that shows M42. M43 shows only in
-  ``STATUS.LOCKED`` read in that one cycle, which the scenario does not do.
-  The unit test ``epoch_ctrl`` drives the engine input and checks the lock
-  in every state, and it kills both when it is named as their test.
-* M45 survives ``cex_rearm`` on seeds 1 and 2 and is killed on seed 3. The
+* M42 and M43 survived ``cex_arm_engine``, which cannot reach them through
+  the ports. The host port answers ``CMD_GO`` only after the table's
+  response and takes the arm as a later write, so no table command is in
+  flight at an arm and the command engine is always idle in HELD. We know of
+  no sequence at the ports that shows M42. HELD lasts one cycle, in which
+  the port is answering the arm and performs no other write, so M43 shows
+  only in ``STATUS.LOCKED`` read in that one cycle, and the scenario has no
+  such read. The unit test ``epoch_ctrl`` drives the engine input and checks
+  the lock in every state. It kills both and is now their test.
+* M45 survived ``cex_rearm`` on seeds 1 and 2 and was killed on seed 3. The
   scenario sees this fault only when the key that it deletes between the
   disarm and the new arm lies in a bucket that the abandoned walk has
-  already passed, and which bucket that is depends on the seed.
+  already passed, and that key was drawn at random. The scenario now draws
+  it with bucket 0 in both ways, so the abandoned walk has passed it once it
+  has left bucket 0, and M45 fails the first delete case (delay 1) on
+  seeds 1, 2 and 3.
 
 Deliberate test bugs of the proofs
 ----------------------------------
@@ -568,16 +570,16 @@ Table
      - control
      - ``end else if (engines_idle_i) begin``
      - ``end else if (1'b1) begin``
-     - ``cex_arm_engine``
-     - survived
+     - ``epoch_ctrl``
+     - killed
    * - M43
      - ``wg_epoch_ctrl.sv``
      - 198
      - control
      - ``assign lock_o = state_q inside {EPOCH_HELD, EPOCH_WALK, EPOCH_ARMED, EPOCH_SYNC};``
      - ``assign lock_o = state_q inside {EPOCH_WALK, EPOCH_ARMED, EPOCH_SYNC};``
-     - ``cex_arm_engine``
-     - survived
+     - ``epoch_ctrl``
+     - killed
    * - M44
      - ``wg_epoch_ctrl.sv``
      - 198
@@ -593,7 +595,7 @@ Table
      - ``.walk_start_i (walk_start_i),``
      - ``.walk_start_i (walk_start_i && walk_done_o),``
      - ``cex_rearm``
-     - survived
+     - killed
    * - M46
      - ``wg_hash_walk.sv``
      - 117

@@ -768,8 +768,9 @@ few label entries need no case file.
    * - ``cex_rearm``
      - E2
      - arm, disarm at 46 positions of the walk and arm again at once, with
-       the shadow kept, given a new default action or missing a label; the
-       new walk's ``WALK_CRC`` and verdict; an arm after a late reject
+       the shadow kept, given a new default action or missing a label whose
+       key lies in bucket 0 of both ways; the new walk's ``WALK_CRC`` and
+       verdict; an arm after a late reject
    * - ``cex_drain_hold``
      - E3, E4
      - a default action written two cycles after the flip is answered at
@@ -1554,13 +1555,15 @@ Mutants
 Thirty one-line RTL mutants were drawn once across the units, half in
 control logic, ten more from the policer, frame-end, rule-counter and
 log units when they were built, and one from the round-robin arbiter. Nine
-more were written by hand, each undoing one decision of the epoch protocol
-under the arm scenario that covers it. Each
-is kept with the test that catches it in the table of ``mutants.rst``.
-``make mutants`` applies each row to its own copy of the tree and runs the
-row's test. The table records 42 rows killed, three shown equivalent (two with eqy, one with eqy and the proof
-``policer_walk_drop``), two waived, each with its reason, and three known
-survivors of the arm scenarios (M42, M43 and M45).
+more were written by hand, each undoing one decision of the epoch protocol.
+Seven of these run under the arm scenario that covers the decision, and the
+two that the arm scenario does not reach run under the unit test
+``epoch_ctrl``. Each is kept with the test that catches it in the table of
+``mutants.rst``. ``make mutants`` applies each row to its own copy of the
+tree and runs the row's test. It fails on every surviving row that is not
+recorded as equivalent or waived. The table records 45 rows killed, three
+shown equivalent (two with eqy, one with eqy and the proof
+``policer_walk_drop``) and two waived, each with its reason.
 
 Netlist checks
 --------------
