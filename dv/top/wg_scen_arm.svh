@@ -603,8 +603,8 @@
     wr(RegEpochCmd, DisarmCmd);
   endtask
 
-  // The deleted key is placed in bucket 0 of both ways. A walk abandoned in mid-table
-  // has passed it, so only a walk restarted by the new arm misses it.
+  // The deleted key is placed in bucket 0 of both ways. A walk abandoned past bucket 0
+  // has already counted it, and only a walk restarted by the new arm leaves it out.
   task automatic first_bucket_address(output bit [31:0] address);
     for (int tries = 0; tries < 1 << 20; tries++) begin
       address = $urandom();
