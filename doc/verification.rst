@@ -790,19 +790,21 @@ few label entries need no case file.
 
 Each of these tests was run on a copy of the RTL with one decision undone,
 while ``cex_arm_engine``, ``cex_rearm`` and ``cex_drain_hold`` still had
-benches of their own. They were then moved into the harness with the same
-sequence and checks, and the copies were not run again on the harness.
-``cex_drain_hold`` fails with writes not held in DRAIN and with DRAIN 52 or
-36 cycles long. ``hash_cuckoo`` fails when the search may reuse a slot of
-its own path. ``cex_rearm`` fails when a hashed table does not restart a
-running walk, and on seeds 1 and 3 when it feeds the step in flight of the
-abandoned walk into the new one. ``epoch_ctrl`` fails when HELD does not
-wait for the engines, which ``cex_arm_engine`` alone does not catch, because
-the host port answers ``CMD_GO`` only after the table's response and the
-table finishes its command before it starts its walk. No such copy was made
-for H2 and H3. The moves check that their target is free, so a forward path
-stops with ``ST_UE``, and a scrub step cannot be split without a second
-write port.
+benches of their own. Those decisions are now rows M42 to M50 of the mutant
+table, which ``make mutants`` runs against the arm scenarios of the harness
+and the unit test ``epoch_ctrl``. ``cex_drain_hold`` fails with writes not
+held in DRAIN and with DRAIN 52 or 36 cycles long, because its DRAIN checks
+use the specified 53 cycles and not the package constant. ``cex_rearm``
+fails when a hashed table ignores a walk start while its walk runs, when it
+goes back to its first bucket only when no walk runs, and when it feeds the
+step in flight of the abandoned walk into the new one. ``cex_arm_engine``
+fails without the lock in WALK. It passes when HELD does not wait for the
+engines or does not lock, because the host port answers ``CMD_GO`` only
+after the table's response, and ``epoch_ctrl`` fails on both.
+``hash_cuckoo`` fails when the search may reuse a slot of its own path. No
+such copy was made for H2 and H3. The moves check that their target is
+free, so a forward path stops with ``ST_UE``, and a scrub step cannot be
+split without a second write port.
 
 Targets
 -------
