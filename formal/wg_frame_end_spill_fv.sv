@@ -14,6 +14,7 @@ module wg_frame_end_spill_fv
     input logic dec_valid_i,
     input logic [PortW-1:0] dec_port_i,
     input logic [EntryW-1:0] dec_entry_i,
+    input logic dec_prev_i,  // names the entry's previous occupant
     input logic dec_charged_i,
     input logic dec_hit_i,
     input logic chg_ready_i,
@@ -31,7 +32,7 @@ module wg_frame_end_spill_fv
   logic [NumEth-1:0] release_line;
   logic [NumEth-1:0] overrun;
   logic [NumEth-1:0] dec_ok;
-  logic [NumEth-1:0][GenW-1:0] dec_gen;  // generation of the named entry
+  logic [NumEth-1:0][GenW-1:0] dec_gen;  // generation of the named occupant
   decision_t dec;
 
   always_comb begin
@@ -67,11 +68,12 @@ module wg_frame_end_spill_fv
     assign overrun[p] = release_line[p] && !decided_q[head_q];
 
     // A decision names a waiting entry once, before its due cycle, at any rate. One that names
-    // no waiting entry is late and gives its reservation back through the late close.
+    // no waiting entry, or the entry's previous occupant, is late and gives its reservation back
+    // through the late close.
     assign here = dec_valid_i && 32'(dec_port_i) == p;
-    assign waiting = 3'(dec_entry_i - head_q) < count_q;
-    assign dec_ok[p] = !here || !waiting || (!decided_q[dec_entry_i] &&
-                                             32'(age_q[dec_entry_i]) < Delay);
+    assign waiting = 3'(EntryW'(dec_entry_i - head_q)) < count_q;
+    assign dec_ok[p] = !here || !waiting || dec_prev_i ||
+        (!decided_q[dec_entry_i] && 32'(age_q[dec_entry_i]) < Delay);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -79,7 +81,7 @@ module wg_frame_end_spill_fv
         head_q <= '0;
         tail_q <= '0;
         gen_q <= '0;
-        age_q <= '0;
+        age_q <= '1;
         decided_q <= '0;
       end else begin
         count_q <= count_q + 3'(alloc) - 3'(release_line[p]);
@@ -97,13 +99,13 @@ module wg_frame_end_spill_fv
           age_q[tail_q] <= AgeW'(1);
           decided_q[tail_q] <= 1'b0;
         end
-        if (here && waiting) begin
+        if (here && waiting && !dec_prev_i) begin
           decided_q[dec_entry_i] <= 1'b1;
         end
       end
     end
 
-    assign dec_gen[p] = gen_q[dec_entry_i] - 1'b1;
+    assign dec_gen[p] = gen_q[dec_entry_i] - (dec_prev_i ? GenW'(2) : GenW'(1));
   end
 
   // DESIGN
@@ -179,6 +181,213 @@ module wg_frame_end_spill_fv
     end
   end
 
+`ifdef SPILL_FREE
+  // DECISION ORDER
+  // Keys of a port are looked up in header order, so a decision passes its occupant and every
+  // older one. A decision can name the previous occupant of an entry taken again, because it
+  // comes less than 2 * (D + 1) cycles after its header.
+
+  localparam int unsigned Round = build_cfg(Build).num_slots * SlotCycles;
+  localparam int unsigned DecisionLat = ParserLat + 1 + LookupLat;
+  localparam logic [AgeW-1:0] AgeMax = '1;
+
+  logic [NumEth-1:0] spill_free;
+  logic [NumEth-1:0] late_free;
+  logic [NumEth-1:0] pace_ok;
+
+  function automatic logic [AgeW-1:0] older(logic [AgeW-1:0] age);
+    return (age != AgeMax) ? age + 1'b1 : age;
+  endfunction
+
+  for (genvar p = 0; p < NumEth; p++) begin : gen_order
+    localparam int unsigned Delay = port_delay(Build, p);
+
+    logic [AgeW-1:0] since_dec_q;
+    logic [AgeW-1:0] since_done_q;  // since a send of the port completed
+    logic [ReleaseDepth-1:0][AgeW-1:0] prev_age_q;
+    logic [ReleaseDepth-1:0] passed_q;
+    logic [ReleaseDepth-1:0] prev_passed_q;
+    logic [ReleaseDepth-1:0] passed;
+    logic [ReleaseDepth-1:0] prev_passed;
+    logic [AgeW-1:0] dec_age;
+    logic dec_passed;
+    logic [ReleaseDepth-1:0] want_chg;
+    logic [ReleaseDepth-1:0] want_cnt;
+    logic [ReleaseDepth-1:0] want_next;
+    logic [ReleaseDepth-1:0] open_known;  // decided and still open, with a send to come
+    logic done;
+    logic [EntryW-1:0] tail;
+    logic [EntryW-1:0] newest;
+
+    assign tail = gen_line[p].tail_q;
+    assign newest = tail - 1'b1;
+    assign dec_age = dec_prev_i ? prev_age_q[dec_entry_i] : gen_line[p].age_q[dec_entry_i];
+    assign dec_passed = dec_prev_i ? prev_passed_q[dec_entry_i] : passed_q[dec_entry_i];
+
+    for (genvar s = 0; s < ReleaseDepth; s++) begin : gen_slot
+      assign want_chg[s] = u_dut.gen_port[p].rec_q[s].busy && u_dut.gen_port[p].rec_q[s].known &&
+          u_dut.gen_port[p].rec_q[s].ended && u_dut.gen_port[p].rec_q[s].charged;
+      assign want_cnt[s] = u_dut.gen_port[p].rec_q[s].busy && u_dut.gen_port[p].rec_q[s].known &&
+          u_dut.gen_port[p].rec_q[s].ended && u_dut.gen_port[p].rec_q[s].counted &&
+          u_dut.gen_port[p].rec_q[s].with_bytes;
+      assign want_next[s] = u_dut.gen_port[p].rec_d[s].busy && u_dut.gen_port[p].rec_d[s].known &&
+          u_dut.gen_port[p].rec_d[s].ended && (u_dut.gen_port[p].rec_d[s].charged ||
+          (u_dut.gen_port[p].rec_d[s].counted && u_dut.gen_port[p].rec_d[s].with_bytes));
+      assign open_known[s] = u_dut.gen_port[p].rec_q[s].busy && u_dut.gen_port[p].rec_q[s].known &&
+          !u_dut.gen_port[p].rec_q[s].ended && (u_dut.gen_port[p].rec_q[s].charged ||
+          u_dut.gen_port[p].rec_q[s].counted);
+    end
+
+    assign done = u_dut.gen_port[p].late_new || ((~(want_chg | want_cnt) & want_next) != '0);
+
+    always_comb begin
+      for (int e = 0; e < ReleaseDepth; e++) begin
+        passed[e] = passed_q[e] || (gen_line[p].here && gen_line[p].age_q[e] >= dec_age);
+        prev_passed[e] = prev_passed_q[e] || (gen_line[p].here && prev_age_q[e] >= dec_age);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        since_dec_q <= '1;
+        since_done_q <= '1;
+        prev_age_q <= '1;
+        passed_q <= '1;
+        prev_passed_q <= '1;
+      end else begin
+        since_dec_q <= gen_line[p].here ? AgeW'(1) : older(since_dec_q);
+        since_done_q <= done ? AgeW'(1) : older(since_done_q);
+        for (int e = 0; e < ReleaseDepth; e++) begin
+          prev_age_q[e] <= older(prev_age_q[e]);
+        end
+        passed_q <= passed;
+        prev_passed_q <= prev_passed;
+        if (gen_line[p].alloc) begin
+          prev_age_q[tail] <= older(gen_line[p].age_q[tail]);
+          prev_passed_q[tail] <= passed[tail];
+          passed_q[tail] <= 1'b0;
+        end
+      end
+    end
+
+    // A decision of the port at least a round after its last one, and at least DecisionLat
+    // cycles after its own header
+    assign pace_ok[p] = !gen_line[p].here || (32'(since_dec_q) >= Round && !dec_passed &&
+        32'(dec_age) >= DecisionLat && 32'(dec_age) < 2 * (Delay + 1));
+
+    assign spill_free[p] = !u_dut.gen_port[p].spill_conflict;
+    assign late_free[p] = !(u_dut.gen_port[p].late_new && u_dut.gen_port[p].late_valid_q &&
+        !(u_dut.chg_grant[p] && !u_dut.gen_port[p].spill_q.chg_valid));
+
+    // HELPER INVARIANTS
+
+    logic [3:0] sources;
+    logic chg_pending;
+    logic cnt_pending;
+    logic one_source;
+    logic waits_ok;
+    logic late_ok;
+
+    always_comb begin
+      sources = 4'(u_dut.gen_port[p].spill_q.chg_valid || u_dut.gen_port[p].spill_q.cnt_valid) +
+          4'(u_dut.gen_port[p].late_valid_q);
+      for (int s = 0; s < ReleaseDepth; s++) begin
+        sources = sources + 4'(want_chg[s] || want_cnt[s]);
+      end
+    end
+
+    assign chg_pending = u_dut.gen_port[p].spill_q.chg_valid || u_dut.gen_port[p].late_valid_q ||
+        want_chg != '0;
+    assign cnt_pending = u_dut.gen_port[p].spill_q.cnt_valid || want_cnt != '0;
+
+    // Every pending send is of the port's last completion and has waited since then
+    assign one_source = sources <= 4'd1;
+    assign waits_ok = (!chg_pending || 32'(chg_wait_q[p]) + 1 == 32'(since_done_q)) &&
+        (!cnt_pending || 32'(cnt_wait_q[p]) + 1 == 32'(since_done_q));
+    assign late_ok = !u_dut.gen_port[p].late_valid_q || since_dec_q == since_done_q;
+
+    logic [ReleaseDepth-1:0] order_bad;
+    logic [ReleaseDepth-1:0] open_bad;
+    logic [ReleaseDepth-1:0][6:0] record_bad;
+    logic [ReleaseDepth-1:0][2:0] age_bad;
+    logic line_bad;
+
+    for (genvar e = 0; e < ReleaseDepth; e++) begin : gen_entry
+      localparam logic [EntryW-1:0] Entry = EntryW'(e);
+      logic [AgeW-1:0] age;
+      logic [AgeW-1:0] next_age;
+      logic [AgeW-1:0] next_prev_age;
+      logic waiting;
+
+      assign age = gen_line[p].age_q[e];
+      assign next_age = gen_line[p].age_q[tail+Entry+1'b1];
+      assign next_prev_age = prev_age_q[tail+Entry+1'b1];
+      assign waiting = 3'(EntryW'(Entry - gen_line[p].head_q)) < gen_line[p].count_q;
+
+      // An occupant not yet passed has its header after the last completion, or the last
+      // completion was a decision
+      assign order_bad[e] = since_done_q < since_dec_q &&
+          ((!passed_q[e] && since_done_q < age) || (!prev_passed_q[e] && since_done_q < prev_age_q[e]));
+
+      // A decided open record is the newest, every occupant is passed and the last completion
+      // is at least DecisionLat cycles old
+      assign open_bad[e] = open_known[e] && (Entry != newest || passed_q != '1 ||
+                                             prev_passed_q != '1 || 32'(since_done_q) < DecisionLat);
+
+      // Records follow the release line
+      assign record_bad[e][0] = u_dut.gen_port[p].rec_q[e].busy &&
+          u_dut.gen_port[p].rec_q[e].handle != {gen_line[p].gen_q[e] - 1'b1, Entry};
+      assign record_bad[e][1] = u_dut.gen_port[p].rec_q[e].busy && !u_dut.gen_port[p].rec_q[e].ended &&
+          !(u_dut.gen_port[p].flag_q && u_dut.gen_port[p].open_rec_q &&
+            u_dut.gen_port[p].open_slot_q == Entry && Entry == newest);
+      assign record_bad[e][6] = u_dut.gen_port[p].flag_q && u_dut.gen_port[p].open_rec_q &&
+          u_dut.gen_port[p].open_slot_q == Entry &&
+          !(u_dut.gen_port[p].rec_q[e].busy && !u_dut.gen_port[p].rec_q[e].ended);
+      assign record_bad[e][2] = waiting && (32'(age) > Delay || (gen_line[p].decided_q[e] ?
+          u_dut.gen_port[p].rec_q[e].busy && !u_dut.gen_port[p].rec_q[e].known :
+          !u_dut.gen_port[p].rec_q[e].busy || u_dut.gen_port[p].rec_q[e].known));
+      assign record_bad[e][3] = !waiting && u_dut.gen_port[p].rec_q[e].busy &&
+          !u_dut.gen_port[p].rec_q[e].known;
+      assign record_bad[e][4] = gen_line[p].decided_q[e] && !passed_q[e];
+      assign record_bad[e][5] = u_dut.gen_port[p].rec_q[e].busy && !passed_q[e] &&
+          (u_dut.gen_port[p].rec_q[e].charged || u_dut.gen_port[p].rec_q[e].counted);
+
+      // Ages fall from the oldest occupant to the newest, previous occupants first
+      assign age_bad[e][0] = prev_age_q[e] <= age && prev_age_q[e] != AgeMax;
+      if (e < ReleaseDepth - 1) begin : gen_younger
+        assign age_bad[e][1] = gen_line[p].age_q[tail+Entry] <= next_age &&
+            gen_line[p].age_q[tail+Entry] != AgeMax;
+        assign age_bad[e][2] = prev_age_q[tail+Entry] <= next_prev_age &&
+            prev_age_q[tail+Entry] != AgeMax;
+      end else begin : gen_newest
+        assign age_bad[e][1] = prev_age_q[newest] <= gen_line[p].age_q[tail] &&
+            prev_age_q[newest] != AgeMax;
+        assign age_bad[e][2] = 1'b0;
+      end
+    end
+
+    assign line_bad = u_dut.gen_port[p].head_q != gen_line[p].head_q ||
+        gen_line[p].tail_q != gen_line[p].head_q + EntryW'(gen_line[p].count_q) ||
+        32'(gen_line[p].count_q) > ReleaseDepth ||
+        (u_dut.gen_port[p].open_rec_q && u_dut.gen_port[p].open_slot_q != newest);
+
+`ifdef FORMAL
+    always_comb begin
+      if (rst_ni) begin
+        assert (one_source);
+        assert (waits_ok);
+        assert (late_ok);
+        assert (order_bad == '0);
+        assert (open_bad == '0);
+        assert (record_bad == '0);
+        assert (age_bad == '0);
+        assert (!line_bad);
+      end
+    end
+`endif
+  end
+`endif
+
 `ifdef FORMAL
   logic init_q = 1'b1;
 
@@ -188,15 +397,29 @@ module wg_frame_end_spill_fv
     assume (init_q == !rst_ni);
     assume (!dec_valid_i || 32'(dec_port_i) < NumEth);
     assume (dec_ok == '1);
+`ifdef SPILL_FREE
+    assume (pace_ok == '1);
+`endif
     assume (!(chg_valid && !chg_ready_i && 32'(chg_stall_q) == ChargeStall));
     assume (!(cnt_valid && !cnt_ready_i && 32'(cnt_stall_q) == CountStall));
     if (rst_ni) begin
+`ifdef SPILL_FREE
+      for (int p = 0; p < NumEth; p++) begin
+        assume (32'(chg_wait_q[p]) < ChargeWait);
+        assume (32'(cnt_wait_q[p]) < CountWait);
+      end
+      assert (spill_free == '1);
+      assert (late_free == '1);
+      cover (u_dut.gen_port[0].spill_q.chg_valid);
+      cover (u_dut.gen_port[1].late_valid_q);
+`else
       for (int p = 0; p < NumEth; p++) begin
         assert (32'(chg_wait_q[p]) < ChargeWait);
         assert (32'(cnt_wait_q[p]) < CountWait);
       end
       cover (32'(chg_wait_q[0]) == ChargeWait - 1);
       cover (32'(cnt_wait_q[1]) == CountWait - 1);
+`endif
     end
   end
 `endif
