@@ -1,19 +1,21 @@
 [tasks]
 prove
-cover
+reach
 
 [options]
 prove: mode prove
 prove: depth 3
-cover: mode cover
-cover: depth 140
+reach: mode bmc
+reach: depth 200
+reach: expect fail
 
 [engines]
 prove: smtbmc yices
-cover: smtbmc yices
+reach: abc bmc3
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -D SPILL_FREE --top wg_frame_end_spill_fv wg_pkg.sv wg_rr_arbiter.sv wg_frame_end.sv wg_frame_end_spill_fv.sv
+prove: read_slang -D FORMAL -D SYNTHESIS -D SPILL_FREE --top wg_frame_end_spill_fv wg_pkg.sv wg_rr_arbiter.sv wg_frame_end.sv wg_frame_end_spill_fv.sv
+reach: read_slang -D FORMAL -D SYNTHESIS -D SPILL_FREE -D REACH --top wg_frame_end_spill_fv wg_pkg.sv wg_rr_arbiter.sv wg_frame_end.sv wg_frame_end_spill_fv.sv
 prep -top wg_frame_end_spill_fv
 async2sync
 

@@ -194,6 +194,20 @@ module wg_frame_end_spill_fv
   logic [NumEth-1:0] spill_free;
   logic [NumEth-1:0] late_free;
   logic [NumEth-1:0] pace_ok;
+  logic [NumEth-1:0] spill_used;
+  logic [NumEth-1:0] late_used;
+  logic spill_seen_q;  // port 0 moved a charge to its spill register
+  logic late_seen_q;  // port 1 held a late close
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spill_seen_q <= 1'b0;
+      late_seen_q <= 1'b0;
+    end else begin
+      spill_seen_q <= spill_seen_q || spill_used[0];
+      late_seen_q <= late_seen_q || late_used[1];
+    end
+  end
 
   function automatic logic [AgeW-1:0] older(logic [AgeW-1:0] age);
     return (age != AgeMax) ? age + 1'b1 : age;
@@ -276,6 +290,8 @@ module wg_frame_end_spill_fv
         32'(dec_age) >= DecisionLat && 32'(dec_age) < 2 * (Delay + 1));
 
     assign spill_free[p] = !u_dut.gen_port[p].spill_conflict;
+    assign spill_used[p] = u_dut.gen_port[p].spill_q.chg_valid;
+    assign late_used[p] = u_dut.gen_port[p].late_valid_q;
     assign late_free[p] = !(u_dut.gen_port[p].late_new && u_dut.gen_port[p].late_valid_q &&
         !(u_dut.chg_grant[p] && !u_dut.gen_port[p].spill_q.chg_valid));
 
@@ -371,7 +387,7 @@ module wg_frame_end_spill_fv
         32'(gen_line[p].count_q) > ReleaseDepth ||
         (u_dut.gen_port[p].open_rec_q && u_dut.gen_port[p].open_slot_q != newest);
 
-`ifdef FORMAL
+`ifndef REACH
     always_comb begin
       if (rst_ni) begin
         assert (one_source);
@@ -385,6 +401,41 @@ module wg_frame_end_spill_fv
       end
     end
 `endif
+  end
+`endif
+
+`ifdef REACH
+  // SCRIPTED RUN
+  // Port 0 moves a charge to its spill register in cycle 139, while the policer refuses the
+  // charge of port 1 for 12 cycles. Port 1 gets a late decision in cycle 191.
+
+  logic [7:0] cycle_q;
+  logic script_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cycle_q <= '0;
+    end else if (cycle_q != '1) begin
+      cycle_q <= cycle_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    script_ok = hdr_timeout_i == '0 && fe_valid_i == '0 && !dec_prev_i && !dec_hit_i &&
+        cnt_ready_i && chg_ready_i == !(cycle_q >= 8'd129 && cycle_q <= 8'd140);
+    case (cycle_q)
+      8'd5: script_ok = script_ok && hdr_done_i == 2'b10;
+      8'd6: script_ok = script_ok && hdr_done_i == 2'b10;
+      8'd10, 8'd11, 8'd12, 8'd13, 8'd139: script_ok = script_ok && hdr_done_i == 2'b01;
+      default: script_ok = script_ok && hdr_done_i == '0;
+    endcase
+    case (cycle_q)
+      8'd127: script_ok = script_ok && dec_valid_i && dec_port_i == 1 && dec_entry_i == 0;
+      8'd130: script_ok = script_ok && dec_valid_i && dec_port_i == 0 && dec_entry_i == 0;
+      8'd191: script_ok = script_ok && dec_valid_i && dec_port_i == 1 && dec_entry_i == 1;
+      default: script_ok = script_ok && !dec_valid_i;
+    endcase
+    script_ok = script_ok && (!dec_valid_i || dec_charged_i);
   end
 `endif
 
@@ -408,10 +459,13 @@ module wg_frame_end_spill_fv
         assume (32'(chg_wait_q[p]) < ChargeWait);
         assume (32'(cnt_wait_q[p]) < CountWait);
       end
+`ifdef REACH
+      assume (script_ok);
+      assert (!(spill_seen_q && late_seen_q));
+`else
       assert (spill_free == '1);
       assert (late_free == '1);
-      cover (u_dut.gen_port[0].spill_q.chg_valid);
-      cover (u_dut.gen_port[1].late_valid_q);
+`endif
 `else
       for (int p = 0; p < NumEth; p++) begin
         assert (32'(chg_wait_q[p]) < ChargeWait);

@@ -1,6 +1,7 @@
 // Proof harness of how long the policer refuses a charge and how fast it takes queued charges.
 module wg_policer_charge_fv
   import wg_pkg::*;
+  import wg_policer_pkg::*;
 #(
     parameter build_e Build = BUILD_FORMAL
 ) (
@@ -16,8 +17,7 @@ module wg_policer_charge_fv
     input logic cmd_valid_i,
     input tbl_cmd_t cmd_i,
     input logic scrub_en_i,
-    input logic walk_start_i,
-    input logic window_i  // opens the watched span in any cycle
+    input logic walk_start_i
 );
 
   localparam int unsigned RunW = 5;
@@ -92,40 +92,25 @@ module wg_policer_charge_fv
   end
 
   // TAKE RATE
-  // The span opens in one cycle of the environment's choice and follows ChargeSpan cycles, so
-  // every span of the trace is watched by some choice. It is dropped if the queue runs empty.
+  // Takes and a non-empty queue over the last ChargeSpan cycles
 
-  logic queued;
-  logic take;
-  logic span_on_q;
-  logic span_used_q;
-  logic [SpanW-1:0] span_age_q;  // cycles of the span before this one
-  logic [SpanW-1:0] span_takes_q;
-  logic span_cycle;
-  logic [SpanW-1:0] span_age;
-  logic [SpanW-1:0] span_takes;  // this cycle included
-  logic span_last;
-
-  assign queued = u_dut.chg_valid;
-  assign take = u_dut.chg_take;
-  assign span_cycle = span_on_q || (window_i && !span_used_q);
-  assign span_age = span_on_q ? span_age_q : '0;
-  assign span_takes = (span_on_q ? span_takes_q : '0) + SpanW'(take);
-  assign span_last = span_cycle && queued && 32'(span_age) == ChargeSpan - 1;
+  logic [ChargeSpan-1:0] taken_q;
+  logic [ChargeSpan-1:0] queued_q;
+  logic span_held;
+  logic [SpanW-1:0] span_takes;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      span_on_q <= 1'b0;
-      span_used_q <= 1'b0;
-      span_age_q <= '0;
-      span_takes_q <= '0;
-    end else if (span_cycle) begin
-      span_used_q <= 1'b1;
-      span_on_q <= queued && !span_last;
-      span_age_q <= span_age + 1'b1;
-      span_takes_q <= span_takes;
+      taken_q <= '0;
+      queued_q <= '0;
+    end else begin
+      taken_q <= {taken_q[ChargeSpan-2:0], u_dut.chg_take};
+      queued_q <= {queued_q[ChargeSpan-2:0], u_dut.chg_valid};
     end
   end
+
+  assign span_held = queued_q == '1;
+  assign span_takes = SpanW'($countones(taken_q));
 
   // ENVIRONMENT
   // A refused charge is held unchanged, and a check comes only after initialization and at most
@@ -156,6 +141,39 @@ module wg_policer_charge_fv
   assign environment_ok = (!held_q || (chg_valid_i && chg_i == held_chg_q)) &&
       (!chk_valid_i || (init_done && 32'(since_check_q) >= SlotCycles - 1));
 
+  // HELPER INVARIANTS
+  // The issue rule seen from the pipeline, the check line and the host sequencer
+
+  localparam int unsigned Last = PolWriteStage;
+  localparam int unsigned CheckLine = OfsPolResult - OfsPolCheck - 1;
+
+  logic [Last:1] in_flight;
+  logic [Last:1] host_in_flight;
+  logic host_waits;
+  logic pipe_ok;
+  logic check_ok;
+  logic host_ok;
+  logic sweep_ok;
+  logic queue_ok;
+
+  assign in_flight = u_dut.u_pipe.valid_q;
+  assign host_waits = u_dut.u_maint.state_q == 4'd8;  // waiting for a host state access
+
+  for (genvar k = 1; k <= Last; k++) begin : gen_stage
+    assign host_in_flight[k] = in_flight[k] &&
+        u_dut.u_pipe.op_q[k].kind inside {POL_READ, POL_REPAIR};
+  end
+
+  assign pipe_ok = (in_flight & (in_flight >> 1)) == '0;
+  assign check_ok = (32'(since_check_q) < CheckLine ?
+      u_dut.chk_line_q == CheckLine'(1) << since_check_q : u_dut.chk_line_q == '0) &&
+      (!u_dut.chk_pend_q || since_check_q <= GapW'(2)) &&
+      (!(u_dut.chk_pend_q && since_check_q == GapW'(1)) || !in_flight[1]);
+  assign queue_ok = 32'(u_dut.u_charges.level_q) <= u_dut.ChargeDepth;
+  assign sweep_ok = !u_dut.sweep_pend_q || u_dut.sweep_timer_q < 6'd16;
+  assign host_ok = $countones(host_in_flight) == (host_waits ? 1 : 0) &&
+      u_dut.u_maint.host_kind_q inside {POL_READ, POL_REPAIR};
+
 `ifdef FORMAL
   logic init_q = 1'b1;
 
@@ -169,10 +187,18 @@ module wg_policer_charge_fv
       assert (!(refused && 32'(run_q) >= ChargeStall));
 `endif
 `ifdef CHARGE_RATE
-      assert (!span_last || 32'(span_takes) >= ChargeTakes);
+      assert (!span_held || 32'(span_takes) >= ChargeTakes);
+`endif
+`ifdef HELPERS
+      assert (32'(run_q) <= ChargeStall);
+      assert (pipe_ok);
+      assert (check_ok);
+      assert (host_ok);
+      assert (sweep_ok);
+      assert (queue_ok);
 `endif
       cover (!refused && 32'(run_q) == ChargeStall);
-      cover (span_last && 32'(span_takes) == ChargeTakes);
+      cover (span_held && 32'(span_takes) == ChargeTakes);
     end
   end
 `endif
