@@ -1,15 +1,20 @@
 [tasks]
 stall
+cover
 
 [options]
 stall: mode prove
 stall: depth 16
+cover: mode cover
+cover: depth 80
 
 [engines]
 stall: smtbmc yices
+cover: smtbmc yices
 
 [script]
 stall: read_slang -D FORMAL -D SYNTHESIS -D CHARGE_STALL -D HELPERS --top wg_policer_charge_fv wg_pkg.sv wg_secded_pkg.sv wg_secded_enc.sv wg_secded_dec.sv wg_fakeram_tile.sv wg_ram_1p.sv wg_ecc_ram.sv wg_fifo.sv wg_policer_pkg.sv wg_crc32.sv wg_crc_walk.sv wg_policer_maint.sv wg_policer_pipe.sv wg_policer.sv wg_policer_charge_fv.sv
+cover: read_slang -D FORMAL -D SYNTHESIS --top wg_policer_charge_fv wg_pkg.sv wg_secded_pkg.sv wg_secded_enc.sv wg_secded_dec.sv wg_fakeram_tile.sv wg_ram_1p.sv wg_ecc_ram.sv wg_fifo.sv wg_policer_pkg.sv wg_crc32.sv wg_crc_walk.sv wg_policer_maint.sv wg_policer_pipe.sv wg_policer.sv wg_policer_charge_fv.sv
 hierarchy -top wg_policer_charge_fv
 cutpoint w:u_dut.u_cfg_ram.rdata_o w:u_dut.u_cfg_ram.single_o w:u_dut.u_cfg_ram.double_o
 cutpoint w:u_dut.u_state_ram.rdata_o w:u_dut.u_state_ram.single_o w:u_dut.u_state_ram.double_o
