@@ -2,11 +2,11 @@
 rate
 
 [options]
-rate: mode bmc
-rate: depth 75
+rate: mode prove
+rate: depth 62
 
 [engines]
-rate: abc bmc3
+rate: smtbmc yices
 
 [script]
 rate: read_slang -D FORMAL -D SYNTHESIS -D CHARGE_RATE -D HELPERS --top wg_policer_charge_fv wg_pkg.sv wg_secded_pkg.sv wg_secded_enc.sv wg_secded_dec.sv wg_fakeram_tile.sv wg_ram_1p.sv wg_ecc_ram.sv wg_fifo.sv wg_policer_pkg.sv wg_crc32.sv wg_crc_walk.sv wg_policer_maint.sv wg_policer_pipe.sv wg_policer.sv wg_policer_charge_fv.sv
