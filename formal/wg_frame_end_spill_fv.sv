@@ -1,4 +1,4 @@
-// Proof harness of the frame-end grant waits under the rated stalls of the policer and counters.
+// Proof harness of the frame-end grant waits and of the spill and late-close registers.
 module wg_frame_end_spill_fv
   import wg_pkg::*;
 #(
@@ -284,8 +284,8 @@ module wg_frame_end_spill_fv
       end
     end
 
-    // A decision of the port at least a round after its last one, and at least DecisionLat
-    // cycles after its own header
+    // Decisions of a port come a round apart, in header order, and from DecisionLat up to
+    // 2 * (D + 1) cycles after their header
     assign pace_ok[p] = !gen_line[p].here || (32'(since_dec_q) >= Round && !dec_passed &&
         32'(dec_age) >= DecisionLat && 32'(dec_age) < 2 * (Delay + 1));
 

@@ -156,8 +156,10 @@ module wg_policer_charge_fv
   logic sweep_ok;
   logic queue_ok;
 
+  // The sequencer's state names cannot be reached through the hierarchy, so SEQ_STATE_WAIT is
+  // compared by its value.
   assign in_flight = u_dut.u_pipe.valid_q;
-  assign host_waits = u_dut.u_maint.state_q == 4'd8;  // waiting for a host state access
+  assign host_waits = u_dut.u_maint.state_q == 4'd8;
 
   for (genvar k = 1; k <= Last; k++) begin : gen_stage
     assign host_in_flight[k] = in_flight[k] &&
