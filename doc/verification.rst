@@ -1124,9 +1124,11 @@ in a harness that holds a model of the unit's environment, apart from the
 two ``top_*`` proofs, which read the whole ``wg_top`` with the units outside
 their path cut (see `Top-level invariants`_). Where the table
 names an induction depth or PDR, a pass holds for unbounded time. The log
-proofs, ``rule_counters_once`` and ``policer_charge_stall`` are bounded, so
+proofs and ``rule_counters_once`` are bounded, so
 they hold only for the number of cycles after reset that the table gives. Each file also has a cover task
-that must reach every cover point of its harness, and the same properties
+that must reach every cover point of its harness (``frame_end_spill_free``
+has a scripted reach task instead, and ``policer_charge_rate`` shares the
+cover task of ``policer_charge_stall``), and the same properties
 run in simulation in the ``fv_*`` tests. The times of ``acl_lowest`` and
 the two rule-counter proofs were taken with ``make -j2 formal`` on a
 machine shared with other work, where all ten proofs passed in 512 s.
@@ -1189,6 +1191,44 @@ machine shared with other work, where all ten proofs passed in 512 s.
        reached in the cycle before; once armed and due it flips within one
        slot unless disarmed; the shadow is locked in HELD, WALK and ARMED
      - smtbmc with yices, 4 (cover 40)
+   * - ``frame_end_spill_free``
+     - ``wg_frame_end``
+     - ``SpillFree_A`` and ``LateCloseFree_A``, restated in the harness: a
+       header never takes a release entry whose record still has a send
+       while the spill register of its port holds one, and a late close
+       never finds the late-close register of its port full. The harness is
+       that of ``frame_end_spill_wait``, and its grant waits are assumed.
+       Decisions are also assumed to keep the pace and order of the lookup
+       path: a decision of a port comes at least a round (64 cycles) after
+       the port's previous one, at least ``ParserLat`` + 1 + ``LookupLat``
+       = 59 cycles and less than 2(``D`` + 1) cycles after its own header,
+       and never names a header older than one already decided. The
+       helper invariants, each an assertion, state that a port has at most
+       one source with a send to make (its spill register, its late close
+       or one record), that this source completed at the port's last
+       completion and has waited exactly as long as the port's wait
+       counters show, that a header not yet passed by a decision came after
+       the last completion unless that completion was a decision, that a
+       decided record that is still open is the newest one and the port's
+       last completion is at least 59 cycles old, and that the records,
+       release ages and generations follow the modelled release line. The
+       grant waits come from ``frame_end_spill_wait``, and the refusal
+       bounds under them from ``policer_charge_stall`` (task ``stall``) and
+       ``rule_counters_stall``. The pace and order come from the lookup
+       path: a key follows its header by ``ParserLat`` (``top_header``), the
+       calendar dispatches only the head key of a slot's owner at a slot
+       boundary and a head key leaves within a round (``calendar_wait``),
+       which with a key queue of two keeps a decision within 186 cycles of
+       its header, and the decision is written in ``t0 + LookupLat``
+       (``top_epoch``)
+     - smtbmc with yices, k-induction depth 3 (149 s for the file, ``make
+       build/formal/frame_end_spill_free.status``, with other proofs
+       running). Task ``reach`` (abc bmc3, expected to fail) drives a
+       scripted run within the same assumptions in which port 0 moves a
+       charge into its spill register and port 1 then holds a late close.
+       It reaches both at step 194, so the assumptions leave room for both
+       registers. A cover task with yices took three minutes to reach step
+       18, so none is kept
    * - ``frame_end_spill_wait``
      - ``wg_frame_end``
      - with the policer refusing a charge for at most ``ChargeStall`` cycles
@@ -1197,10 +1237,14 @@ machine shared with other work, where all ten proofs passed in 512 s.
        2 x 13 - 1 cycles and one that requests a count within 2 x 5 - 1,
        whatever its headers, frame ends, FCS flags and decisions. The
        release line is modelled per port, and decisions name a waiting
-       entry before its due cycle at any rate. This is the grant wait ``G``
-       of the spill-register argument in the microarchitecture, which has
-       no ``fv_*`` test of its own
-     - abc pdr (cover 60 with yices: both waits at their bound)
+       entry before its due cycle at any rate. A decision may also name an
+       entry that is not waiting, or the previous occupant of an entry,
+       and is then late. This is the grant wait ``G`` of the spill-register
+       argument in the microarchitecture, which has no ``fv_*`` test of its
+       own
+     - abc pdr (34 s with its cover, ``make
+       build/formal/frame_end_spill_wait.status``, with other proofs
+       running). Cover 60 with yices: both waits at their bound
    * - ``hash_view`` (``formal/slow``, run by ``make formal-slow``)
      - ``wg_hash_table`` at the parameters of the IPv4 label table of the
        formal build (32-bit key, 8-bit label, four buckets a way)
@@ -1260,27 +1304,40 @@ machine shared with other work, where all ten proofs passed in 512 s.
      - abc bmc3, bounded at 25 cycles (547 s with its cover, so it is kept
        out of CI). Cover 30 with yices: a decision's record, a late
        lost-header and uncorrectable-word record and a drop at a busy source
-   * - ``policer_charge_stall`` (``formal/slow``, run by ``make
+   * - ``policer_charge_rate`` (``formal/slow``, run by ``make
        formal-slow``)
      - ``wg_policer``
+     - in any ``ChargeSpan`` (58) cycles in which the charge FIFO holds a
+       charge, at least ``ChargeTakes`` (11) charges are taken (read from
+       the unit's ``chg_valid`` and ``chg_take`` over the last 58 cycles).
+       The harness, its environment and its helper invariants are those of
+       ``policer_charge_stall``, whose cover task reaches a span with
+       exactly 11 takes
+     - smtbmc with yices, k-induction depth 62, longer than the span, so
+       that the whole span lies in the induction step (605 s, ``make
+       build/formal/policer_charge_rate.status``, with other proofs
+       running, so it is kept out of CI)
+   * - ``policer_charge_stall``
+     - ``wg_policer``
      - an offered charge is refused for at most ``ChargeStall`` (12) cycles
-       in a row after initialization (task ``stall``), and in any
-       ``ChargeSpan`` (58) cycles in which the charge FIFO holds a charge
-       at least ``ChargeTakes`` (11) charges are taken (task ``rate``, read
-       from the unit's ``chg_valid`` and ``chg_take``; the span opens in a
-       cycle chosen by a free input). A refused charge is assumed held
+       in a row after initialization. A refused charge is assumed held
        unchanged, and checks to come only after initialization and at
        least a slot apart. Host commands, scrub enable, walk starts,
        commits, epoch, time and every field of a check or charge are free,
        and so is the read data of both RAMs, with its error flags (cut
-       points in the script)
-     - abc bmc3, bounded at 200 cycles (``stall``) and 75 cycles
-       (``rate``). The file took 626 s with its three tasks running at once,
-       so it is kept out of CI. ``abc pdr`` did not close the refusal
-       bound in nine minutes (frame 30), nor in nine more with the
-       pipeline's data outputs also cut (frame 29). Cover 80 with yices: a
-       refusal run of exactly 12 cycles (step 77) and a span with exactly
-       11 takes (step 73)
+       points in the script). The helper invariants state that no two ops
+       are in adjacent pipeline stages, that the check line holds only the
+       last check, at the stage of its age, that a pending check is at most
+       two cycles old and leaves the first stage empty while one cycle old,
+       that the host sequencer waits for a state access exactly while one
+       host read or repair is in the pipeline, that a pending sweep step is
+       less than 16 cycles past the sweep timer's wrap, that the charge
+       FIFO holds at most its depth and that the refusal run counter stays
+       at most 12
+     - smtbmc with yices, k-induction depth 16 (6 s, and 180 s with its
+       cover, ``make build/formal/policer_charge_stall.status``, with other
+       proofs running). Cover 80 with yices: a refusal run of exactly 12
+       cycles (step 77) and a span with exactly 11 takes (step 74)
    * - ``policer_view``
      - ``wg_policer``
      - for one watched configuration word (view and policer), held free, a
@@ -1415,23 +1472,14 @@ Not proved yet:
   and of the trie (no proof);
 * the ACL scan's rules under uncorrectable words (``acl_lowest`` assumes
   every word decodes without error);
-* ``SpillFree_A`` and ``LateCloseFree_A`` of ``wg_frame_end``.
-  ``frame_end_spill_wait`` proves the grant waits they rest on, and the
-  rest of the argument is in the microarchitecture. We tried a task on the
-  same harness that assumed those grant waits, the refusal bounds and the
-  decision pace of the argument (a decision at least 59 cycles after its
-  header, and decisions of one port at least a round of 64 cycles apart).
-  ``abc pdr`` did not close it in ten minutes, so it was not kept. Its
-  invariant has to relate the release ages (up to ``D`` = 128) and the
-  time since the port's last decision to the contents of the spill and
-  late-close registers, and we have not written those helper invariants;
-* the policers as units, and the policer's refusal bound beyond 200 cycles
-  after reset and its take rate beyond 75 cycles, which covers only spans
-  that open within about eight cycles of initialization and at most the
-  first sweep step. An unbounded proof needs an invariant that ties the
-  sweep timer, the slot of the last check, the host sequencer and the
-  pipeline's issue slots to the length of a refusal run. ``abc pdr`` did
-  not find one (see the table), and we have not written it by hand;
+* ``SpillFree_A`` and ``LateCloseFree_A`` of ``wg_frame_end`` in the small
+  and large builds. ``frame_end_spill_free`` proves them for the formal
+  build, where a port is granted within 26 cycles, well inside the 59
+  cycles between two completions of a port, so a port never has two sends
+  at once. In the small build ``G`` is 52 cycles and in the large one 60,
+  so there a second send can complete while the first still waits, and the
+  helper invariants would have to count two sources and their waits;
+* the policers as units;
 * the log and rule-counter proofs beyond their bounds, and host writes of
   a counter racing its updates. Their invariants would have to hold whole
   counter values and queued records in step with the harness models. With
