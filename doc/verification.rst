@@ -1127,8 +1127,9 @@ names an induction depth or PDR, a pass holds for unbounded time. The log
 proofs and ``rule_counters_once`` are bounded, so
 they hold only for the number of cycles after reset that the table gives. Each file also has a cover task
 that must reach every cover point of its harness (``frame_end_spill_free``
-has a scripted reach task instead, and ``policer_charge_rate`` shares the
-cover task of ``policer_charge_stall``), and the same properties
+has a scripted reach task instead, and ``frame_end_spill_small`` and
+``policer_charge_rate`` rely on the cover and reach tasks of the formal
+build's files on the same harness), and the same properties
 run in simulation in the ``fv_*`` tests. The times of ``acl_lowest`` and
 the two rule-counter proofs were taken with ``make -j2 formal`` on a
 machine shared with other work, where all ten proofs passed in 512 s.
@@ -1229,6 +1230,24 @@ machine shared with other work, where all ten proofs passed in 512 s.
        It reaches both at step 194, so the assumptions leave room for both
        registers. A cover task with yices took three minutes to reach step
        18, so none is kept
+   * - ``frame_end_spill_small`` (``formal/slow``, run by ``make
+       formal-slow``)
+     - ``wg_frame_end`` at the small build (four 1G ports, ``D`` = 192, a
+       round of 128 cycles)
+     - task ``wait``: the grant waits of ``frame_end_spill_wait`` for four
+       ports, a charge within 4 x 13 - 1 cycles and a count within
+       4 x 5 - 1. Task ``free``: the properties and helper invariants of
+       ``frame_end_spill_free`` from those waits, on the same harness with
+       the small build's figures (decisions a round of 128 cycles apart and
+       less than 386 cycles after their header, which the lookup path keeps
+       within 6 + 2 x 128 + 52 = 314). A port is granted within 52 cycles
+       there, inside the 59 between two completions of a port, so it still
+       never has two sends at once
+     - abc pdr (``wait``) and smtbmc with yices, k-induction depth 3
+       (``free``). The file took 581 s (``free`` 234 s) with ``make
+       build/formal/frame_end_spill_small.status`` beside other proofs.
+       No cover task, because the cover and the scripted reach of the
+       formal build run on the same harness
    * - ``frame_end_spill_wait``
      - ``wg_frame_end``
      - with the policer refusing a charge for at most ``ChargeStall`` cycles
@@ -1472,12 +1491,14 @@ Not proved yet:
   and of the trie (no proof);
 * the ACL scan's rules under uncorrectable words (``acl_lowest`` assumes
   every word decodes without error);
-* ``SpillFree_A`` and ``LateCloseFree_A`` of ``wg_frame_end`` in the small
-  and large builds. ``frame_end_spill_free`` proves them for the formal
-  build, where a port is granted within 26 cycles, well inside the 59
-  cycles between two completions of a port, so a port never has two sends
-  at once. In the small build ``G`` is 52 cycles and in the large one 60,
-  so there a second send can complete while the first still waits, and the
+* ``SpillFree_A`` and ``LateCloseFree_A`` of ``wg_frame_end`` in the large
+  build. ``frame_end_spill_free`` and ``frame_end_spill_small`` prove them
+  for the formal and small builds, where a port is granted within 26 and
+  52 cycles, inside the 59 cycles between two completions of a port, so a
+  port never has two sends at once. In the large build ``G`` is 60 cycles
+  and comes from the policer's take rate rather than from ten refusal runs
+  in a row, so the wait proof would need the take rate as its assumption,
+  and a second send can complete while the first still waits, so the
   helper invariants would have to count two sources and their waits;
 * the policers as units;
 * the log and rule-counter proofs beyond their bounds, and host writes of
