@@ -1242,7 +1242,10 @@ machine shared with other work, where all ten proofs passed in 512 s.
        less than 386 cycles after their header, which the lookup path keeps
        within 6 + 2 x 128 + 52 = 314). A port is granted within 52 cycles
        there, inside the 59 between two completions of a port, so it still
-       never has two sends at once
+       never has two sends at once. The policer's refusal bound under those
+       waits is proved at the small build by task ``stall_small`` of
+       ``policer_charge_stall``, and the counters' bound only at the formal
+       build (``rule_counters_stall``)
      - abc pdr (``wait``) and smtbmc with yices, k-induction depth 3
        (``free``). The file took 581 s (``free`` 234 s) with ``make
        build/formal/frame_end_spill_small.status`` beside other proofs.
@@ -1339,7 +1342,8 @@ machine shared with other work, where all ten proofs passed in 512 s.
    * - ``policer_charge_stall``
      - ``wg_policer``
      - an offered charge is refused for at most ``ChargeStall`` (12) cycles
-       in a row after initialization. A refused charge is assumed held
+       in a row after initialization, at the formal build (task ``stall``)
+       and at the small build (task ``stall_small``). A refused charge is assumed held
        unchanged, and checks to come only after initialization and at
        least a slot apart. Host commands, scrub enable, walk starts,
        commits, epoch, time and every field of a check or charge are free,
@@ -1353,9 +1357,9 @@ machine shared with other work, where all ten proofs passed in 512 s.
        less than 16 cycles past the sweep timer's wrap, that the charge
        FIFO holds at most its depth and that the refusal run counter stays
        at most 12
-     - smtbmc with yices, k-induction depth 16 (6 s, and 180 s with its
-       cover, ``make build/formal/policer_charge_stall.status``, with other
-       proofs running). Cover 80 with yices: a refusal run of exactly 12
+     - smtbmc with yices, k-induction depth 16 (5 s each, and 96 s with
+       the cover, ``make build/formal/policer_charge_stall.status``, with
+       other proofs running). Cover 80 with yices: a refusal run of exactly 12
        cycles (step 77) and a span with exactly 11 takes (step 74)
    * - ``policer_view``
      - ``wg_policer``

@@ -1,19 +1,24 @@
 [tasks]
 stall
+stall_small
 cover
 
 [options]
 stall: mode prove
 stall: depth 16
+stall_small: mode prove
+stall_small: depth 16
 cover: mode cover
 cover: depth 80
 
 [engines]
 stall: smtbmc yices
+stall_small: smtbmc yices
 cover: smtbmc yices
 
 [script]
 stall: read_slang -D FORMAL -D SYNTHESIS -D CHARGE_STALL -D HELPERS --top wg_policer_charge_fv wg_pkg.sv wg_secded_pkg.sv wg_secded_enc.sv wg_secded_dec.sv wg_fakeram_tile.sv wg_ram_1p.sv wg_ecc_ram.sv wg_fifo.sv wg_policer_pkg.sv wg_crc32.sv wg_crc_walk.sv wg_policer_maint.sv wg_policer_pipe.sv wg_policer.sv wg_policer_charge_fv.sv
+stall_small: read_slang -D FORMAL -D SYNTHESIS -D CHARGE_STALL -D HELPERS -G Build=wg_pkg::BUILD_SMALL --top wg_policer_charge_fv wg_pkg.sv wg_secded_pkg.sv wg_secded_enc.sv wg_secded_dec.sv wg_fakeram_tile.sv wg_ram_1p.sv wg_ecc_ram.sv wg_fifo.sv wg_policer_pkg.sv wg_crc32.sv wg_crc_walk.sv wg_policer_maint.sv wg_policer_pipe.sv wg_policer.sv wg_policer_charge_fv.sv
 cover: read_slang -D FORMAL -D SYNTHESIS --top wg_policer_charge_fv wg_pkg.sv wg_secded_pkg.sv wg_secded_enc.sv wg_secded_dec.sv wg_fakeram_tile.sv wg_ram_1p.sv wg_ecc_ram.sv wg_fifo.sv wg_policer_pkg.sv wg_crc32.sv wg_crc_walk.sv wg_policer_maint.sv wg_policer_pipe.sv wg_policer.sv wg_policer_charge_fv.sv
 hierarchy -top wg_policer_charge_fv
 cutpoint w:u_dut.u_cfg_ram.rdata_o w:u_dut.u_cfg_ram.single_o w:u_dut.u_cfg_ram.double_o
