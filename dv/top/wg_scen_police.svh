@@ -48,6 +48,19 @@
   longint fcs_overrun = 0;
   longint fcs_reserved = 0;
 
+  // Failed frame ends the model counted in the cycle last handled, and a clear of FE_FCS
+  longint fcs_clear_cycle = -1;  // cycle in which a clear of FE_FCS takes effect
+  int fcs_events_now = 0;
+  bit fcs_clear_met = 0;  // the clear took effect in a cycle with failed frame ends
+  longint fcs_last_cycle = -1;
+  int fcs_last_count = 0;
+
+  // FE_FCS COVER POINTS
+  // Sampled on the falling edge, after the main process has handled the rising one
+
+  FeFcsSeveralPorts_C : cover property (@(negedge clk) fcs_events_now >= 2);
+  FeFcsClearMeetsEvent_C : cover property (@(negedge clk) fcs_clear_met);
+
   // Accuracy window per policer
   longint window_start = -1;
   longint window_end = -1;
@@ -173,7 +186,12 @@
 
   // Called in the main process after the handshakes of the cycle and before the drives
   function automatic void police_cycle();
+    fcs_events_now = 0;
+    fcs_clear_met  = 0;
     if (!rst_n) return;
+
+    // A clear leaves the failed frame ends of its own cycle
+    if (cycle == fcs_clear_cycle) fe_fcs_expected = 0;
     for (int p = 0; p < NumEth; p++) begin
       // The timeout closes in cycle c + HDR_TIMEOUT unless a frame end arrives then
       FrameRec r = open_rec[p];
@@ -191,7 +209,10 @@
           r.fcs_failed = eth_fe_fcs_ok[p] !== 1'b1;
           r.with_fe = !r.fcs_failed;
           r.fe_bytes = int'(eth_fe_bytes[p]);
-          if (r.fcs_failed) fe_fcs_expected++;
+          if (r.fcs_failed) begin
+            fe_fcs_expected++;
+            fcs_events_now++;
+          end
           open_rec[p] = null;
         end else begin
           fe_orphan_expected[p]++;
@@ -200,6 +221,11 @@
       settle(p);
       fe_fire[p] = mac_busy[p] && !mac_snoop[p] && (cycle + 1 == frame_end_time(p));
     end
+    if (fcs_events_now > 0) begin
+      fcs_last_cycle = cycle;
+      fcs_last_count = fcs_events_now;
+    end
+    fcs_clear_met = (cycle == fcs_clear_cycle) && fcs_events_now > 0;
     pol.advance(cycle - PoliceLag);
     police_errors();
   endfunction
@@ -1007,8 +1033,109 @@
     check_reserved();
   endtask
 
+  // FE_FCS AROUND FAILED FRAME ENDS OF EVERY PORT
+
+  // Fast minimum-size frames on every port, each frame end failed, all in one cycle, which
+  // is returned
+  task automatic fcs_frames_all(output longint fe_cycle_all);
+    for (int p = 0; p < NumEth; p++) fcs_bad_next[p] = 1;
+    start_frames((32'h1 << NumEth) - 1, minimum_list[0], cycle + 10, 1);
+    fe_cycle_all = frame_end_time(0);
+  endtask
+
+  task automatic fcs_frames_check(longint fe_cycle_all);
+    if (fcs_last_cycle != fe_cycle_all || fcs_last_count != NumEth) begin
+      fail($sformatf("failed FCS on every port: %0d counted in cycle %0d, %0d planned in %0d",
+                     fcs_last_count, fcs_last_cycle, NumEth, fe_cycle_all));
+    end
+  endtask
+
+  // A clear of FE_FCS posted at this falling edge, handed to the model before the cycle in
+  // which it takes effect
+  task automatic fcs_clear_now();
+    longint clear_accept;
+    longint resp_at;
+    bit [1:0] resp;
+    axil_post_write(RegFeFcs, $urandom(), clear_accept);
+    fcs_clear_cycle = clear_accept + 1;
+    if (cycle != fcs_clear_cycle) begin
+      fail($sformatf("clear of FE_FCS accepted in %0d, seen by the model in %0d", clear_accept,
+                     cycle));
+    end
+    axil_take_response(resp, resp_at);
+    if (resp != RespOkay) fail($sformatf("clear of FE_FCS got response %0d", resp));
+  endtask
+
+  // A clear of FE_FCS that takes effect offset cycles after the frame ends. The count left
+  // is that of the frame ends in or after the cycle of the clear.
+  task automatic fcs_clear_around(int offset);
+    longint fe_cycle_all;
+    longint accept;
+    bit [31:0] old_count;
+    bit [31:0] value;
+    rd(RegFeFcs, old_count, accept);
+    fcs_frames_all(fe_cycle_all);
+    while (cycle + 1 < fe_cycle_all + offset) @(negedge clk);
+    fcs_clear_now();
+    wait_quiet();
+    run_until(cycle + 20);
+    fcs_frames_check(fe_cycle_all);
+    rd(RegFeFcs, value, accept);
+    $display("FE_FCS %0d cleared in cycle %0d, %0d failed in cycle %0d: %0d left, model %0d",
+             old_count, fcs_clear_cycle, fcs_last_count, fcs_last_cycle, value, fe_fcs_expected);
+    if (fe_fcs_read && value != fe_fcs_expected) begin
+      fail($sformatf("FE_FCS = %0d after a clear in cycle %0d, frame ends in %0d, expected %0d",
+                     value, fcs_clear_cycle, fe_cycle_all, fe_fcs_expected));
+    end
+    run_until(cycle + 200);
+  endtask
+
+  // A read of FE_FCS accepted offset cycles after the frame ends, which it shows from their
+  // own cycle on. A clear first keeps an earlier difference out of this one.
+  task automatic fcs_read_around(int offset);
+    longint fe_cycle_all;
+    longint accept;
+    longint model_before;
+    longint want;
+    bit [31:0] value;
+    bit [1:0] resp;
+    @(negedge clk);
+    fcs_clear_now();
+    run_until(cycle + 20);
+    model_before = fe_fcs_expected;
+    fcs_frames_all(fe_cycle_all);
+
+    // A read starts at the next falling edge
+    while (cycle + 1 < fe_cycle_all + offset) @(negedge clk);
+    axil_read(RegFeFcs, value, resp, accept);
+    wait_quiet();
+    run_until(cycle + 20);
+    fcs_frames_check(fe_cycle_all);
+    if (fe_fcs_expected != model_before + NumEth) fail("failed FCS on every port not in the model");
+    want = model_before + ((accept >= fe_cycle_all) ? NumEth : 0);
+    $display("FE_FCS read in cycle %0d, %0d failed in cycle %0d: %0d, expected %0d", accept,
+             fcs_last_count, fcs_last_cycle, value, want);
+    if (resp != RespOkay || value != want) begin
+      fail($sformatf("FE_FCS = %0d response %0d in cycle %0d, frame ends in %0d, expected %0d",
+                     value, resp, accept, fe_cycle_all, want));
+    end
+    run_until(cycle + 200);
+  endtask
+
+  // SCENARIO: FE_FCS TIMING
+
+  // Clears and reads of FE_FCS one cycle before, in and after the failed frame ends of
+  // every port, with the default policy
+  task automatic scenario_fcs_timing();
+    bring_up();
+    run_until(cycle + 1000);
+    for (int offset = -1; offset <= 1; offset++) fcs_clear_around(offset);
+    for (int offset = -1; offset <= 1; offset++) fcs_read_around(offset);
+  endtask
+
   // Frame ends with a failed FCS on policer 7: closes of admitted, exceeded, lost and
-  // overrun headers, never a charge, a rule count or an FE_FCS count for an orphan
+  // overrun headers, never a charge, a rule count or an FE_FCS count for an orphan, and
+  // clears of FE_FCS that meet failed frame ends of every port
   task automatic frame_end_fcs();
     int shortest = minimum_list[0];
     int largest = 0;
@@ -1114,6 +1241,11 @@
                      value, fe_fcs_expected));
     end
     run_until(cycle + 400);
+
+    // Clears of FE_FCS that take effect in the cycle before and in the cycle of the failed
+    // frame ends of every port
+    fcs_clear_around(-1);
+    fcs_clear_around(0);
 
     // Lost and overrun headers of port 0 bursts, every frame end failed
     fcs_bad_next[0] = 1000;

@@ -23,6 +23,7 @@ package wg_tb_pkg;
   localparam int unsigned ScenFrameEnd = 13;
   localparam int unsigned ScenEccRmw = 14;
   localparam int unsigned ScenChargeWindow = 15;
+  localparam int unsigned ScenFcsTiming = 16;
 
   // Switchover and integrity corners
   localparam int unsigned ScenStep = 30;
@@ -67,6 +68,7 @@ package wg_tb_pkg;
       "frame_end": return ScenFrameEnd;
       "ecc_rmw": return ScenEccRmw;
       "charge_window": return ScenChargeWindow;
+      "fcs_timing": return ScenFcsTiming;
       "step": return ScenStep;
       "regs": return ScenRegs;
       "ecc_winner": return ScenEccWinner;

@@ -1977,6 +1977,7 @@ module wg_top_harness
       ScenFrameEnd: `WG_SCENARIO(scenario_frame_end())
       ScenEccRmw: `WG_SCENARIO(scenario_ecc_rmw())
       ScenChargeWindow: `WG_SCENARIO(scenario_charge_window())
+      ScenFcsTiming: `WG_SCENARIO(scenario_fcs_timing())
       ScenWalkEntry, ScenMeet: scenario_meet_dispatch();
       ScenWalkTop, ScenArmEngine, ScenRearm, ScenDrainHold, ScenDrainCommand:
       scenario_arm_dispatch();
