@@ -1516,13 +1516,74 @@
     end
   endtask
 
-  // Registers and tables back at their reset state
+  // Every event counter against the model, which restarts them at 0 with each reset. No
+  // ECC error is injected around a reset, so the ECC counters must read 0.
+  task automatic reset_counters_check(string what);
+    bit [31:0] value;
+    longint accept;
+    int wrong = 0;
+    rd(RegFeFcs, value, accept);
+    if (value != fe_fcs_expected) begin
+      fail($sformatf("%s: FE_FCS = %0d, expected %0d", what, value, fe_fcs_expected));
+      wrong++;
+    end
+    for (int p = 0; p < NumEth; p++) begin
+      rd(AddrFeOrphan + 16'(4 * p), value, accept);
+      if (value != fe_orphan_expected[p]) begin
+        fail($sformatf("%s: FE_ORPHAN[%0d] = %0d, expected %0d", what, p, value,
+                       fe_orphan_expected[p]));
+        wrong++;
+      end
+      rd(AddrFeMissing + 16'(4 * p), value, accept);
+      if (value != fe_missing_expected[p]) begin
+        fail($sformatf("%s: FE_MISSING[%0d] = %0d, expected %0d", what, p, value,
+                       fe_missing_expected[p]));
+        wrong++;
+      end
+    end
+    for (int t = 0; t < 9; t++) begin
+      rd(RegEccCorr + 16'(4 * t), value, accept);
+      if (value != 0) begin
+        fail($sformatf("%s: ECC_CORR[%0d] = %0d, expected 0", what, t, value));
+        wrong++;
+      end
+      rd(RegEccUncorr + 16'(4 * t), value, accept);
+      if (value != 0) begin
+        fail($sformatf("%s: ECC_UNCORR[%0d] = %0d, expected 0", what, t, value));
+        wrong++;
+      end
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      rd(RegKeyqOvf + 16'(4 * p), value, accept);
+      if (value != keyq_expected[p]) begin
+        fail($sformatf("%s: KEYQ_OVF[%0d] = %0d, expected %0d", what, p, value,
+                       keyq_expected[p]));
+        wrong++;
+      end
+      rd(RegOverrun + 16'(4 * p), value, accept);
+      if (value != overrun_expected[p]) begin
+        fail($sformatf("%s: OVERRUN[%0d] = %0d, expected %0d", what, p, value,
+                       overrun_expected[p]));
+        wrong++;
+      end
+      rd(RegLost + 16'(4 * p), value, accept);
+      if (value != lost_expected[p]) begin
+        fail($sformatf("%s: LOST[%0d] = %0d, expected %0d", what, p, value, lost_expected[p]));
+        wrong++;
+      end
+    end
+    $display("%s: %0d event counters read back in cycle %0d, %0d differ", what,
+             1 + 2 * NumEth + 18 + 3 * NumPorts, accept, wrong);
+  endtask
+
+  // Registers, tables and event counters back at their reset state
   task automatic reset_state_check(string what);
     bit [31:0] value;
     longint accept;
     bit [1:0] resp;
     tbl_status_e status;
     bit [319:0] rsp;
+    reset_counters_check(what);
     expect_read(RegStatus, 32'h1, RespOkay, {what, ": STATUS"});
     expect_read(RegEpochState, 32'h0, RespOkay, {what, ": EPOCH_STATE"});
     expect_read(RegEpochResult, 32'h0, RespOkay, {what, ": EPOCH_RESULT"});

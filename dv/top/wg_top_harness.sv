@@ -1555,6 +1555,7 @@ module wg_top_harness
     end
     rd(RegStatus, value, accept);
     if (value[1:0] != 2'b01) fail($sformatf("STATUS %h after reset", value));
+    reset_counters_check("reset in mid-traffic");
     p = make_tables();
     program_policy(p, 1);
     activate(act_time_at(9, arm_lead), 1);
