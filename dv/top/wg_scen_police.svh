@@ -718,12 +718,13 @@
   endtask
 
   // Two windows. With +100 ppm, port 0 feeds 500 Mb/s, port 1 feeds 1 Mb/s with its IPv6
-  // frames and 10 Mb/s with the rest, and ports 2 and 3 share 1 Gb/s. With -100 ppm, port
-  // 0 feeds 1 Mb/s, port 1 10 Mb/s, and ports 2 and 3 share 1 Gb/s.
+  // frames, 100 Mb/s with its IPv4 frames and 10 Mb/s with the rest, and ports 2 and 3
+  // share 1 Gb/s. With -100 ppm, port 0 feeds 1 Mb/s, port 1 10 Mb/s, and ports 2 and 3
+  // share 1 Gb/s.
   task automatic scenario_policer_accuracy();
-    int up_policers[$] = '{1, 2, 3, 4};
-    int up_rates[$] = '{500, 10, 1000, 1};
-    int up_bursts[4] = '{3000, 1600, 4000, 1600};
+    int up_policers[$] = '{1, 2, 3, 4, 8};
+    int up_rates[$] = '{500, 10, 1000, 1, 100};
+    int up_bursts[5] = '{3000, 1600, 4000, 1600, 2000};
     int down_policers[$] = '{5, 6, 7};
     int down_rates[$] = '{1, 10, 1000};
     int down_bursts[3] = '{1600, 1600, 4000};
@@ -736,9 +737,10 @@
     end
     police_rule(0, 0, police_action(1), 1);
     police_kind_rule(1, 1, KIND_IPV6, 4, 1);
-    police_rule(2, 1, police_action(2), 1);
-    police_rule(3, 2, police_action(3), 1);
-    police_rule(4, 3, police_action(3), 1);
+    police_kind_rule(2, 1, KIND_IPV4, 8, 1);
+    police_rule(3, 1, police_action(2), 1);
+    police_rule(4, 2, police_action(3), 1);
+    police_rule(5, 3, police_action(3), 1);
     wr(RegIncrLo, IncrTrimmed[31:0]);
     timebase_write(RegIncrHi, IncrTrimmed[63:32], 0, IncrTrimmed, "INCR +100 ppm");
     activate(act_time_at($urandom_range(15), arm_lead), 1);
