@@ -1895,7 +1895,8 @@
         "reset with policers busy, cycle %0d: %0d log writes outstanding, %0d rule hits counted",
         cycle, mem_outstanding, rule_cnt_total());
 
-    // Frame ends on every port through the reset and initialization
+    // Frame ends on every port through the reset and initialization, those of odd ports
+    // with a failed FCS
     pulse_end = cycle + 1 + longint'(hold_cycles) + init_cycles - 16;
     for (int port = 0; port < NumEth; port++) begin
       fe_at[port].delete();
@@ -1903,6 +1904,7 @@
       for (longint at = cycle + 2 + port; at < pulse_end; at += 37) begin
         fe_at[port].push_back(at);
         fe_bytes_at[port].push_back(64 + port);
+        if (port % 2 == 1) fcs_bad_at[port][at] = 1;
         pulses++;
       end
     end
