@@ -432,11 +432,16 @@ are refilled first.
        reset lands, with maximum and minimum frames started on the Ethernet
        ports, once a reservation, an Ethernet check, a CAN lookup and a log
        write are all in flight, while frame
-       ends are offered on every port through reset and initialization;
+       ends are offered on every port through reset and initialization
+       (those of odd ports with a failed FCS);
        then every policer's state and both views of its configuration, every
        rule counter, ``FE_ORPHAN``, ``FE_MISSING``, ``LOG_HEAD``,
        ``LOG_OVF``, ``LOG_STATUS`` and ``LOG_CTRL`` read 0, and policed
-       traffic after the reset is checked against the model, log included
+       traffic after the reset is checked against the model, log included.
+       After each of the six resets every event counter is read back:
+       ``FE_FCS``, ``FE_ORPHAN``, ``FE_MISSING``, ``KEYQ_OVF``, ``OVERRUN``
+       and ``LOST`` against the model's counts, which restart at 0, and
+       ``ECC_CORR`` and ``ECC_UNCORR`` against 0, as no error is injected
    * - ``top_overrun``
      - small
      - bursts on one port that overflow its key queue and release queue;
@@ -544,10 +549,11 @@ are refilled first.
      - small
      - two windows of 1 ms (400,000 cycles) of traffic each. With ``INCR``
        trimmed by +100 ppm, port 0 feeds a 500 Mb/s policer, port 1 feeds
-       1 Mb/s with its IPv6 frames and 10 Mb/s with the others, and ports 2
-       and 3 share 1 Gb/s. After a flip to the other view and ``INCR``
-       trimmed by -100 ppm, port 0 feeds 1 Mb/s, port 1 10 Mb/s and ports 2
-       and 3 share 1 Gb/s. The bytes admitted by checks inside each window
+       1 Mb/s with its IPv6 frames, 100 Mb/s with its IPv4 frames and
+       10 Mb/s with the others, and ports 2 and 3 share 1 Gb/s. After a
+       flip to the other view and ``INCR`` trimmed by -100 ppm, port 0
+       feeds 1 Mb/s, port 1 10 Mb/s and ports 2 and 3 share 1 Gb/s. The
+       bytes admitted by checks inside each window
        are compared with the rate times the window's timebase time plus the
        bucket at its start, within 0.1% or the largest frame of the
        traffic, and the state of the first window's policers with the model
@@ -577,9 +583,21 @@ are refilled first.
        cycles, tokens and rule counter as the model's), on a fast frame with
        ``FE_FCS`` read between its frame end and its decision, on an orphan,
        in the cycle of the next header, in the cycle of the timeout, on
-       every port in one cycle (``FE_FCS`` read back), on the lost and
-       overrun headers of port 0 bursts, and on 30% of the frame
-       ends of minimum-size traffic on every port
+       every port in one cycle (``FE_FCS`` read back), again on every port
+       with a clear of ``FE_FCS`` that takes effect one cycle before and in
+       the cycle of the frame ends (the count left is that of the frame ends
+       from the clear's cycle on), on the lost and overrun headers of port 0
+       bursts, and on 30% of the frame ends of minimum-size traffic on every
+       port
+   * - ``top_fcs_timing``
+     - small
+     - failed frame ends on every port in one cycle under the default
+       policy, six times: with a clear of ``FE_FCS`` that takes effect one
+       cycle before, in and after their cycle, and with a read of
+       ``FE_FCS`` accepted one cycle before, in and after it. The model
+       counts them in their own cycle, so a read from that cycle on shows
+       them and a clear in that cycle keeps them. The test fails and is
+       listed with the known issues
    * - ``top_charge_window``, ``top_charge_window_large``
      - small, large
      - 24 rounds in which every Ethernet port ends an admitted 462-byte
@@ -657,9 +675,9 @@ exactly.
      - exactly
      - either way
    * - ``top_policer_accuracy``
-     - 7,473, 7,482, 7,557
-     - 7,322, 7,334, 7,363
-     - 151, 148, 194
+     - 7,445, 7,477, 7,484
+     - 7,320, 7,305, 7,341
+     - 125, 172, 143
    * - ``top_policer_shared``
      - 480, 480, 480
      - 459, 458, 460
@@ -669,9 +687,9 @@ exactly.
      - 317, 313, 319
      - 5, 9, 3
    * - ``top_frame_end``
-     - 545, 520, 552
-     - 521, 502, 535
-     - 24, 18, 17
+     - 553, 528, 560
+     - 521, 510, 544
+     - 32, 18, 16
    * - ``top_ecc_rmw``
      - 303, 290, 293
      - 289, 265, 270
@@ -701,6 +719,14 @@ Other cases are checked as follows, or are planned:
   visible update cycle, so the sweep only shows that it crossed the cycle
   where the order changes. The late compare is timed on an idle walk with
   scrub off, whose length repeats to the cycle.
+* ``FE_FCS`` is timed by the specification's words, not by measurement as
+  in ``top_meet``: a failed frame end of cycle ``c`` is counted in ``c``,
+  so a read accepted in ``c`` shows it and a clear accepted in ``c``
+  (taking effect in ``c + 1``) removes it. The design shows it from a read
+  in ``c + 1`` and keeps it through that clear, as ``FE_ORPHAN`` does in
+  ``top_meet``, so ``top_fcs_timing`` fails on those two cases.
+  ``top_frame_end`` clears only one cycle before and in the cycle of the
+  frame ends, where both readings agree.
 * Host test lookups are checked in ``top_host``, ``top_smoke`` and
   ``cex_drain_hold``. SLVERR is checked in ``top_protect`` and
   ``top_smoke``.
@@ -833,17 +859,17 @@ Targets
    * - each policer admits within 0.1% of rate times time plus burst, or
        within one maximum frame, whichever is larger
      - ``top_policer_accuracy``: admitted bytes summed over two 1 ms
-       windows through ``wg_top``, for 1, 10, 500 and 1,000 Mb/s with the
-       increment trimmed by +100 ppm and for 1, 10 and 1,000 Mb/s with -100
-       ppm. A rate of 100 Mb/s is not run at top level. The allowance is
-       the largest frame of the traffic (462 bytes). On seeds 1 to 3
-       (``make test``) the errors are -180 to +250 bytes at 500 Mb/s, +62
-       to +318 bytes at 10 Mb/s, -141 to +176 bytes (-0.11% to +0.14%) at
-       1,000 Mb/s and +140 to +196 bytes at 1 Mb/s with +100 ppm, and +77
-       to +253 bytes at 10 Mb/s, -122 to -80 bytes (-0.09% to -0.06%) at
-       1,000 Mb/s and +36 to +186 bytes at 1 Mb/s with -100 ppm. At 1 and
-       10 Mb/s the limit itself is a few frames at most, so only the
-       per-decision check of the model is tight there. At unit level,
+       windows through ``wg_top``, for 1, 10, 100, 500 and 1,000 Mb/s with
+       the increment trimmed by +100 ppm and for 1, 10 and 1,000 Mb/s with
+       -100 ppm. The allowance is the largest frame of the traffic (462
+       bytes). On seeds 1 to 3 (``make test``) the errors are +66 to +176
+       bytes at 1 Mb/s, +34 to +226 bytes at 10 Mb/s, +5 to +97 bytes
+       (+0.04% to +0.68%) at 100 Mb/s, -250 to +16 bytes at 500 Mb/s and
+       -205 to -67 bytes (-0.16% to -0.05%) at 1,000 Mb/s with +100 ppm,
+       and +10 to +176 bytes at 1 Mb/s, +5 to +405 bytes at 10 Mb/s and
+       -216 to +297 bytes (-0.17% to +0.23%) at 1,000 Mb/s with -100 ppm.
+       At 1 and 10 Mb/s the limit itself is a few frames at most, so only
+       the per-decision check of the model is tight there. At unit level,
        admitted bytes are summed over 1 ms
        windows for rates of 1, 10, 100 and 1,000 Mb/s, with the increment
        trimmed by +100 and -100 ppm, in ``policer_accuracy_plus`` and
@@ -1026,8 +1052,9 @@ Cover points
 
 Each item of the plan is one or more cover properties in a bind file of
 ``dv/cover`` (one file per bound module, with the properties on the bound
-module's own signals) or a ``WG_COVER`` point of the RTL
-(``wg_log_master``, ``wg_log_rec``). ``dv/cover/cover_points.txt`` names
+module's own signals), a ``WG_COVER`` point of the RTL
+(``wg_log_master``, ``wg_log_rec``) or, for ``FE_FCS``, a property of the
+top-level harness. ``dv/cover/cover_points.txt`` names
 the property of each item, and the report prints each as hit, with its
 count summed over every instance, or missed. Because the census binds every
 file into ``wg_top``, a property named there but absent from the data fails
@@ -1050,6 +1077,16 @@ the report. A few items are read as follows:
 * the insert cases are the six rows of the insert table of the
   specification (the first leaves the table unchanged) and an insert with
   no free slot, which starts the kick search.
+
+The two ``FE_FCS`` items are cover properties of the top-level harness
+(``wg_top_harness``), sampled on the falling clock edge. They count on the
+harness's model rather than on the design, so a hit means that the
+stimulus reached the case, and the ``FE_FCS`` read that follows checks
+the design. Several ports are counted in one cycle when the model takes
+failed frame ends of two or more ports in that cycle. A clear meets them
+when a clear of ``FE_FCS``, accepted in cycle ``w``, takes effect in
+``w + 1`` and the model counts failed frame ends in ``w + 1``.
+``top_frame_end`` hits both.
 
 In the unit run above:
 
