@@ -717,10 +717,13 @@
     end
   endtask
 
-  // Two windows. With +100 ppm, port 0 feeds 500 Mb/s, port 1 feeds 1 Mb/s with its IPv6
-  // frames, 100 Mb/s with its IPv4 frames and 10 Mb/s with the rest, and ports 2 and 3
+  // Two windows. With +100 ppm, port 0 feeds 500 Mb/s, port 1 feeds 100 Mb/s with its
+  // IPv6 frames, 1 Mb/s with its IPv4 frames and 10 Mb/s with the rest, and ports 2 and 3
   // share 1 Gb/s. With -100 ppm, port 0 feeds 1 Mb/s, port 1 10 Mb/s, and ports 2 and 3
   // share 1 Gb/s.
+  // A window sum falls short by the tokens left at its end, up to the rate times the
+  // longest gap between the policer's frames. 100 Mb/s therefore takes port 1's IPv6
+  // frames, whose gaps in the order of the frame list last at most about 11 us (IPv4 29 us).
   task automatic scenario_policer_accuracy();
     int up_policers[$] = '{1, 2, 3, 4, 8};
     int up_rates[$] = '{500, 10, 1000, 1, 100};
@@ -736,8 +739,8 @@
       write_policer(up_policers[k], rate_of_mbps(up_rates[k]), up_bursts[k], 1);
     end
     police_rule(0, 0, police_action(1), 1);
-    police_kind_rule(1, 1, KIND_IPV6, 4, 1);
-    police_kind_rule(2, 1, KIND_IPV4, 8, 1);
+    police_kind_rule(1, 1, KIND_IPV6, 8, 1);
+    police_kind_rule(2, 1, KIND_IPV4, 4, 1);
     police_rule(3, 1, police_action(2), 1);
     police_rule(4, 2, police_action(3), 1);
     police_rule(5, 3, police_action(3), 1);
