@@ -549,7 +549,7 @@ are refilled first.
      - small
      - two windows of 1 ms (400,000 cycles) of traffic each. With ``INCR``
        trimmed by +100 ppm, port 0 feeds a 500 Mb/s policer, port 1 feeds
-       1 Mb/s with its IPv6 frames, 100 Mb/s with its IPv4 frames and
+       100 Mb/s with its IPv6 frames, 1 Mb/s with its IPv4 frames and
        10 Mb/s with the others, and ports 2 and 3 share 1 Gb/s. After a
        flip to the other view and ``INCR`` trimmed by -100 ppm, port 0
        feeds 1 Mb/s, port 1 10 Mb/s and ports 2 and 3 share 1 Gb/s. The
@@ -675,9 +675,9 @@ exactly.
      - exactly
      - either way
    * - ``top_policer_accuracy``
-     - 7,445, 7,477, 7,484
-     - 7,320, 7,305, 7,341
-     - 125, 172, 143
+     - 7,426, 7,495, 7,414
+     - 7,297, 7,346, 7,240
+     - 129, 149, 174
    * - ``top_policer_shared``
      - 480, 480, 480
      - 459, 458, 460
@@ -862,14 +862,21 @@ Targets
        windows through ``wg_top``, for 1, 10, 100, 500 and 1,000 Mb/s with
        the increment trimmed by +100 ppm and for 1, 10 and 1,000 Mb/s with
        -100 ppm. The allowance is the largest frame of the traffic (462
-       bytes). On seeds 1 to 3 (``make test``) the errors are +66 to +176
-       bytes at 1 Mb/s, +34 to +226 bytes at 10 Mb/s, +5 to +97 bytes
-       (+0.04% to +0.68%) at 100 Mb/s, -250 to +16 bytes at 500 Mb/s and
-       -205 to -67 bytes (-0.16% to -0.05%) at 1,000 Mb/s with +100 ppm,
-       and +10 to +176 bytes at 1 Mb/s, +5 to +405 bytes at 10 Mb/s and
-       -216 to +297 bytes (-0.17% to +0.23%) at 1,000 Mb/s with -100 ppm.
+       bytes). On seeds 1 to 3 (``make test``) the errors are +48 to +382
+       bytes at 1 Mb/s, +34 to +290 bytes at 10 Mb/s, +17 to +67 bytes
+       (+0.12% to +0.47%) at 100 Mb/s, -172 to +288 bytes at 500 Mb/s and
+       -191 to -99 bytes (-0.15% to -0.08%) at 1,000 Mb/s with +100 ppm,
+       and +40 to +122 bytes at 1 Mb/s, +9 to +99 bytes at 10 Mb/s and
+       -188 to -110 bytes (-0.15% to -0.09%) at 1,000 Mb/s with -100 ppm.
        At 1 and 10 Mb/s the limit itself is a few frames at most, so only
-       the per-decision check of the model is tight there. At unit level,
+       the per-decision check of the model is tight there. An error above
+       the limit stays below one frame, because a frame is admitted only on
+       a positive balance. One below it is the tokens left at the window's
+       end, at most the rate times the longest gap between the policer's
+       frames, so the 100 Mb/s policer takes port 1's IPv6 frames, whose
+       gaps in the order of the frame list last at most about 11 us, against
+       29 us for IPv4. Fed with port 1's IPv4 frames, a Verilator run fell
+       407 bytes short at 100 Mb/s. At unit level,
        admitted bytes are summed over 1 ms
        windows for rates of 1, 10, 100 and 1,000 Mb/s, with the increment
        trimmed by +100 and -100 ppm, in ``policer_accuracy_plus`` and
