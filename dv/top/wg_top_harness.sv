@@ -1555,6 +1555,7 @@ module wg_top_harness
     end
     rd(RegStatus, value, accept);
     if (value[1:0] != 2'b01) fail($sformatf("STATUS %h after reset", value));
+    reset_counters_check("reset in mid-traffic");
     p = make_tables();
     program_policy(p, 1);
     activate(act_time_at(9, arm_lead), 1);
@@ -1977,6 +1978,7 @@ module wg_top_harness
       ScenFrameEnd: `WG_SCENARIO(scenario_frame_end())
       ScenEccRmw: `WG_SCENARIO(scenario_ecc_rmw())
       ScenChargeWindow: `WG_SCENARIO(scenario_charge_window())
+      ScenFcsTiming: `WG_SCENARIO(scenario_fcs_timing())
       ScenWalkEntry, ScenMeet: scenario_meet_dispatch();
       ScenWalkTop, ScenArmEngine, ScenRearm, ScenDrainHold, ScenDrainCommand:
       scenario_arm_dispatch();
