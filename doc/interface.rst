@@ -265,8 +265,10 @@ before its due cycle overruns, and if its check admitted it, its
 reservation is released at once as by a close. Frame ends that arrive
 before the open cycle are ignored and counted nowhere.
 
-A frame end with a failed FCS is counted in ``FE_FCS`` in its own cycle,
-lost and overrun headers included. Its close is held and applied like a
+A frame end with a failed FCS in cycle ``c`` is counted in ``FE_FCS``, lost
+and overrun headers included. The count shows in a read accepted in
+``c + 1`` or later, and a clear accepted in ``c`` keeps it, as for a
+register write. Its close is held and applied like a
 charge, with the same timing, so it releases the reservation of an admitted
 frame exactly once and leaves the tokens and the rule counters as they were.
 
@@ -2206,7 +2208,7 @@ Where requests meet
      - rejected as late
    * - a DISARM accepted in the cycle of a flip decision
      - the flip proceeds and DRAIN follows
-   * - an event and a clear of its counter in one cycle
+   * - an event and a clear of its counter accepted in one cycle
      - the counter reads the number of events of that cycle (1 for every
        counter but ``FE_FCS``)
    * - an interrupt condition and its W1C in one cycle
