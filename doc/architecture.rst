@@ -884,12 +884,14 @@ policer's take rate.
 ``wg_policer`` asserts its two figures (``ChargeRefusedBound_A``,
 ``ChargeTakeRate_A``) and ``wg_rule_counters`` its own
 (``CountRefusedBound_A``), in simulation. ``rule_counters_stall`` proves
-the counters' bound on their RTL, and ``policer_charge_stall`` checks the
-policer's two to a bounded depth (see the verification plan). The proof
-``frame_end_spill_wait``
-(``make formal``) shows the formal build's grant waits under those refusal
-bounds, and the ``frame_end`` unit test drives the worst case of the spill
-argument.
+the counters' bound on their RTL, ``policer_charge_stall`` the policer's
+refusal bound and ``policer_charge_rate`` its take rate. The proof
+``frame_end_spill_wait`` (``make formal``) shows the formal build's grant
+waits under those refusal bounds, and ``frame_end_spill_free`` shows
+``SpillFree_A`` and ``LateCloseFree_A`` of the formal build from those
+waits and the decision pace (``frame_end_spill_small`` repeats both for
+the small build). The ``frame_end`` unit test drives the worst case of the
+spill argument.
 
 One late-close register per port is enough for the same reason. Its next
 late close can come only with the port's next decision, at least ``R``

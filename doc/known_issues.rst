@@ -72,14 +72,21 @@ Verification not run yet
        simulation by ``wg_view_hold`` in every top-level test.
        ``top_globals`` takes about 9 minutes, so it runs with ``make
        formal-slow``
-   * - ``SpillFree_A`` and the policer's refusal bounds
-     - ``SpillFree_A`` and ``LateCloseFree_A`` of ``wg_frame_end`` are not
-       proved. A PDR task that assumed the grant waits, the refusal bounds
-       and the decision pace did not close in ten minutes. The policer's
-       refusal bound and take rate hold for 200 and 75 cycles after reset
-       (``policer_charge_stall``, ``make formal-slow``). PDR did not close
-       them, also with the pipeline's data outputs cut (frame 29 after
-       about 9 minutes)
+   * - ``SpillFree_A`` in the large build
+     - ``SpillFree_A`` and ``LateCloseFree_A`` of ``wg_frame_end`` are
+       proved for the formal build (``frame_end_spill_free``, ``make
+       formal``) and the small build (``frame_end_spill_small``, ``make
+       formal-slow``), under the decision pace and order of the lookup
+       path. There a port is granted within 26 and 52 cycles, so it never
+       has two sends at once. In the large build a port is granted within
+       60 cycles only through the policer's take rate, a second send can
+       complete while the first waits, and the helper invariants would
+       have to count both. The policer's refusal bound
+       (``policer_charge_stall``, ``make formal``) and take rate
+       (``policer_charge_rate``, ``make formal-slow``) are proved for
+       unbounded time on the formal build. The decision pace and order
+       that the frame-end proofs assume are argued from ``top_header``,
+       ``calendar_wait`` and ``top_epoch`` but not proved as one piece
    * - depth of the log and rule-counter proofs
      - ``log_master_order`` (11 cycles), ``log_rec_once`` (25 cycles,
        ``make formal-slow``) and ``rule_counters_once`` (12 cycles) are
@@ -307,10 +314,12 @@ Design notes
        ``wg_policer`` and ``wg_rule_counters`` in simulation. The counters'
        bound is proved on their RTL for unbounded time
        (``rule_counters_stall``). The policer's two are enumerated from its
-       issue rule and proved on its RTL only for 200 cycles after reset
-       (refusal) and 75 cycles (take rate) by ``policer_charge_stall``
-       (``make formal-slow``), which is too short to hold for every phase
-       of the sweep
+       issue rule and proved on its RTL for unbounded time, the refusal
+       bound by ``policer_charge_stall`` (``make formal``) and the take
+       rate by ``policer_charge_rate`` (``make formal-slow``).
+       ``SpillFree_A`` itself is proved for the formal and small builds by
+       ``frame_end_spill_free`` (``make formal``) and
+       ``frame_end_spill_small`` (``make formal-slow``)
    * - the frame-end unit keeps one late-close register per port
      - a charged decision that matches no waiting record gives its
        reservation back through this register, which its port offers after
@@ -318,7 +327,8 @@ Design notes
        a port comes with its next decision, at least ``R`` cycles later,
        and the close is granted within ``max(G, 2G - 59)`` cycles (61 in
        the large build), as for the spill register. ``LateCloseFree_A``
-       watches it, and the late run of the ``frame_end`` test drives late
+       watches it, and ``frame_end_spill_free`` and ``frame_end_spill_small``
+       prove it for the formal and small builds. The late run of the ``frame_end`` test drives late
        decisions at every port's lookup rate while the policer refuses as
        long as it may. A single register shared by the ports fails that
        run on two of its three seeds
