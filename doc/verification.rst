@@ -1196,7 +1196,11 @@ machine shared with other work, where all ten proofs passed in 512 s.
        changes between flips, whatever host commands do (task ``bank``).
        Every word read is assumed to decode without error, lookups come at
        most one a slot after initialization, and flips are at least a drain
-       apart with no command or walk running
+       apart with no write, fill, repair or SYNC in flight and no walk
+       running. Only lookups tagged with the epoch or, within
+       ``OfsAclStart`` cycles after a flip, with the one before are checked.
+       A test lookup of the shadow view is left free, because the host may
+       change the shadow while it runs
      - smtbmc with bitwuzla, 1, in two tasks. Both covers start from a
        power-up state of zeros. Cover 78 with yices from step 74: a hit
        among several matching rules and a miss among valid rules, reached
@@ -1219,11 +1223,11 @@ machine shared with other work, where all ten proofs passed in 512 s.
        the lowest matching rule of those words. The sequencer invariants
        are those of ``acl_lowest``. Assumed: every word read decodes without error (no
        bit flips), lookups come at most one a slot after initialization,
-       tagged with the epoch or, within ``OfsAclStart`` cycles after a
-       flip, with the one before (``calendar_wait``, lookup control), and a
-       flip comes at least a drain apart with no command in flight and no
-       walk running (``epoch_flip`` and the lock of the host command
-       sequencer)
+       and a flip comes at least a drain apart with no write, fill, repair
+       or SYNC in flight and no walk running (``top_cmd_path``). Only
+       lookups tagged with the epoch or, within ``OfsAclStart`` cycles after
+       a flip, with the one before are compared with the stored words, so
+       a test lookup of the shadow view is left free
      - smtbmc with yices, 3 (228 s, ``make build/formal/acl_view.status``,
        with one other proof running). No cover task
    * - ``calendar_wait``
@@ -1732,8 +1736,8 @@ controller as wired and proves what the table proofs assume of their
 neighbours at a flip. ``host_cmd`` proves the command engine alone under
 the environment that ``top_cmd_path`` shows, and ``epoch_flip`` proves the
 controller's part. The table below matches each neighbour assumption of the
-table proofs with the proof that discharges it. Two of them are not met as
-the ACL proofs state them, and one rests on several proofs together.
+table proofs with the proof that discharges it. One rests on several
+proofs together.
 
 .. list-table::
    :header-rows: 1
@@ -1745,13 +1749,10 @@ the ACL proofs state them, and one rests on several proofs together.
      - every view proof
      - ``top_cmd_path``
    * - no write, fill, insert, delete, repair or SYNC in flight at a flip
-     - ``hash_view``, the trie's view proof
-     - ``top_cmd_path``
-   * - no command of any kind in flight at a flip
-     - ``acl_view``, ``acl_lowest``
-     - not met. A no-op or read started in WALK or ARMED may still be in
-       flight at the ACL when the epoch flips (a cover of ``top_cmd_path``
-       reaches it at step 9). Only commands that may write are excluded
+     - ``hash_view``, the trie's view proof, ``acl_view``, ``acl_lowest``
+     - ``top_cmd_path``. A no-op or read may still be in flight at the
+       flip (a cover of ``top_cmd_path`` reaches it at step 9), and the
+       ACL proofs allow it
    * - no checksum walk running at a flip
      - ``acl_view``, ``acl_lowest``
      - ``top_cmd_path``, with the tables' walk behaviour below
@@ -1763,11 +1764,13 @@ the ACL proofs state them, and one rests on several proofs together.
      - ``acl_view``, ``hash_view``, the trie's view proof
      - ``top_epoch`` (each issue only at its offset after a dispatch, and
        dispatches only in phase 0)
-   * - an ACL start tagged with the epoch, or within ``OfsAclStart``
-       cycles after a flip with the one before
+   * - a checked ACL start is tagged with the epoch, or within
+       ``OfsAclStart`` cycles after a flip with the one before
      - ``acl_view``, ``acl_lowest``
-     - ``top_epoch`` for traffic. Not met by a test lookup, which carries
-       ``TEST_VIEW`` and may search the shadow view
+     - ``top_epoch`` for traffic. A test lookup carries ``TEST_VIEW`` and
+       may search the shadow view. The ACL proofs then check nothing of
+       its answer, so the test lookups of the shadow view rest on
+       ``fv_acl_scan`` and the top-level tests
    * - no lookup before the table's initialization
      - ``acl_view``, ``acl_lowest``, ``hash_view``
      - no single proof. The block opens only once every table reports

@@ -172,6 +172,7 @@ module wg_acl_scan_fv
   logic take;
   logic flip;
   logic busy_q;  // command taken and not yet answered
+  logic writer_q;  // that command may write
   logic epoch_q;
   logic [FlipW-1:0] since_flip_q;
   logic [FlipW-1:0] flip_age;
@@ -179,6 +180,8 @@ module wg_acl_scan_fv
   logic [AclLat:1] started_q;
   logic [AclLat:1] probed_q;
   logic [AclLat:1] epoch_tag_q;
+  logic [AclLat:1] active_tag_q;  // tagged with the active view, or the old one just after a flip
+  logic active_start;
   logic [KeyW-1:0] probe_key_q;
   logic [RuleIdxW-1:0] probe_rule_q;
   logic [LaneAddrW-1:0] probe_row_q;
@@ -187,18 +190,22 @@ module wg_acl_scan_fv
   assign take = cmd_valid_i && cmd_ready;
   assign flip = epoch_i != epoch_q;
   assign flip_age = flip ? '0 : since_flip_q;
+  assign active_start = start_epoch_i == epoch_i || flip_age <= FlipW'(OfsAclStart);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
+      writer_q <= 1'b0;
       epoch_q <= 1'b0;
       since_flip_q <= FlipW'(DrainCycles);
       init_done_q <= 1'b0;
       started_q <= '0;
       probed_q <= '0;
       epoch_tag_q <= '0;
+      active_tag_q <= '0;
     end else begin
       busy_q  <= take || (busy_q && !rsp_valid);
+      if (take) writer_q <= cmd_i.op inside {TBL_WRITE, TBL_FILL, TBL_REPAIR, TBL_SYNC};
       epoch_q <= epoch_i;
       if (flip) begin
         since_flip_q <= FlipW'(1);
@@ -207,8 +214,9 @@ module wg_acl_scan_fv
       end
       init_done_q <= init_done;
       started_q <= {started_q[AclLat-1:1], start_i};
-      probed_q <= {probed_q[AclLat-1:1], start_i && key_i.bits == probe_key_i};
+      probed_q <= {probed_q[AclLat-1:1], start_i && key_i.bits == probe_key_i && active_start};
       epoch_tag_q <= {epoch_tag_q[AclLat-1:1], start_epoch_i};
+      active_tag_q <= {active_tag_q[AclLat-1:1], start_i && active_start};
     end
   end
 
@@ -278,9 +286,8 @@ module wg_acl_scan_fv
   // and no checksum walk running; the probes hold.
   logic environment_ok;
 
-  assign environment_ok = (!start_i || (init_done && started_q[SlotCycles-1:1] == '0 &&
-      (start_epoch_i == epoch_i || flip_age <= FlipW'(OfsAclStart)))) &&
-      (!flip || (!busy_q && walk_done && since_flip_q == FlipW'(DrainCycles))) &&
+  assign environment_ok = (!start_i || (init_done && started_q[SlotCycles-1:1] == '0)) &&
+      (!flip || (!(busy_q && writer_q) && walk_done && since_flip_q == FlipW'(DrainCycles))) &&
       probe_key_i == probe_key_q && probe_rule_i == probe_rule_q &&
       probe_row_i == probe_row_q && probe_action_i == probe_action_q;
 
@@ -314,8 +321,10 @@ module wg_acl_scan_fv
     logic winner_ok;
     logic expect_ok;
     logic flip_ok;
+    logic watched;
 
     assign on = started_q[age];
+    assign watched = on && active_tag_q[age];
     assign probe = on && probed_q[age];
     assign bank = epoch_tag_q[age];
 
@@ -337,9 +346,9 @@ module wg_acl_scan_fv
     if (age >= RamAge && age < RamAge + Rows) begin : g_ram_word
       logic [Lanes-1:0] lane_ok;
       for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-        assign lane_ok[lane] = u_dut.g_lane[lane].u_ram.read_q &&
+        assign lane_ok[lane] = u_dut.g_lane[lane].u_ram.read_q && (!watched ||
             u_dut.g_lane[lane].u_ram.u_ram.gen_flops.rdata_q ==
-            lane_code[bank][age-RamAge][lane];
+            lane_code[bank][age-RamAge][lane]);
       end
       assign ram_ok = !on || &lane_ok;
     end else begin : g_no_ram_word
@@ -352,7 +361,7 @@ module wg_acl_scan_fv
         assign lane_ok[lane] = u_dut.g_lane[lane].u_ram.rdata_q ==
             lane_code[bank][age-DataAge][lane][WordW-1:0];
       end
-      assign data_ok = !on || &lane_ok;
+      assign data_ok = !watched || &lane_ok;
     end else begin : g_no_data_word
       assign data_ok = 1'b1;
     end
@@ -412,7 +421,7 @@ module wg_acl_scan_fv
       assign expect_ok = 1'b1;
     end
 
-    assign flip_ok = !on || bank == epoch_i || flip_age <= FlipW'(OfsAclStart + age);
+    assign flip_ok = !watched || bank == epoch_i || flip_age <= FlipW'(OfsAclStart + age);
     assign stage_ok[age] = scan_ok && key_ok && ram_ok && data_ok && action_read_ok &&
         compare_ok && priority_ok && best_ok && winner_ok && expect_ok && flip_ok;
   end
@@ -526,12 +535,19 @@ module wg_acl_scan_fv
       !u_dut.u_maint.single_q && !u_dut.u_maint.double_q &&
       u_dut.u_maint.epoch_q == epoch_q && FlipW'(u_dut.u_maint.quiet_q) == quiet_expect &&
       (!seq_access || seq_op inside {OpScrub, OpWrite, OpRead, OpSync}) &&
-      (!seq_access || seq_op == OpScrub || (u_dut.u_maint.cmd_pending_q &&
+      (!u_dut.u_maint.cmd_pending_q ||
+       writer_q == (u_dut.u_maint.cmd_q.op inside {TBL_WRITE, TBL_FILL, TBL_REPAIR, TBL_SYNC})) &&
+      (!seq_access || seq_op != OpRead || (u_dut.u_maint.cmd_pending_q &&
+                                           u_dut.u_maint.cmd_q.op == TBL_READ)) &&
+      (!seq_access || !(seq_op inside {OpWrite, OpSync}) ||
+       u_dut.u_maint.cmd_q.op inside {TBL_WRITE, TBL_FILL, TBL_REPAIR, TBL_SYNC}) &&
+      (!seq_access || seq_op inside {OpScrub, OpRead} || (u_dut.u_maint.cmd_pending_q &&
                                             u_dut.u_maint.op_epoch_q == epoch_i &&
                                             since_flip_q > FlipW'(AclLat))) &&
       busy_q == (u_dut.u_maint.cmd_pending_q || rsp_valid);
 
-  assign invariant_ok = &stage_ok && &lane_ram_ok && &action_ram_ok && tag_ok && pad_ok && maint_ok;
+  assign invariant_ok = &stage_ok && &lane_ram_ok && &action_ram_ok && tag_ok && pad_ok && maint_ok &&
+      (probed_q & ~active_tag_q) == '0 && (active_tag_q & ~started_q) == '0;
 
   // TRIGGERS
 

@@ -110,12 +110,14 @@ module wg_acl_view_fv
   logic take;
   logic flip;
   logic busy_q;  // command taken and not yet answered
+  logic writer_q;  // that command may write
   logic epoch_q;
   logic [FlipW-1:0] since_flip_q;
   logic [FlipW-1:0] flip_age;
   logic init_done_q;
   logic [HistLen:1] started_q;
   logic [HistLen:1] epoch_tag_q;
+  logic [HistLen:1] active_tag_q;  // tagged with the active view, or the old one just after a flip
   logic [LaneAddrW-1:0] probe_row_q;
   logic [LaneW-1:0] probe_lane_q;
   logic [ActionAddrW-1:0] probe_action_q;
@@ -127,13 +129,16 @@ module wg_acl_view_fv
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
+      writer_q <= 1'b0;
       epoch_q <= 1'b0;
       since_flip_q <= FlipW'(DrainCycles);
       init_done_q <= 1'b0;
       started_q <= '0;
       epoch_tag_q <= '0;
+      active_tag_q <= '0;
     end else begin
       busy_q  <= take || (busy_q && !rsp_valid);
+      if (take) writer_q <= cmd_i.op inside {TBL_WRITE, TBL_FILL, TBL_REPAIR, TBL_SYNC};
       epoch_q <= epoch_i;
       if (flip) begin
         since_flip_q <= FlipW'(1);
@@ -143,6 +148,8 @@ module wg_acl_view_fv
       init_done_q <= init_done;
       started_q   <= {started_q[HistLen-1:1], start_i};
       epoch_tag_q <= {epoch_tag_q[HistLen-1:1], start_epoch_i};
+      active_tag_q <= {active_tag_q[HistLen-1:1], start_i && (start_epoch_i == epoch_i ||
+                                                               flip_age <= FlipW'(OfsAclStart))};
     end
   end
 
@@ -175,6 +182,7 @@ module wg_acl_view_fv
 
   for (genvar age = 1; age <= BestAge; age++) begin : g_age
     logic on;
+    logic watched;
     logic bank;
     logic scan_ok;
     logic ram_ok;
@@ -184,6 +192,7 @@ module wg_acl_view_fv
     logic flip_ok;
 
     assign on   = started_q[age];
+    assign watched = on && active_tag_q[age];
     assign bank = epoch_tag_q[age];
 
     if (age <= Rows) begin : g_scan
@@ -196,8 +205,8 @@ module wg_acl_view_fv
     if (age >= RamAge && age < RamAge + Rows) begin : g_ram_word
       logic [Lanes-1:0] lane_ok;
       for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-        assign lane_ok[lane] = u_dut.g_lane[lane].u_ram.read_q &&
-            u_dut.g_lane[lane].u_ram.u_ram.gen_flops.rdata_q == lane_code[bank][age-RamAge][lane];
+        assign lane_ok[lane] = u_dut.g_lane[lane].u_ram.read_q && (!watched ||
+            u_dut.g_lane[lane].u_ram.u_ram.gen_flops.rdata_q == lane_code[bank][age-RamAge][lane]);
       end
       assign ram_ok = !on || &lane_ok;
     end else begin : g_no_ram_word
@@ -210,7 +219,7 @@ module wg_acl_view_fv
         assign lane_ok[lane] = u_dut.g_lane[lane].u_ram.rdata_q ==
             lane_code[bank][age-DataAge][lane][WordW-1:0];
       end
-      assign data_ok = !on || &lane_ok;
+      assign data_ok = !watched || &lane_ok;
     end else begin : g_no_data_word
       assign data_ok = 1'b1;
     end
@@ -228,7 +237,7 @@ module wg_acl_view_fv
     end
 
     // A lookup tagged with the old epoch was started within a few cycles after the flip
-    assign flip_ok = !on || bank == epoch_i || flip_age <= FlipW'(OfsAclStart + age);
+    assign flip_ok = !watched || bank == epoch_i || flip_age <= FlipW'(OfsAclStart + age);
     assign stage_ok[age] = scan_ok && ram_ok && data_ok && action_ok && best_ok && flip_ok;
   end
 
@@ -248,9 +257,8 @@ module wg_acl_view_fv
   // and no checksum walk running; the watched places hold.
   logic environment_ok;
 
-  assign environment_ok = (!start_i || (init_done && started_q[SlotCycles-1:1] == '0 &&
-      (start_epoch_i == epoch_i || flip_age <= FlipW'(OfsAclStart)))) &&
-      (!flip || (!busy_q && walk_done && since_flip_q == FlipW'(DrainCycles))) &&
+  assign environment_ok = (!start_i || (init_done && started_q[SlotCycles-1:1] == '0)) &&
+      (!flip || (!(busy_q && writer_q) && walk_done && since_flip_q == FlipW'(DrainCycles))) &&
       32'(probe_lane_i) < Lanes && probe_row_i == probe_row_q && probe_lane_i == probe_lane_q &&
       probe_action_i == probe_action_q;
 
@@ -300,7 +308,13 @@ module wg_acl_view_fv
       !u_dut.u_maint.single_q && !u_dut.u_maint.double_q &&
       u_dut.u_maint.epoch_q == epoch_q && FlipW'(u_dut.u_maint.quiet_q) == quiet_expect &&
       (!seq_access || seq_op inside {OpScrub, OpWrite, OpRead, OpSync}) &&
-      (!seq_access || seq_op == OpScrub || (u_dut.u_maint.cmd_pending_q &&
+      (!u_dut.u_maint.cmd_pending_q ||
+       writer_q == (u_dut.u_maint.cmd_q.op inside {TBL_WRITE, TBL_FILL, TBL_REPAIR, TBL_SYNC})) &&
+      (!seq_access || seq_op != OpRead || (u_dut.u_maint.cmd_pending_q &&
+                                           u_dut.u_maint.cmd_q.op == TBL_READ)) &&
+      (!seq_access || !(seq_op inside {OpWrite, OpSync}) ||
+       u_dut.u_maint.cmd_q.op inside {TBL_WRITE, TBL_FILL, TBL_REPAIR, TBL_SYNC}) &&
+      (!seq_access || seq_op inside {OpScrub, OpRead} || (u_dut.u_maint.cmd_pending_q &&
                                             u_dut.u_maint.op_epoch_q == epoch_i &&
                                             since_flip_q > FlipW'(AclLat))) &&
       busy_q == (u_dut.u_maint.cmd_pending_q || rsp_valid);
