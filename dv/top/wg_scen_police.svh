@@ -49,11 +49,17 @@
   longint fcs_reserved = 0;
 
   // Failed frame ends the model counted in the cycle last handled, and a clear of FE_FCS
-  longint fcs_clear_cycle = -1;  // cycle in which a clear of FE_FCS takes effect
+  longint fcs_clear_cycle = -1;  // accept cycle of the last clear of FE_FCS
   int fcs_events_now = 0;
-  bit fcs_clear_met = 0;  // the clear took effect in a cycle with failed frame ends
+  int fcs_events_before = 0;  // failed frame ends of the cycle before
+  bit fcs_clear_met = 0;  // the clear was accepted in a cycle with failed frame ends
   longint fcs_last_cycle = -1;
   int fcs_last_count = 0;
+
+  // FE_FCS as it stood after each cycle in which it changed, for reads compared later
+  localparam longint FcsHistory = 10000;
+  longint fcs_after_cycle[$];
+  longint fcs_after_value[$];
 
   // FE_FCS COVER POINTS
   // Sampled on the falling edge, after the main process has handled the rising one
@@ -80,12 +86,39 @@
       fe_missing_expected[p] = 0;
     end
     fe_fcs_expected = 0;
+    fcs_after_cycle.delete();
+    fcs_after_value.delete();
     for (int p = 0; p < NumPorts; p++) begin
       act_items[p].delete();
       act_values[p].delete();
     end
     max_frame_bytes = 1522;
     hdr_timeout = 65536;
+  endfunction
+
+  // FE_FCS HISTORY
+
+  function automatic void fcs_record(longint at);
+    if (fcs_after_cycle.size() > 0 && fcs_after_cycle[$] == at) begin
+      fcs_after_value[$] = fe_fcs_expected;
+    end else if (fcs_after_value.size() == 0 || fcs_after_value[$] != fe_fcs_expected) begin
+      fcs_after_cycle.push_back(at);
+      fcs_after_value.push_back(fe_fcs_expected);
+    end
+    while (fcs_after_cycle.size() > 1 && fcs_after_cycle[1] <= at - FcsHistory) begin
+      void'(fcs_after_cycle.pop_front());
+      void'(fcs_after_value.pop_front());
+    end
+  endfunction
+
+  // A read accepted in cycle c returns FE_FCS without the failed frame ends of c
+  function automatic longint fe_fcs_read_at(longint accept);
+    longint value = 0;
+    if (accept <= cycle - FcsHistory) begin
+      fail($sformatf("FE_FCS read in cycle %0d compared too late for the model", accept));
+    end
+    foreach (fcs_after_cycle[i]) if (fcs_after_cycle[i] < accept) value = fcs_after_value[i];
+    return value;
   endfunction
 
   function automatic bit [63:0] policer_cfg(bit view, int index);
@@ -186,12 +219,17 @@
 
   // Called in the main process after the handshakes of the cycle and before the drives
   function automatic void police_cycle();
+    fcs_events_before = fcs_events_now;
     fcs_events_now = 0;
-    fcs_clear_met  = 0;
+    fcs_clear_met = 0;
     if (!rst_n) return;
 
-    // A clear leaves the failed frame ends of its own cycle
-    if (cycle == fcs_clear_cycle) fe_fcs_expected = 0;
+    // A clear is handed over after its cycle and keeps the failed frame ends of that cycle
+    if (fcs_clear_cycle >= 0 && cycle == fcs_clear_cycle + 1) begin
+      fe_fcs_expected = fcs_events_before;
+      fcs_clear_met = fcs_events_before > 0;
+      fcs_record(fcs_clear_cycle);
+    end
     for (int p = 0; p < NumEth; p++) begin
       // The timeout closes in cycle c + HDR_TIMEOUT unless a frame end arrives then
       FrameRec r = open_rec[p];
@@ -225,7 +263,7 @@
       fcs_last_cycle = cycle;
       fcs_last_count = fcs_events_now;
     end
-    fcs_clear_met = (cycle == fcs_clear_cycle) && fcs_events_now > 0;
+    fcs_record(cycle);
     pol.advance(cycle - PoliceLag);
     police_errors();
   endfunction
@@ -503,8 +541,8 @@
     end
     if (!fe_fcs_read) return;
     rd(RegFeFcs, value, accept);
-    if (value != fe_fcs_expected) begin
-      fail($sformatf("FE_FCS = %0d, expected %0d", value, fe_fcs_expected));
+    if (value != fe_fcs_read_at(accept)) begin
+      fail($sformatf("FE_FCS = %0d, expected %0d", value, fe_fcs_read_at(accept)));
     end
   endtask
 
@@ -1055,15 +1093,15 @@
     end
   endtask
 
-  // A clear of FE_FCS posted at this falling edge, handed to the model before the cycle in
-  // which it takes effect
+  // A clear of FE_FCS posted at this falling edge, handed to the model before it handles
+  // the cycle after the accept
   task automatic fcs_clear_now();
     longint clear_accept;
     longint resp_at;
     bit [1:0] resp;
     axil_post_write(RegFeFcs, $urandom(), clear_accept);
-    fcs_clear_cycle = clear_accept + 1;
-    if (cycle != fcs_clear_cycle) begin
+    fcs_clear_cycle = clear_accept;
+    if (cycle != clear_accept + 1) begin
       fail($sformatf("clear of FE_FCS accepted in %0d, seen by the model in %0d", clear_accept,
                      cycle));
     end
@@ -1071,32 +1109,40 @@
     if (resp != RespOkay) fail($sformatf("clear of FE_FCS got response %0d", resp));
   endtask
 
-  // A clear of FE_FCS that takes effect offset cycles after the frame ends. The count left
-  // is that of the frame ends in or after the cycle of the clear.
+  // A clear of FE_FCS accepted offset cycles after the frame ends. The count left is that
+  // of the frame ends in or after the cycle of the clear.
   task automatic fcs_clear_around(int offset);
     longint fe_cycle_all;
     longint accept;
+    longint want;
     bit [31:0] old_count;
     bit [31:0] value;
     rd(RegFeFcs, old_count, accept);
     fcs_frames_all(fe_cycle_all);
-    while (cycle + 1 < fe_cycle_all + offset) @(negedge clk);
+
+    // A write posted at a falling edge is accepted at the next rising one
+    while (cycle < fe_cycle_all + offset) @(negedge clk);
     fcs_clear_now();
+    if (fcs_clear_cycle != fe_cycle_all + offset) begin
+      fail($sformatf("clear of FE_FCS accepted in %0d, planned in %0d", fcs_clear_cycle,
+                     fe_cycle_all + offset));
+    end
     wait_quiet();
     run_until(cycle + 20);
     fcs_frames_check(fe_cycle_all);
     rd(RegFeFcs, value, accept);
+    want = fe_fcs_read_at(accept);
     $display("FE_FCS %0d cleared in cycle %0d, %0d failed in cycle %0d: %0d left, model %0d",
-             old_count, fcs_clear_cycle, fcs_last_count, fcs_last_cycle, value, fe_fcs_expected);
-    if (fe_fcs_read && value != fe_fcs_expected) begin
+             old_count, fcs_clear_cycle, fcs_last_count, fcs_last_cycle, value, want);
+    if (fe_fcs_read && value != want) begin
       fail($sformatf("FE_FCS = %0d after a clear in cycle %0d, frame ends in %0d, expected %0d",
-                     value, fcs_clear_cycle, fe_cycle_all, fe_fcs_expected));
+                     value, fcs_clear_cycle, fe_cycle_all, want));
     end
     run_until(cycle + 200);
   endtask
 
-  // A read of FE_FCS accepted offset cycles after the frame ends, which it shows from their
-  // own cycle on. A clear first keeps an earlier difference out of this one.
+  // A read of FE_FCS accepted offset cycles after the frame ends, which it shows from the
+  // cycle after theirs on. A clear first keeps an earlier difference out of this one.
   task automatic fcs_read_around(int offset);
     longint fe_cycle_all;
     longint accept;
@@ -1117,7 +1163,11 @@
     run_until(cycle + 20);
     fcs_frames_check(fe_cycle_all);
     if (fe_fcs_expected != model_before + NumEth) fail("failed FCS on every port not in the model");
-    want = model_before + ((accept >= fe_cycle_all) ? NumEth : 0);
+    if (accept != fe_cycle_all + offset) begin
+      fail($sformatf("read of FE_FCS accepted in %0d, planned in %0d", accept,
+                     fe_cycle_all + offset));
+    end
+    want = fe_fcs_read_at(accept);
     $display("FE_FCS read in cycle %0d, %0d failed in cycle %0d: %0d, expected %0d", accept,
              fcs_last_count, fcs_last_cycle, value, want);
     if (resp != RespOkay || value != want) begin
@@ -1241,14 +1291,14 @@
     run_until(cycle + 20);
     rd(RegFeFcs, value, accept);
     if (fe_fcs_expected != closes + NumEth) fail("failed FCS on every port not taken by the model");
-    if (fe_fcs_read && value != fe_fcs_expected) begin
+    if (fe_fcs_read && value != fe_fcs_read_at(accept)) begin
       fail($sformatf("FE_FCS = %0d after a failed FCS on every port in one cycle, expected %0d",
-                     value, fe_fcs_expected));
+                     value, fe_fcs_read_at(accept)));
     end
     run_until(cycle + 400);
 
-    // Clears of FE_FCS that take effect in the cycle before and in the cycle of the failed
-    // frame ends of every port
+    // Clears of FE_FCS accepted in the cycle before and in the cycle of the failed frame ends
+    // of every port
     fcs_clear_around(-1);
     fcs_clear_around(0);
 
