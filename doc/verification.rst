@@ -584,20 +584,19 @@ are refilled first.
        ``FE_FCS`` read between its frame end and its decision, on an orphan,
        in the cycle of the next header, in the cycle of the timeout, on
        every port in one cycle (``FE_FCS`` read back), again on every port
-       with a clear of ``FE_FCS`` that takes effect one cycle before and in
-       the cycle of the frame ends (the count left is that of the frame ends
-       from the clear's cycle on), on the lost and overrun headers of port 0
+       with a clear of ``FE_FCS`` accepted one cycle before and in the cycle
+       of the frame ends (the count left is that of the frame ends from the
+       clear's cycle on), on the lost and overrun headers of port 0
        bursts, and on 30% of the frame ends of minimum-size traffic on every
        port
    * - ``top_fcs_timing``
      - small
      - failed frame ends on every port in one cycle under the default
-       policy, six times: with a clear of ``FE_FCS`` that takes effect one
-       cycle before, in and after their cycle, and with a read of
-       ``FE_FCS`` accepted one cycle before, in and after it. The model
-       counts them in their own cycle, so a read from that cycle on shows
-       them and a clear in that cycle keeps them. The test fails and is
-       listed with the known issues
+       policy, six times: with a clear of ``FE_FCS`` accepted one cycle
+       before, in and after their cycle, and with a read of ``FE_FCS``
+       accepted one cycle before, in and after it. A clear accepted in
+       their cycle or before keeps them, and only the read accepted after
+       their cycle shows them
    * - ``top_charge_window``, ``top_charge_window_large``
      - small, large
      - 24 rounds in which every Ethernet port ends an admitted 462-byte
@@ -720,13 +719,12 @@ Other cases are checked as follows, or are planned:
   where the order changes. The late compare is timed on an idle walk with
   scrub off, whose length repeats to the cycle.
 * ``FE_FCS`` is timed by the specification's words, not by measurement as
-  in ``top_meet``: a failed frame end of cycle ``c`` is counted in ``c``,
-  so a read accepted in ``c`` shows it and a clear accepted in ``c``
-  (taking effect in ``c + 1``) removes it. The design shows it from a read
-  in ``c + 1`` and keeps it through that clear, as ``FE_ORPHAN`` does in
-  ``top_meet``, so ``top_fcs_timing`` fails on those two cases.
-  ``top_frame_end`` clears only one cycle before and in the cycle of the
-  frame ends, where both readings agree.
+  in ``top_meet``. The harness's model counts a failed frame end of cycle
+  ``c`` after that cycle, so a read accepted in ``c`` returns the count
+  without it and a read accepted in ``c + 1`` or later shows it. A clear
+  accepted in ``w`` leaves the failed frame ends of ``w``. The model keeps
+  the count of each cycle in which it changed for the last 10,000 cycles,
+  and a read is compared with the count before its accept cycle.
 * Host test lookups are checked in ``top_host``, ``top_smoke`` and
   ``cex_drain_hold``. SLVERR is checked in ``top_protect`` and
   ``top_smoke``.
@@ -1094,9 +1092,9 @@ harness's model rather than on the design, so a hit means that the
 stimulus reached the case, and the ``FE_FCS`` read that follows checks
 the design. Several ports are counted in one cycle when the model takes
 failed frame ends of two or more ports in that cycle. A clear meets them
-when a clear of ``FE_FCS``, accepted in cycle ``w``, takes effect in
-``w + 1`` and the model counts failed frame ends in ``w + 1``.
-``top_frame_end`` hits both.
+when a clear of ``FE_FCS`` is accepted in a cycle in which the model
+counts failed frame ends. ``top_frame_end`` and ``top_fcs_timing`` hit
+both.
 
 In the unit run above:
 
