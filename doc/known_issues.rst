@@ -163,18 +163,16 @@ Weaknesses of the tests
      - ``top_policer_rmw`` meets the sweep only by chance. The unit test
        ``policer`` meets it on purpose
    * - rates through ``wg_top``
-     - ``top_policer_accuracy`` runs 1, 10, 500 and 1,000 Mb/s at +100 ppm
-       and 1, 10 and 1,000 Mb/s at -100 ppm for the full 1 ms. 100 Mb/s
-       runs in the policer's own tests only
+     - ``top_policer_accuracy`` runs 1, 10, 100, 500 and 1,000 Mb/s at
+       +100 ppm and 1, 10 and 1,000 Mb/s at -100 ppm. 100 and 500 Mb/s are
+       not run at -100 ppm through ``wg_top``
    * - failed FCS under load
      - the worst-case and late-close runs of ``frame_end`` drive good FCS
        only, and failed frame ends are drawn in its random run (one in
        six) and in ``top_frame_end``. ``host_counters`` reaches the
        saturation of ``FE_FCS`` by forcing the count near its top, because
-       2^32 events would take hours. The plan has no cover point of
-       ``FE_FCS``. ``top_reset`` does not read ``FE_FCS`` after its
-       resets, and ``top_frame_end`` does, with failed frame ends during
-       reset
+       2^32 events would take hours. The cover points of ``FE_FCS`` count
+       on the harness's model, and the read that follows checks the design
    * - assumptions of the table view proofs
      - ``hash_view`` assumes no insert, delete, repair or SYNC in flight at
        a flip. That rests on ``epoch_flip`` and on two behaviours that no

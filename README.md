@@ -94,7 +94,7 @@ close. That change touches `wg_frame_end`, the host counters, `wg_log_rec`
 | policy flip | 16 activation times across a slot, and on a boundary, mid-slot and at phase 15 under full traffic, each at the first boundary at or after the time | never early, at most 16 cycles late | `make test` (top_flip_sweep, top_all_ports_act, top_step), `make formal` (epoch_flip, top_epoch) |
 | every decision under exactly one epoch, one decision per header | proved for unbounded time in pieces on `wg_top` and its units at the formal build, with a reset in any cycle; the view protection of the hashed tables and the trie is not proved (doc/known_issues.rst) | every decision, every header | `make formal` (top_epoch, top_header, release_once, calendar_wait, epoch_flip, acl_view, policer_view), `make formal-slow` (top_globals) |
 | policer accuracy, 1 ms window, 1 to 1,000 Mb/s, increment trimmed by +100 and -100 ppm | worst 1,393 bytes over at 1 Mb/s with 1,518-byte frames, within one maximum frame; -36 bytes (-0.03%) at 1,000 Mb/s with 64-byte frames | within 0.1% of rate x time + burst, or one maximum frame | `make test` (policer_accuracy_plus, policer_accuracy_minus) |
-| policer accuracy through `wg_top`, 1 ms, +100 and -100 ppm | 1, 10, 500 and 1,000 Mb/s at +100 ppm and 1, 10 and 1,000 Mb/s at -100 ppm, each within one frame of the traffic over seeds 1 to 3 (worst +318 bytes at 10 Mb/s; at 1 Mb/s +196 bytes at +100 ppm and +186 at -100 ppm; at 1,000 Mb/s -122 bytes, -0.09%, at -100 ppm) | as above | `make test` (top_policer_accuracy) |
+| policer accuracy through `wg_top`, 1 ms, +100 and -100 ppm | 1, 10, 100, 500 and 1,000 Mb/s at +100 ppm and 1, 10 and 1,000 Mb/s at -100 ppm, each within one frame of the traffic over seeds 1 to 3 (worst +382 bytes at 1 Mb/s; +67 bytes, +0.47%, at 100 Mb/s; -191 bytes, -0.15%, at 1,000 Mb/s at +100 ppm) | as above | `make test` (top_policer_accuracy) |
 | charge or close after the later of its frame end and decision | longest 13 cycles (small build) and 30 cycles (large) with every Ethernet frame end in one cycle, seeds 1 to 3 | less than 256 cycles | `make test` (top_charge_window, top_charge_window_large) |
 | arm walk under minimum-size frames, scrub and host writes | longest 45,018 cycles (large) and 10,938 cycles (small); the specified ACT_TIME lead is 250 us and 60 us | none | `make test` (top_all_ports_act, top_all_ports_act_small) |
 | synthesis, large build, slow corner | 520,395 cells and 427 macros, estimated slack +497 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
