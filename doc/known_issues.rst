@@ -149,8 +149,8 @@ Weaknesses of the tests
        shown to fail
    * - some policer checks are accepted either way
      - where a charge less than 256 cycles away or a full bucket leaves an
-       admission open, the model accepts either outcome. This holds for 2
-       to 3% of the checks in ``top_policer_accuracy`` (148 to 194 of about
+       admission open, the model accepts either outcome. This holds for about
+       2% of the checks in ``top_policer_accuracy`` (129 to 174 of about
        7,500) and 3 to 9% in ``top_frame_end``, ``top_ecc_rmw``,
        ``top_policer_shared`` and ``top_all_ports``
    * - the charge window is measured but not driven to its worst case
