@@ -46,12 +46,12 @@ def simulate(copy, test, seed, timeout):
     files = ["-f", str(UNIT_DIR / test / "files.f"), "--top", top]
     code, timed_out = run(["poppy", "elab", *files], copy / "build.log", timeout, copy)
     if timed_out or code != 0:
-        return ("timeout", "build stopped by the wall-clock limit") if timed_out else ("no-build", "")
+        return ("timeout", "build stopped at its time limit") if timed_out else ("no-build", "")
     code, timed_out = run(["poppy", "sim", *files, "--seed", str(seed), *plusargs], copy / "run.log",
                           timeout, copy)
     error = run_tests.judge(copy / "run.log", code, timed_out)
     if timed_out:
-        return "timeout", "stopped by the wall-clock limit"
+        return "timeout", "stopped at its time limit"
     return ("passed", "") if error is None else ("failed", error)
 
 
@@ -121,7 +121,7 @@ def prove(row, copy, timeout, jobs):
     (proof / "proof.eqy").write_text(sections + "[strategy sat]\nuse sat\ndepth 10\n")
     code, timed_out = run(["eqy", "-f", "-j", str(jobs), "proof.eqy"], proof / "eqy.log", timeout, proof)
     if timed_out:
-        return "timeout", "proof stopped by the wall-clock limit"
+        return "timeout", "proof stopped at its time limit"
     if code == 0 and "Successfully proved designs equivalent" in (proof / "eqy.log").read_text(errors="replace"):
         return "equivalent", "proved by eqy"
     return "not proved", f"eqy exit code {code}, see {proof / 'eqy.log'}"
@@ -155,7 +155,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("rows", nargs="*", help="row ids such as M07; all rows when none")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=float, default=240.0, help="wall-clock seconds per run")
+    parser.add_argument("--timeout", type=float, default=240.0, help="processor seconds per run (the wall clock allows four times as much)")
     parser.add_argument("--prove", action="store_true", help="prove the named survivors with eqy")
     parser.add_argument("--record", action="store_true", help="write the results into the table")
     args = parser.parse_args()

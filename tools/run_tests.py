@@ -6,6 +6,7 @@ import concurrent.futures
 import hashlib
 import os
 import re
+import resource
 import shlex
 import signal
 import subprocess
@@ -18,11 +19,16 @@ KNOWN_FAILING = Path("dv/known_failing.txt")
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 FAIL_MARK = "TEST FAILED"
 
+# A run is limited in processor seconds, so a loaded machine does not end a
+# passing run. The wall clock only catches a run that waits without computing.
+WALL_FACTOR = 4
+CPU_KILLED = (-signal.SIGXCPU, -signal.SIGKILL, 128 + signal.SIGXCPU, 128 + signal.SIGKILL)
+
 
 def parse_args():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=float, default=600.0, help="wall-clock seconds per run")
+    parser.add_argument("--timeout", type=float, default=600.0, help="processor seconds per run (the wall clock allows four times as much)")
     parser.add_argument("--build-timeout", type=float, default=3600.0,
                         help="wall-clock seconds per Verilator model build")
     parser.add_argument("--simulator", choices=["poppy", "verilator"], default="poppy")
@@ -129,6 +135,11 @@ def random_state_options(state, seed):
     return [f"--two-state=random:{draw}", "--two-state-module", module]
 
 
+def limit_processor_time(seconds):
+    limit = max(1, int(seconds))
+    resource.setrlimit(resource.RLIMIT_CPU, (limit, limit + 5))
+
+
 def run_logged(command, log, timeout, header=""):
     """Run one command with its own process group, output to log; returns (exit code, timed out)."""
     with open(log, "w") as out:
@@ -140,14 +151,19 @@ def run_logged(command, log, timeout, header=""):
             stderr=subprocess.STDOUT,
             stdin=subprocess.DEVNULL,
             start_new_session=True,
+            preexec_fn=lambda: limit_processor_time(timeout),
         )
         try:
-            return proc.wait(timeout=timeout), False
+            code = proc.wait(timeout=WALL_FACTOR * timeout)
         except subprocess.TimeoutExpired:
             os.killpg(proc.pid, signal.SIGKILL)
             proc.wait()
-            out.write(f"\nrunner: killed after {timeout:.0f} s\n")
+            out.write(f"\nrunner: killed after {WALL_FACTOR * timeout:.0f} s of wall time\n")
             return None, True
+        if code in CPU_KILLED:
+            out.write(f"\nrunner: stopped at its limit of {timeout:.0f} processor seconds\n")
+            return code, True
+        return code, False
 
 
 def judge(log, code, timed_out):
@@ -287,9 +303,10 @@ def verilator_make(unit_dir, users, tops, runs, jobs, build_timeout, run_timeout
             run_script.write_text("\n".join([
                 "start=$(date +%s%N)",
                 f"echo '$ {shlex.join(run)}' > {run_log}",
-                f"timeout -s KILL {int(run_timeout)} {shlex.join(run)} >> {run_log} 2>&1 < /dev/null",
+                f"(ulimit -t {int(run_timeout)}; exec timeout -s KILL {int(WALL_FACTOR * run_timeout)} "
+                f"{shlex.join(run)}) >> {run_log} 2>&1 < /dev/null",
                 "rc=$?",
-                f"[ $rc -eq 137 ] && echo 'runner: killed after {int(run_timeout)} s' >> {run_log}",
+                f"case $rc in 137|{128 + signal.SIGXCPU}) echo 'runner: stopped at its processor or wall-time limit' >> {run_log};; esac",
                 f"echo $rc $(( ($(date +%s%N) - start) / 1000000 )) > {run_result}",
                 ""]))
             run_rules.append(f"{name}:\n\t@sh {run_script}\n")
@@ -343,7 +360,7 @@ def verilator_make(unit_dir, users, tops, runs, jobs, build_timeout, run_timeout
                 results[(test, seed)] = (None, False, 0.0)
                 continue
             code, milliseconds = (int(w) for w in run_result.read_text().split())
-            results[(test, seed)] = (code, code == 137, milliseconds / 1000)
+            results[(test, seed)] = (code, code in (137, 128 + signal.SIGXCPU), milliseconds / 1000)
     return builds, results
 
 
