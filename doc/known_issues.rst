@@ -259,11 +259,12 @@ Verilator
        which ``--output-split-cfuncs`` does not split. GCC took about 15
        minutes on one at -O1 and 23 s at -O0. The design's files stay at
        -O1. The rule is set in ``tools/run_tests.py``
-   * - run limits count wall time
-     - on a loaded machine a top-level run took 482 s of wall time for 141 s
-       of processor time, so a 600 s ``TEST_TIMEOUT`` can end a passing run
-       there. Coverage takes about two processor hours, so a CI run on two
-       cores would need it moved out of CI
+   * - coverage needs many cores
+     - coverage takes about two processor hours, so a CI run on two cores
+       would need it moved out of CI. Each run is limited in processor
+       seconds (``TEST_TIMEOUT``) and four times as many seconds of wall
+       time, because on a loaded machine a top-level run took 482 s of wall
+       time for 141 s of processor time
    * - a module task is copied into every call
      - Verilator keeps a task out of line only if it touches no module
        variable, and stops with ``IMPURE`` on ``/*verilator no_inline_task*/``
