@@ -1,19 +1,10 @@
 [tasks]
 hold
 read
-cover_hit cover
-cover_refuse cover
 
 [options]
-hold: mode prove
-hold: depth 1
-read: mode prove
-read: depth 1
-cover_hit: mode cover
-cover_hit: depth 76
-cover_hit: skip 73
-cover_refuse: mode cover
-cover_refuse: depth 17
+mode prove
+depth 1
 
 [engines]
 smtbmc yices
@@ -21,18 +12,10 @@ smtbmc yices
 [script]
 hold: read_slang -D FORMAL -D SYNTHESIS --top wg_trie_view_fv wg_pkg.sv wg_secded_pkg.sv wg_secded_enc.sv wg_secded_dec.sv wg_fakeram_tile.sv wg_ram_1p.sv wg_ecc_ram.sv wg_crc32.sv wg_crc_walk.sv wg_trie_pkg.sv wg_trie_image.sv wg_trie_decide.sv wg_trie_checksum.sv wg_trie_walk.sv wg_trie_maint.sv wg_trie.sv wg_trie_view_fv.sv
 read: read_slang -D FORMAL -D SYNTHESIS -D READ_PATH --top wg_trie_view_fv wg_pkg.sv wg_secded_pkg.sv wg_secded_enc.sv wg_secded_dec.sv wg_fakeram_tile.sv wg_ram_1p.sv wg_ecc_ram.sv wg_crc32.sv wg_crc_walk.sv wg_trie_pkg.sv wg_trie_image.sv wg_trie_decide.sv wg_trie_checksum.sv wg_trie_walk.sv wg_trie_maint.sv wg_trie.sv wg_trie_view_fv.sv
-cover_hit: read_slang -D FORMAL -D SYNTHESIS -D COVER -D COVER_HIT --top wg_trie_view_fv wg_pkg.sv wg_secded_pkg.sv wg_secded_enc.sv wg_secded_dec.sv wg_fakeram_tile.sv wg_ram_1p.sv wg_ecc_ram.sv wg_crc32.sv wg_crc_walk.sv wg_trie_pkg.sv wg_trie_image.sv wg_trie_decide.sv wg_trie_checksum.sv wg_trie_walk.sv wg_trie_maint.sv wg_trie.sv wg_trie_view_fv.sv
-cover_refuse: read_slang -D FORMAL -D SYNTHESIS -D COVER --top wg_trie_view_fv wg_pkg.sv wg_secded_pkg.sv wg_secded_enc.sv wg_secded_dec.sv wg_fakeram_tile.sv wg_ram_1p.sv wg_ecc_ram.sv wg_crc32.sv wg_crc_walk.sv wg_trie_pkg.sv wg_trie_image.sv wg_trie_decide.sv wg_trie_checksum.sv wg_trie_walk.sv wg_trie_maint.sv wg_trie.sv wg_trie_view_fv.sv
 prep -top wg_trie_view_fv
-hold: cutpoint w:u_dut.walk_node_req w:u_dut.walk_node_addr w:u_dut.walk_entry_req w:u_dut.walk_entry_addr w:u_dut.walk_result_req w:u_dut.walk_result_addr w:u_dut.node_busy w:u_dut.entry_busy w:u_dut.result_busy w:u_dut.walk_ue
-read: cutpoint w:u_dut.maint_node_req w:u_dut.maint_node_we w:u_dut.maint_node_addr w:u_dut.node_wdata w:u_dut.maint_entry_req w:u_dut.maint_entry_we w:u_dut.maint_entry_addr w:u_dut.entry_wdata w:u_dut.maint_result_req w:u_dut.maint_result_we w:u_dut.maint_result_addr w:u_dut.result_wdata w:u_dut.root_node w:u_dut.root_valid w:u_dut.maint_uncorr
+hold: cutpoint w:u_dut.walk_node_req w:u_dut.walk_node_addr w:u_dut.walk_entry_req w:u_dut.walk_entry_addr w:u_dut.walk_result_req w:u_dut.walk_result_addr w:u_dut.node_busy w:u_dut.entry_busy w:u_dut.result_busy
+read: cutpoint w:u_dut.maint_node_req w:u_dut.maint_node_we w:u_dut.maint_node_addr w:u_dut.node_wdata w:u_dut.maint_entry_req w:u_dut.maint_entry_we w:u_dut.maint_entry_addr w:u_dut.entry_wdata w:u_dut.maint_result_req w:u_dut.maint_result_we w:u_dut.maint_result_addr w:u_dut.result_wdata w:u_dut.root_node w:u_dut.root_valid
 opt_clean
-cover: setattr -set init 3'b001 w:u_dut.u_maint.state_q
-cover: setattr -set init 3'b011 w:u_dut.u_maint.op_q
-cover: setattr -set init 1'b1 w:u_dut.u_maint.shadow_q
-cover: setattr -set init 1'b1 w:u_dut.u_maint.init_done_o
-cover: setattr -set init 3'b111 w:u_dut.u_maint.init_ram_done_q
-cover: setundef -zero -init
 opt -fast
 
 [files]

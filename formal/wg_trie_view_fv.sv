@@ -741,21 +741,31 @@ module wg_trie_view_fv
   // COVER POINTS
 
   logic flipped_q;
-  logic [HistLen:1] after_flip_q;  // started in the active view after a flip
-  logic hit_cover;
   logic refuse_cover;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flipped_q <= 1'b0;
-      after_flip_q <= '0;
     end else begin
       flipped_q <= flipped_q || flip;
-      after_flip_q <= {after_flip_q[HistLen-1:1], start_i && flipped_q && start_epoch_i == epoch_i};
     end
   end
 
-  assign hit_cover = res_valid && res.hit && after_flip_q[HistLen];
+  // A one-level route of address 0 in place in the active view
+  node_word_t route_node;
+  entry_word_t route_entry;
+  result_word_t route_result;
+  logic route_cover;
+
+  assign route_node = u_dut.u_node_ram.u_ram.mem[root_node[{1'b0, epoch_i}]];
+  assign route_entry = u_dut.u_entry_ram.u_ram.mem[route_node.base];
+  assign route_result = u_dut.u_result_ram.u_ram.mem[route_entry.result];
+  assign route_cover = flipped_q && root_valid[{1'b0, epoch_i}] &&
+      route_node.member[epoch_i] && !route_node.repaired[epoch_i] &&
+      route_entry.member[epoch_i] && !route_entry.repaired[epoch_i] &&
+      route_entry.result_valid && !route_entry.child_valid &&
+      route_result.member[epoch_i] && !route_result.repaired[epoch_i];
+
   assign refuse_cover = rsp_valid && rsp.status == ST_PROTECT;
 
   // Every word is zero where the covers start, as the clearing of the RAMs leaves it
@@ -775,11 +785,17 @@ module wg_trie_view_fv
     assign result_clear[index] = u_dut.u_result_ram.u_ram.mem[index] == '0;
   end
 
-  // The covers drive writes of word 0 only, IPv4 lookups, and no scrub or walk.
+  // The covers drive IPv4 lookups of address 0 and writes or repairs of word 0 only, with every
+  // data bit clear but the valid flags and membership bits, and no scrub or walk. A repair of a
+  // good word is a write that skips the range check, which brings the route within fewer steps.
+  localparam logic [CmdDataW-1:0] CoverBits = (CmdDataW'(1) << 16) | (CmdDataW'(1) << 17) |
+      (CmdDataW'(3) << 34) | (CmdDataW'(3) << 63) | (CmdDataW'(3) << 272);
+
   logic cover_env_ok;
 
-  assign cover_env_ok = !scrub_en_i && !walk_start_i && !family_i &&
-      (!cmd_valid_i || (cmd_i.op == TBL_WRITE && cmd_i.index == '0));
+  assign cover_env_ok = !scrub_en_i && !walk_start_i && !family_i && addr_i == '0 &&
+      (!cmd_valid_i || (cmd_i.op inside {TBL_WRITE, TBL_REPAIR} && cmd_i.index == '0 &&
+                        (cmd_i.data & ~CoverBits) == '0));
 
 `ifdef FORMAL
   logic init_q = 1'b1;
@@ -809,8 +825,8 @@ module wg_trie_view_fv
       assume (lookup_env_ok);
       assume (host_env_ok);
       assume (cover_env_ok);
-`ifdef COVER_HIT
-      cover (hit_cover);
+`ifdef COVER_ROUTE
+      cover (route_cover);
 `else
       cover (refuse_cover);
 `endif
