@@ -1392,6 +1392,48 @@ machine shared with other work, where all ten proofs passed in 512 s.
      - smtbmc with yices, 8 (61 s with its cover). Cover 20 with yices: a
        lost header beside an entry, and overflows of an Ethernet and a CAN
        key queue
+   * - ``trie_view``
+     - ``wg_trie`` at the formal build (64 nodes, 256 entries, 32 results)
+     - for one watched word (pool, index and view), held free, what a
+       lookup of the active view takes from it never changes between two
+       flips, whatever writes, fills, repairs, reads, SYNC, scrub and
+       checksum walks run. That is its repair mark, its membership bit and,
+       while it is a member, its content. The roots of the active view
+       never change either (task ``hold``). The stored word itself may
+       change. A write keeps its active bit, sets the shadow bit, clears the
+       shadow mark and may rewrite the content of a word outside the active
+       view, and a repair of a word marked for the active view rewrites the
+       content and keeps the mark. A
+       lookup tagged with view ``v`` reads its family's root of ``v`` one
+       cycle after its start, node ``l`` at age 5l + 1, that node's entry
+       at age 5l + 4 and the result at age 41, each at the address of the
+       walk in the specification. ``TrieLat`` cycles after its start it
+       returns the answer (hit, fault, ``ue`` and route) that those words
+       give as stored in their read cycles, and it takes from each word only
+       the mark and membership bit of ``v`` and the content of a member
+       (task ``read``). A lookup of a fixed key in the active view whose
+       reads fall between two flips therefore gets the same answer in every
+       such cycle. Each task cuts the other side of the RAM ports. ``read``
+       proves that the walk reads only in the cycles it reserves and
+       ``hold`` that the sequencer keeps out of them, and each assumes the
+       other's half. Assumed: every word read decodes without error (no bit
+       flips, so a repair of an uncorrectable word is not reached), lookups
+       start on slot boundaries or a whole lookup apart (lookup control),
+       and no write, fill, repair or SYNC is in flight at a flip
+       (``epoch_flip`` and the lock of the host command sequencer)
+     - smtbmc with yices, 1 (``hold`` 23 s, ``read`` 56 s). Three
+       cover tasks with yices start from the state that reset and the
+       clearing of the RAMs leave, with every word zero (set in the script,
+       because the clearing takes 256 cycles), and drive writes and repairs
+       of word 0 only. ``route`` reaches a one-level route of address 0 in
+       place in the active view after its words were written into the
+       shadow view and a flip (step 18), ``refuse_repair`` a refused repair
+       (step 10) and ``refuse_write`` a refused write (step 11) of an item
+       of the active view. A cover of the lookup hit itself, 63 steps deep,
+       gave no answer in 20 minutes, so the hit is shown by ``route``
+       together with ``read``. The file took 283 s with
+       ``make build/formal/trie_view.status``, its five tasks sharing two
+       cores, and the longest task (``refuse_write``) 282 s
 
 The environment of each harness is assumed, not proved. 
 

@@ -515,7 +515,8 @@ module wg_trie_view_fv
       seq_watched = probe_pool_i == PoolNode &&
           u_dut.u_maint.idx_q[NodeIdxW-1:0] == probe_index_i[NodeIdxW-1:0];
       PoolEntry:
-      seq_watched = probe_pool_i == PoolEntry && u_dut.u_maint.idx_q[EntryIdxW-1:0] == probe_index_i;
+      seq_watched = probe_pool_i == PoolEntry &&
+          u_dut.u_maint.idx_q[EntryIdxW-1:0] == probe_index_i;
       default:
       seq_watched = probe_pool_i == PoolResult &&
           u_dut.u_maint.idx_q[ResultIdxW-1:0] == probe_index_i[ResultIdxW-1:0];
@@ -562,10 +563,10 @@ module wg_trie_view_fv
       !u_dut.u_entry_ram.single_o && !u_dut.u_entry_ram.double_o &&
       !u_dut.u_result_ram.single_o && !u_dut.u_result_ram.double_o;
 
-  assign sequencer_ok = flags_clear && image_ok && u_dut.u_maint.init_done_o == (seq_state != SeqInit) &&
+  assign sequencer_ok = flags_clear && image_ok &&
+      u_dut.u_maint.init_done_o == (seq_state != SeqInit) &&
       busy_q == u_dut.u_maint.pending_q && seq_op <= OpRepair &&
-      (!rsp_valid || seq_state == SeqIdle) &&
-      u_dut.u_maint.scrub_sel_q != 2'd3 &&
+      (!rsp_valid || seq_state == SeqIdle) && u_dut.u_maint.scrub_sel_q != 2'd3 &&
       !(seq_state >= SeqCheck && seq_state <= SeqWrite && seq_sel == 2'd3) &&
       (!(seq_state >= SeqCheck && seq_state <= SeqWrite && seq_writer) ||
        (busy_q && writer_q && u_dut.u_maint.shadow_q == !epoch_q)) &&
@@ -740,14 +741,25 @@ module wg_trie_view_fv
 
   // COVER POINTS
 
+`ifdef COVER_WRITE
+  localparam tbl_op_e RefusedOp = TBL_WRITE;
+`else
+  localparam tbl_op_e RefusedOp = TBL_REPAIR;
+`endif
+
   logic flipped_q;
+  tbl_op_e taken_op_q;
   logic refuse_cover;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       flipped_q <= 1'b0;
+      taken_op_q <= TBL_NOP;
     end else begin
       flipped_q <= flipped_q || flip;
+      if (take) begin
+        taken_op_q <= cmd_i.op;
+      end
     end
   end
 
@@ -766,7 +778,7 @@ module wg_trie_view_fv
       route_entry.result_valid && !route_entry.child_valid &&
       route_result.member[epoch_i] && !route_result.repaired[epoch_i];
 
-  assign refuse_cover = rsp_valid && rsp.status == ST_PROTECT;
+  assign refuse_cover = rsp_valid && rsp.status == ST_PROTECT && taken_op_q == RefusedOp;
 
   // Every word is zero where the covers start, as the clearing of the RAMs leaves it
   logic [NumNodes-1:0] node_clear;
