@@ -211,6 +211,110 @@ module wg_log_rec_fv
       (!dec_valid_i || since_decision_q >= 5'(SlotCycles - 1)) &&
       (!dec_valid_i || 32'(dec_i.port) < NumPorts);
 
+  // INVARIANTS
+  // A pending event of the watched source is granted within one turn of the arbiter, stretched by
+  // the cycles a decision takes, and decisions are a slot apart. The wait is counted from the
+  // event's own time stamp, so it also bounds how old a held time can be.
+
+  localparam int unsigned DistanceW = $clog2(NumSources + 1);
+
+  logic source_event;  // the watched source is a port or a table
+  logic [NumSources-1:0] mask;
+  logic [NumSources-1:0] below;
+  logic [NumSources-1:0] ahead;  // sources the arbiter serves before the watched one
+  logic [DistanceW-1:0] distance;
+  logic held;
+  logic [TimeW-1:0] held_time;
+  logic [TimeW-1:0] held_age;
+  log_record_t held_rec;
+  logic ours_held;
+  logic [2:0] stall_q;  // decision cycles since the held event was loaded
+  logic [4:0] gap_q;  // cycles since the last of them
+  logic arbiter_ok;
+  logic wait_ok;
+  logic decision_ok;
+  logic watch_ok;
+
+  assign source_event = 32'(source_q) < NumSources;
+  assign mask = u_dut.u_arbiter.mask_q;
+  assign below = NumSources'((1 << source_q) - 1);
+  assign ahead = mask[source_q] ? (mask & below) : (mask | below);
+  assign distance = DistanceW'($countones(ahead));
+  assign held = source_event && u_dut.src_pend_q[source_q];
+  assign held_time = u_dut.src_time_q[source_q];
+  assign held_age = time_q - held_time;
+  assign ours_held = held && held_time == expect_q.time_ns;
+
+  always_comb begin
+    held_rec = '0;
+    held_rec.time_ns = held_time;
+    if (32'(source_q) < NumPorts) begin
+      held_rec.cause = LOG_OVERRUN;
+      held_rec.port = 8'(source_q);
+      held_rec.flags = {
+        4'b0000,
+        1'b1,
+        1'b0,
+        u_dut.ovr_action_q[source_q].permit,
+        u_dut.ovr_epoch_q[source_q]
+      };
+      held_rec.action = 32'(u_dut.ovr_action_q[source_q]);
+    end else if (32'(source_q) < 2 * NumPorts) begin
+      held_rec.cause = LOG_LOST;
+      held_rec.port  = 8'(32'(source_q) - NumPorts);
+    end else begin
+      held_rec.cause = LOG_UE;
+      held_rec.key = KeyW'({u_dut.ue_loc_q[32'(source_q)-2*NumPorts].index, 4'b0000,
+                            u_dut.ue_loc_q[32'(source_q)-2*NumPorts].target,
+                            8'(32'(source_q) - 2 * NumPorts)});
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q <= '0;
+      gap_q <= '0;
+    end else if (source_event && u_dut.src_load[source_q]) begin
+      stall_q <= '0;
+      gap_q <= '0;
+    end else if (u_dut.dec_pend_q) begin
+      stall_q <= (stall_q == '1) ? stall_q : stall_q + 1'b1;
+      gap_q <= 5'd1;
+    end else if (gap_q != '1) begin
+      gap_q <= gap_q + 1'b1;
+    end
+  end
+
+  // Only the bits above the last grant are set
+  assign arbiter_ok = ((mask << 1) & ~mask) == '0;
+
+  assign wait_ok = !held || (held_age >= TimeW'(stall_q) &&
+      held_age <= TimeW'(NumSources - 1) - TimeW'(distance) + TimeW'(stall_q) &&
+      (stall_q == '0 || (held_age >= TimeW'(gap_q) + TimeW'(SlotCycles) * (TimeW'(stall_q) - 1) &&
+       gap_q >= since_decision_q && (!u_dut.dec_pend_q || 32'(gap_q) >= SlotCycles))));
+
+  assign decision_ok = (started_q || (u_dut.src_pend_q == '0 && !u_dut.dec_pend_q && stall_q == '0 &&
+      !rec_valid && !watching_q)) && (!u_dut.dec_pend_q || (since_decision_q == '0 &&
+      u_dut.dec_rec_q.time_ns == time_q &&
+      u_dut.dec_rec_q.cause inside {LOG_DENY, LOG_EXCEED, LOG_SAFE})) && (!(rec_valid && rec.cause inside {LOG_DENY,
+      LOG_EXCEED, LOG_SAFE}) || rec.time_ns == time_q - 1'b1);
+
+  assign watch_ok = !watching_q || (age_q <= AgeW'(Bound + 1) &&
+      (recorded_q || dropped_q || age_q < AgeW'(Bound - 1)) &&
+      (!recorded_q || age_q >= AgeW'(2)) && (!dropped_q || age_q != '0) &&
+      time_q - expect_q.time_ns == TimeW'(age_q) && (source_event ?
+      expect_q.cause == (32'(source_q) < NumPorts ? LOG_OVERRUN :
+      32'(source_q) < 2 * NumPorts ? LOG_LOST : LOG_UE) &&
+      (32'(source_q) >= 2 * NumPorts ? 32'(expect_q.key[7:0]) == 32'(source_q) - 2 * NumPorts :
+       32'(expect_q.port) == 32'(source_q) % NumPorts) &&
+      (recorded_q || dropped_q ? !ours_held :
+       (age_q == '0 && drop[source_q] && !ours_held && !match) ||
+       (ours_held && held_rec == expect_q && !match && !(age_q == '0 && drop[source_q])) ||
+       (match && rec == expect_q && !ours_held && age_q != '0)) :
+      expect_q.cause inside {LOG_DENY, LOG_EXCEED, LOG_SAFE} && (recorded_q ||
+      (age_q == '0 && u_dut.dec_pend_q && u_dut.dec_rec_q == expect_q && !match) ||
+      (age_q == AgeW'(1) && match && rec == expect_q))));
+
 `ifdef FORMAL
   logic init_q = 1'b1;
 
@@ -220,10 +324,17 @@ module wg_log_rec_fv
     assume (init_q == !rst_ni);
     if (rst_ni) begin
       assume (environment_ok);
+      // One source is watched for the whole run, which loses nothing as watching never steers
+      // the unit
+      assume (!started_q || watch_source_i == source_q);
       assert (once_ok);
       assert (bound_ok);
       assert (record_ok);
       assert (quiet_ok);
+      assert (arbiter_ok);
+      assert (wait_ok);
+      assert (decision_ok);
+      assert (watch_ok);
       cover (match && 32'(source_q) == NumSources);
       cover (match && 32'(source_q) == 2 * NumPorts - 1 && age_q > AgeW'(NumPorts));
       cover (match && 32'(source_q) == NumSources - 1 && age_q > AgeW'(2));

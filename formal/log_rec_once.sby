@@ -3,22 +3,18 @@ prove
 cover
 
 [options]
-prove: mode bmc
-prove: depth 25
+prove: mode prove
+prove: depth 1
 cover: mode cover
 cover: depth 30
 
 [engines]
-prove: abc bmc3
+prove: smtbmc boolector
 cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top wg_log_rec_fv wg_pkg.sv wg_rr_arbiter.sv wg_log_rec.sv wg_log_rec_fv.sv
 prep -flatten -top wg_log_rec_fv
-memory_map
-opt -fast
-simplemap
-opt_clean -purge
 
 [files]
 ../../rtl/wg_assert.svh
