@@ -9,7 +9,7 @@ cover: mode cover
 cover: depth 30
 
 [engines]
-prove: smtbmc boolector
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
