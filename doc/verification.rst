@@ -1123,9 +1123,10 @@ formal-slow`` runs those under ``formal/slow``. Each proof covers one unit
 in a harness that holds a model of the unit's environment, apart from the
 two ``top_*`` proofs, which read the whole ``wg_top`` with the units outside
 their path cut (see `Top-level invariants`_). Where the table
-names an induction depth or PDR, a pass holds for unbounded time. The log
-proofs, ``rule_counters_once`` and ``policer_charge_stall`` are bounded, so
-they hold only for the number of cycles after reset that the table gives. Each file also has a cover task
+names an induction depth or PDR, a pass holds for unbounded time.
+``log_master_order``, ``rule_counters_once`` and ``policer_charge_stall``
+are bounded, so they hold only for the number of cycles after reset that
+the table gives. Each file also has a cover task
 that must reach every cover point of its harness, and the same properties
 run in simulation in the ``fv_*`` tests. The times of ``acl_lowest`` and
 the two rule-counter proofs were taken with ``make -j2 formal`` on a
@@ -1246,7 +1247,7 @@ machine shared with other work, where all ten proofs passed in 512 s.
      - abc bmc3, bounded at 11 cycles (23 s with its cover). Cover 24 with
        yices: four writes outstanding with a full FIFO, a ring-full drop, an
        abandoned response and the head wrapping
-   * - ``log_rec_once`` (``formal/slow``, run by ``make formal-slow``)
+   * - ``log_rec_once``
      - ``wg_log_rec``
      - one watched event of any source made while the log is enabled (a
        decision that must be logged, the overrun or lost header of any
@@ -1256,10 +1257,18 @@ machine shared with other work, where all ten proofs passed in 512 s.
        If the source was busy, the source's drop bit rises in the next
        cycle and no record comes. Time is assumed to advance by one every
        cycle, decisions to come at least a slot apart and overrun
-       descriptors to be built as the release line builds them
-     - abc bmc3, bounded at 25 cycles (547 s with its cover, so it is kept
-       out of CI). Cover 30 with yices: a decision's record, a late
-       lost-header and uncorrectable-word record and a drop at a busy source
+       descriptors to be built as the release line builds them. In the
+       proof one source is watched for the whole run, which loses nothing,
+       because the watch never steers the unit. The helper invariants hold
+       the watched event in the source's pending registers or the output
+       register, and bound the wait of a pending event of that source by
+       the arbiter's distance to it and the decision cycles since it was
+       loaded (a decision stalls the arbiter for one cycle a slot)
+     - smtbmc with bitwuzla, k-induction at depth 1 (35 s with its cover,
+       ``make build/formal/log_rec_once.status``). Boolector also closes
+       the step (160 s with the cover). Cover 30 with yices: a decision's
+       record, a late lost-header and uncorrectable-word record and a drop
+       at a busy source
    * - ``policer_charge_stall`` (``formal/slow``, run by ``make
        formal-slow``)
      - ``wg_policer``
@@ -1432,14 +1441,35 @@ Not proved yet:
   sweep timer, the slot of the last check, the host sequencer and the
   pipeline's issue slots to the length of a refusal run. ``abc pdr`` did
   not find one (see the table), and we have not written it by hand;
-* the log and rule-counter proofs beyond their bounds, and host writes of
-  a counter racing its updates. Their invariants would have to hold whole
-  counter values and queued records in step with the harness models. With
-  ``abc pdr``, ``rule_counters_once`` was still at frame 8 after three
-  minutes, and ``log_master_order`` had closed only some of its assertions
-  after seven. A bounded run of ``rule_counters_once`` to 16 cycles had
-  taken 108 s to reach 12 and was stopped, so the depths stay as the table
-  gives them.
+* ``log_master_order`` and ``rule_counters_once`` beyond their bounds, and
+  host writes of a counter racing its updates. With ``abc pdr``,
+  ``rule_counters_once`` was still at frame 8 after three minutes, and
+  ``log_master_order`` had closed only some of its assertions after seven.
+  A bounded run of ``rule_counters_once`` to 16 cycles had taken 108 s to
+  reach 12 and was stopped, so the depths stay as the table gives them.
+
+  For ``rule_counters_once`` we tried helper invariants on one watched
+  counter. Its value is the RAM word, or the word the write stage stores,
+  plus the updates still behind it in the pipeline and the CAN buffer.
+  Every stored word is a clean code word, the read stages hold what the
+  RAM holds, the forward flags are exact, and a read in flight has only
+  updates counted after its acceptance behind it. The read check of that
+  harness compared distances from the count at acceptance and assumed
+  fewer than 2^63 packets and bytes while one read is outstanding. The
+  base case passed at depth 4, but the induction step at depth 1 did not
+  finish with boolector in 15 minutes, with z3 in 25 or with bitwuzla in
+  4, and ``abc pdr`` with all of them as one output kept adding clauses.
+  In a copy with the ECC RAM replaced by a plain one and the counters cut
+  to 8 bits (with small byte counts, so that the short counters cannot
+  wrap), the step passed with z3 in 105 s and with yices in 17 s. With
+  24-bit counters boolector gave no answer in 10 minutes. So the
+  invariants appear complete, and it is the 64-bit sums across the step
+  that the solvers do not finish. The bounded run with these invariants
+  as extra assertions took 522 s instead of 32 s (``make
+  build/formal/rule_counters_once.status``), so they were not kept. Yices 2.7.0 was not used at full width, because in two induction
+  counterexamples it set bit 63 of a 64-bit increment, which boolector and
+  z3 both proved correct on the same model. We did not write invariants
+  for ``log_master_order``.
 
 Top-level invariants
 ~~~~~~~~~~~~~~~~~~~~
