@@ -3,22 +3,23 @@ prove
 cover
 
 [options]
-prove: mode bmc
-prove: depth 11
+prove: mode prove
+prove: depth 1
 cover: mode cover
 cover: depth 24
 
 [engines]
-prove: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -G MaxSize=6 -G BaseW=12 --top wg_log_master_fv wg_pkg.sv wg_fifo.sv wg_log_master.sv wg_log_master_fv.sv
+prove: read_slang -D FORMAL -D SYNTHESIS --top wg_log_master_fv wg_pkg.sv wg_fifo.sv wg_log_master.sv wg_log_master_fv.sv
+cover: read_slang -D FORMAL -D SYNTHESIS -G MaxSize=6 -G BaseW=12 --top wg_log_master_fv wg_pkg.sv wg_fifo.sv wg_log_master.sv wg_log_master_fv.sv
 prep -flatten -top wg_log_master_fv
-memory_map
-opt -fast
-simplemap
-opt_clean -purge
+cover: memory_map
+cover: opt -fast
+cover: simplemap
+cover: opt_clean -purge
 async2sync
 
 [files]

@@ -317,6 +317,100 @@ module wg_log_master_fv
       (open_i || (!rec_valid_i && !enable_i)) &&
       (base_i >> BaseW) == '0;
 
+  // INVARIANTS
+  // Records keep their numbers through the FIFO and the write buffer, the expected order is the
+  // buffer's order, and each buffered address follows the slot sequence of the address channel.
+
+  localparam int unsigned SeqHigh = 128;  // number in the second beat
+
+  logic [SeqW-1:0] head_seq;  // number of the oldest record in the FIFO
+  logic [FifoDepth-1:0] fifo_ok;
+  logic [MaxOutstanding-1:0] entry_ok;
+  logic [MaxOutstanding:0][RingIndexW-1:0] slot_chain;  // slots of the writes owing AW
+  logic [MaxOutstanding:0][RingIndexW-1:0] head_chain;  // slots of the writes owing a response
+  logic [OutW-1:0] first_owed;  // writes owing their first W beat
+  logic [2:0] expect_count;
+  logic fifo_state_ok;
+  logic count_ok;
+  logic order_state_ok;
+  logic slot_ok;
+  logic hold_state_ok;
+  logic reset_ok;
+
+  assign head_seq = in_seq_q - SeqW'(level);
+
+  for (genvar k = 0; k < FifoDepth; k++) begin : g_fifo
+    logic [3:0] offset;
+    logic [255:0] slot;
+
+    assign offset = 4'(k) - u_dut.u_fifo.read_q;
+    assign slot = u_dut.u_fifo.slots_q[k];
+    assign fifo_ok[k] = !(5'(offset) < level) || (slot[SeqW-1:0] == head_seq + SeqW'(offset) &&
+        slot[SeqHigh+:SeqW] == slot[SeqW-1:0]);
+  end
+
+  assign fifo_state_ok = fifo_ok == '1 && u_dut.u_fifo.write_q == u_dut.u_fifo.read_q + 4'(level) &&
+      in_seq_q == take_seq_q + SeqW'(level_q) + SeqW'(accept_q);
+
+  assign count_ok = outstanding <= OutW'(MaxOutstanding) &&
+      aw_owed == CountW'(u_dut.aw_count_q) && w_owed == CountW'(u_dut.w_count_q) &&
+      u_dut.aw_count_q <= outstanding && u_dut.w_count_q <= outstanding &&
+      u_dut.alloc_ptr_q == u_dut.b_ptr_q + 2'(outstanding) &&
+      u_dut.alloc_ptr_q == u_dut.aw_ptr_q + 2'(u_dut.aw_count_q) &&
+      u_dut.alloc_ptr_q == u_dut.w_ptr_q + 2'(u_dut.w_count_q) &&
+      second_beat_q == u_dut.w_beat_q && (!u_dut.w_beat_q || u_dut.w_count_q != '0) &&
+      u_dut.discard_q == abandon && (outstanding == '0 || run_q);
+
+  assign first_owed = u_dut.w_count_q - OutW'(u_dut.w_beat_q);
+  assign expect_count = expect_wr_q - expect_rd_q;
+
+  for (genvar e = 0; e < MaxOutstanding; e++) begin : g_entry
+    logic [1:0] age;  // place after the oldest write owing its first beat
+    log_record_t rec;
+
+    assign age = 2'(e) - (u_dut.w_ptr_q + 2'(u_dut.w_beat_q));
+    assign rec = u_dut.entry_rec_q[e];
+    assign entry_ok[e] = !(3'(age) < 3'(first_owed)) || (rec[SeqHigh+:SeqW] == rec[SeqW-1:0] &&
+        (3'(age) < expect_count ? rec[SeqW-1:0] == expect_q[expect_rd_q[1:0]+age] :
+         rec[SeqW-1:0] == take_seq_q));
+  end
+
+  assign order_state_ok = expect_count <= 3'(MaxOutstanding) && entry_ok == '1 &&
+      3'(first_owed) == expect_count + 3'(push) &&
+      (!u_dut.w_beat_q || (u_dut.entry_rec_q[u_dut.w_ptr_q][SeqHigh+:SeqW] == beat_seq_q));
+
+  always_comb begin
+    slot_chain[0] = aw_slot;
+    head_chain[0] = head;
+    for (int j = 0; j < MaxOutstanding; j++) begin
+      slot_chain[j+1] = next_slot(slot_chain[j], size_i);
+      head_chain[j+1] = next_slot(head_chain[j], size_i);
+    end
+  end
+
+  always_comb begin
+    slot_ok = (size_q == '0 || ring_clear_q || (RingSizeW'(head) < size_q &&
+        RingSizeW'(u_dut.slot_q) < size_q && RingSizeW'(aw_slot) < size_q)) &&
+        (outstanding == '0 || (size_q != '0 && !ring_clear_q)) &&
+        (!u_dut.discard_q || u_dut.slot_q == head) &&
+        (u_dut.discard_q || (u_dut.slot_q == slot_chain[u_dut.aw_count_q] &&
+         aw_slot == head_chain[outstanding-u_dut.aw_count_q]));
+    for (int j = 0; j < MaxOutstanding; j++) begin
+      if (j < 32'(u_dut.aw_count_q) && u_dut.entry_addr_q[u_dut.aw_ptr_q+2'(j)] !=
+          base_i + {43'd0, slot_chain[j], 5'd0}) begin
+        slot_ok = 1'b0;
+      end
+    end
+  end
+
+  assign hold_state_ok = (!aw_hold_q || awaddr_q == awaddr) &&
+      (!w_hold_q || (wdata_q == wdata[SeqW-1:0] && wlast_q == wlast));
+
+  assign reset_ok = started_q || (level == '0 && outstanding == '0 && !u_dut.discard_q &&
+      head == '0 && u_dut.slot_q == '0 &&
+      !abandon_q && u_dut.drop_q == '0 && !accept_q && level_q == '0 && expect_count == '0 &&
+      !u_dut.w_beat_q && !aw_hold_q && !w_hold_q);
+
 `ifdef FORMAL
   logic init_q = 1'b1;
 
@@ -334,6 +428,13 @@ module wg_log_master_fv
       assert (head_ok);
       assert (drop_ok);
       assert (ready_ok);
+      assert (fifo_state_ok);
+      assert (count_ok);
+      assert (order_state_ok);
+      assert (slot_ok);
+      assert (hold_state_ok);
+      assert (reset_ok);
+      assert (open_q || !started_q || (outstanding == '0 && level == '0));
       cover (outstanding == OutW'(MaxOutstanding) && level == LevelW'(FifoDepth));
       cover (started_q && drop[0]);
       cover (b_fire && !b_error && abandon);
