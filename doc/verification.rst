@@ -1124,9 +1124,8 @@ in a harness that holds a model of the unit's environment, apart from the
 two ``top_*`` proofs, which read the whole ``wg_top`` with the units outside
 their path cut (see `Top-level invariants`_). Where the table
 names an induction depth or PDR, a pass holds for unbounded time.
-``log_master_order``, ``rule_counters_once`` and ``policer_charge_stall``
-are bounded, so they hold only for the number of cycles after reset that
-the table gives. Each file also has a cover task
+``rule_counters_once`` and ``policer_charge_stall`` are bounded, so they
+hold only for the number of cycles after reset that the table gives. Each file also has a cover task
 that must reach every cover point of its harness, and the same properties
 run in simulation in the ``fv_*`` tests. The times of ``acl_lowest`` and
 the two rule-counter proofs were taken with ``make -j2 formal`` on a
@@ -1243,10 +1242,16 @@ machine shared with other work, where all ten proofs passed in 512 s.
        enabled master with nothing outstanding takes a waiting record at
        once. The slave answers only writes whose address and data it took,
        never with EXOKAY, and the ring registers change only while the
-       engine is stopped. Ring sizes are at most 6 and the base below 2^12
-     - abc bmc3, bounded at 11 cycles (23 s with its cover). Cover 24 with
-       yices: four writes outstanding with a full FIFO, a ring-full drop, an
-       abandoned response and the head wrapping
+       engine is stopped. The helper invariants tie the numbers of the
+       records in the FIFO and the write buffer to the expected order, and
+       each buffered address to the slot sequence from ``LOG_HEAD``
+     - smtbmc with bitwuzla, k-induction at depth 1 on every ring size and
+       base (75 s with its cover, ``make
+       build/formal/log_master_order.status``). Boolector also closes the
+       step with the ring at most 6 and the base below 2^12 (128 s). Cover
+       24 with yices, on rings of at most 6 and a base below 2^12: four
+       writes outstanding with a full FIFO, a ring-full drop, an abandoned
+       response and the head wrapping
    * - ``log_rec_once``
      - ``wg_log_rec``
      - one watched event of any source made while the log is enabled (a
@@ -1441,12 +1446,10 @@ Not proved yet:
   sweep timer, the slot of the last check, the host sequencer and the
   pipeline's issue slots to the length of a refusal run. ``abc pdr`` did
   not find one (see the table), and we have not written it by hand;
-* ``log_master_order`` and ``rule_counters_once`` beyond their bounds, and
-  host writes of a counter racing its updates. With ``abc pdr``,
-  ``rule_counters_once`` was still at frame 8 after three minutes, and
-  ``log_master_order`` had closed only some of its assertions after seven.
-  A bounded run of ``rule_counters_once`` to 16 cycles had taken 108 s to
-  reach 12 and was stopped, so the depths stay as the table gives them.
+* ``rule_counters_once`` beyond its bound, and host writes of a counter
+  racing its updates. With ``abc pdr``, ``rule_counters_once`` was still at
+  frame 8 after three minutes. A bounded run to 16 cycles had taken 108 s
+  to reach 12 and was stopped, so the depth stays as the table gives it.
 
   For ``rule_counters_once`` we tried helper invariants on one watched
   counter. Its value is the RAM word, or the word the write stage stores,
@@ -1468,8 +1471,7 @@ Not proved yet:
   as extra assertions took 522 s instead of 32 s (``make
   build/formal/rule_counters_once.status``), so they were not kept. Yices 2.7.0 was not used at full width, because in two induction
   counterexamples it set bit 63 of a 64-bit increment, which boolector and
-  z3 both proved correct on the same model. We did not write invariants
-  for ``log_master_order``.
+  z3 both proved correct on the same model.
 
 Top-level invariants
 ~~~~~~~~~~~~~~~~~~~~
