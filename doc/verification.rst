@@ -1125,7 +1125,8 @@ two ``top_*`` proofs, which read the whole ``wg_top`` with the units outside
 their path cut (see `Top-level invariants`_). Where the table
 names an induction depth or PDR, a pass holds for unbounded time.
 ``rule_counters_once`` and ``policer_charge_stall`` are bounded, so they
-hold only for the number of cycles after reset that the table gives. Each file also has a cover task
+hold only for the number of cycles after reset that the table gives
+(``rule_counters_induct`` holds the former for unbounded time). Each file also has a cover task
 that must reach every cover point of its harness, and the same properties
 run in simulation in the ``fv_*`` tests. The times of ``acl_lowest`` and
 the two rule-counter proofs were taken with ``make -j2 formal`` on a
@@ -1347,10 +1348,32 @@ machine shared with other work, where all ten proofs passed in 512 s.
        higher, count nothing, a read beyond the pool answers
        ``ST_BAD_INDEX``, every response follows a command and no word reads
        as uncorrectable. Only reads and no-ops are sent, one at a time after
-       initialization, and decisions come at least a slot apart
-     - abc bmc3, bounded at 12 cycles (44 s with its cover). Cover 16 with
-       yices: a read of two counted frames, a read with an update in flight and
-       a read beyond the pool
+       initialization, and decisions come at least a slot apart. The counts
+       are compared as distances from the count at the read's acceptance
+     - abc bmc3, bounded at 12 cycles (61 s with its cover, ``make
+       build/formal/rule_counters_once.status``). Cover 16 with yices: a
+       read of two counted frames, a read with an update in flight and a
+       read beyond the pool. ``rule_counters_induct`` proves the same for
+       unbounded time
+   * - ``rule_counters_induct`` (``formal/slow``, run by ``make
+       formal-slow``)
+     - ``wg_rule_counters``
+     - the properties of ``rule_counters_once`` with its environment, and
+       fewer than 2^63 packets and bytes counted while one read is
+       outstanding, so the read's window does not wrap (a read can wait
+       while Ethernet updates come back to back). Task ``invariants``
+       proves the helper invariants. The watched count is the RAM word, or
+       the word the write stage stores, plus the updates in s2, s1 and the
+       CAN buffer, added in the pipeline's order. Every stored word is a
+       clean code word, the read stages equal the RAM, the forward flags
+       are exact and the CAN buffer empties before the next decision. Task
+       ``read`` assumes them and proves the read and response checks, with
+       what a read in flight will return lying in its window
+     - smtbmc with bitwuzla, k-induction at depth 1 for each task (369 s
+       with the two tasks side by side, ``make
+       build/formal/rule_counters_induct.status``, about 3 and 5 minutes of
+       one core, so it is kept out of CI). ``read`` counts only once
+       ``invariants`` passes
    * - ``rule_counters_stall``
      - ``wg_rule_counters``
      - after initialization an offered update is refused for at most
@@ -1446,32 +1469,17 @@ Not proved yet:
   sweep timer, the slot of the last check, the host sequencer and the
   pipeline's issue slots to the length of a refusal run. ``abc pdr`` did
   not find one (see the table), and we have not written it by hand;
-* ``rule_counters_once`` beyond its bound, and host writes of a counter
-  racing its updates. With ``abc pdr``, ``rule_counters_once`` was still at
-  frame 8 after three minutes. A bounded run to 16 cycles had taken 108 s
-  to reach 12 and was stopped, so the depth stays as the table gives it.
-
-  For ``rule_counters_once`` we tried helper invariants on one watched
-  counter. Its value is the RAM word, or the word the write stage stores,
-  plus the updates still behind it in the pipeline and the CAN buffer.
-  Every stored word is a clean code word, the read stages hold what the
-  RAM holds, the forward flags are exact, and a read in flight has only
-  updates counted after its acceptance behind it. The read check of that
-  harness compared distances from the count at acceptance and assumed
-  fewer than 2^63 packets and bytes while one read is outstanding. The
-  base case passed at depth 4, but the induction step at depth 1 did not
-  finish with boolector in 15 minutes, with z3 in 25 or with bitwuzla in
-  4, and ``abc pdr`` with all of them as one output kept adding clauses.
-  In a copy with the ECC RAM replaced by a plain one and the counters cut
-  to 8 bits (with small byte counts, so that the short counters cannot
-  wrap), the step passed with z3 in 105 s and with yices in 17 s. With
-  24-bit counters boolector gave no answer in 10 minutes. So the
-  invariants appear complete, and it is the 64-bit sums across the step
-  that the solvers do not finish. The bounded run with these invariants
-  as extra assertions took 522 s instead of 32 s (``make
-  build/formal/rule_counters_once.status``), so they were not kept. Yices 2.7.0 was not used at full width, because in two induction
-  counterexamples it set bit 63 of a 64-bit increment, which boolector and
-  z3 both proved correct on the same model.
+* host writes of a counter racing its updates. The rule-counter proofs
+  send only reads, so these are checked in simulation in
+  ``rule_counters``. Before the helper invariants of ``rule_counters_induct``
+  added the pending updates in the pipeline's order, they added them as
+  one sum, and the induction step did not finish with boolector in 15
+  minutes, with z3 in 25 or with bitwuzla in 4, although the same
+  invariants passed with 8-bit counters. One step with the invariants and
+  the read checks together did not finish in 10 minutes either, hence the
+  two tasks. Yices 2.7.0 is not used for these steps, because it returned
+  induction counterexamples in which a 64-bit increment also set bit 63,
+  which boolector and z3 proved correct on the same model.
 
 Top-level invariants
 ~~~~~~~~~~~~~~~~~~~~
