@@ -1168,9 +1168,10 @@ formal-slow`` runs those under ``formal/slow``. Each proof covers one unit
 in a harness that holds a model of the unit's environment, apart from the
 two ``top_*`` proofs, which read the whole ``wg_top`` with the units outside
 their path cut (see `Top-level invariants`_). Where the table
-names an induction depth or PDR, a pass holds for unbounded time. The log
-proofs and ``rule_counters_once`` are bounded, so
-they hold only for the number of cycles after reset that the table gives. Each file also has a cover task
+names an induction depth or PDR, a pass holds for unbounded time.
+``rule_counters_once`` is bounded, so it holds only for the number of cycles
+after reset that the table gives (``rule_counters_induct`` holds its
+properties for unbounded time). Each file also has a cover task
 that must reach every cover point of its harness (``frame_end_spill_free``
 has a scripted reach task instead, and ``frame_end_spill_small`` and
 ``policer_charge_rate`` rely on the cover and reach tasks of the formal
@@ -1384,11 +1385,17 @@ machine shared with other work, where all ten proofs passed in 512 s.
        enabled master with nothing outstanding takes a waiting record at
        once. The slave answers only writes whose address and data it took,
        never with EXOKAY, and the ring registers change only while the
-       engine is stopped. Ring sizes are at most 6 and the base below 2^12
-     - abc bmc3, bounded at 11 cycles (23 s with its cover). Cover 24 with
-       yices: four writes outstanding with a full FIFO, a ring-full drop, an
-       abandoned response and the head wrapping
-   * - ``log_rec_once`` (``formal/slow``, run by ``make formal-slow``)
+       engine is stopped. The helper invariants tie the numbers of the
+       records in the FIFO and the write buffer to the expected order, and
+       each buffered address to the slot sequence from ``LOG_HEAD``
+     - smtbmc with bitwuzla, k-induction at depth 1 on every ring size and
+       base (75 s with its cover, ``make
+       build/formal/log_master_order.status``). Boolector also closes the
+       step with the ring at most 6 and the base below 2^12 (128 s). Cover
+       24 with yices, on rings of at most 6 and a base below 2^12: four
+       writes outstanding with a full FIFO, a ring-full drop, an abandoned
+       response and the head wrapping
+   * - ``log_rec_once``
      - ``wg_log_rec``
      - one watched event of any source made while the log is enabled (a
        decision that must be logged, the overrun or lost header of any
@@ -1398,10 +1405,18 @@ machine shared with other work, where all ten proofs passed in 512 s.
        If the source was busy, the source's drop bit rises in the next
        cycle and no record comes. Time is assumed to advance by one every
        cycle, decisions to come at least a slot apart and overrun
-       descriptors to be built as the release line builds them
-     - abc bmc3, bounded at 25 cycles (547 s with its cover, so it is kept
-       out of CI). Cover 30 with yices: a decision's record, a late
-       lost-header and uncorrectable-word record and a drop at a busy source
+       descriptors to be built as the release line builds them. In the
+       proof one source is watched for the whole run, which loses nothing,
+       because the watch never steers the unit. The helper invariants hold
+       the watched event in the source's pending registers or the output
+       register, and bound the wait of a pending event of that source by
+       the arbiter's distance to it and the decision cycles since it was
+       loaded (a decision stalls the arbiter for one cycle a slot)
+     - smtbmc with bitwuzla, k-induction at depth 1 (35 s with its cover,
+       ``make build/formal/log_rec_once.status``). Boolector also closes
+       the step (160 s with the cover). Cover 30 with yices: a decision's
+       record, a late lost-header and uncorrectable-word record and a drop
+       at a busy source
    * - ``policer_charge_rate`` (``formal/slow``, run by ``make
        formal-slow``)
      - ``wg_policer``
@@ -1489,10 +1504,32 @@ machine shared with other work, where all ten proofs passed in 512 s.
        higher, count nothing, a read beyond the pool answers
        ``ST_BAD_INDEX``, every response follows a command and no word reads
        as uncorrectable. Only reads and no-ops are sent, one at a time after
-       initialization, and decisions come at least a slot apart
-     - abc bmc3, bounded at 12 cycles (44 s with its cover). Cover 16 with
-       yices: a read of two counted frames, a read with an update in flight and
-       a read beyond the pool
+       initialization, and decisions come at least a slot apart. The counts
+       are compared as distances from the count at the read's acceptance
+     - abc bmc3, bounded at 12 cycles (61 s with its cover, ``make
+       build/formal/rule_counters_once.status``). Cover 16 with yices: a
+       read of two counted frames, a read with an update in flight and a
+       read beyond the pool. ``rule_counters_induct`` proves the same for
+       unbounded time
+   * - ``rule_counters_induct`` (``formal/slow``, run by ``make
+       formal-slow``)
+     - ``wg_rule_counters``
+     - the properties of ``rule_counters_once`` with its environment, and
+       fewer than 2^63 packets and bytes counted while one read is
+       outstanding, so the read's window does not wrap (a read can wait
+       while Ethernet updates come back to back). Task ``invariants``
+       proves the helper invariants. The watched count is the RAM word, or
+       the word the write stage stores, plus the updates in s2, s1 and the
+       CAN buffer, added in the pipeline's order. Every stored word is a
+       clean code word, the read stages equal the RAM, the forward flags
+       are exact and the CAN buffer empties before the next decision. Task
+       ``read`` assumes them and proves the read and response checks, with
+       what a read in flight will return lying in its window
+     - smtbmc with bitwuzla, k-induction at depth 1 for each task (369 s
+       with the two tasks side by side, ``make
+       build/formal/rule_counters_induct.status``, about 3 and 5 minutes of
+       one core, so it is kept out of CI). ``read`` counts only once
+       ``invariants`` passes
    * - ``rule_counters_stall``
      - ``wg_rule_counters``
      - after initialization an offered update is refused for at most
@@ -1663,14 +1700,17 @@ Not proved yet:
   and a second send can complete while the first still waits, so the
   helper invariants would have to count two sources and their waits;
 * the policers as units;
-* the log and rule-counter proofs beyond their bounds, and host writes of
-  a counter racing its updates. Their invariants would have to hold whole
-  counter values and queued records in step with the harness models. With
-  ``abc pdr``, ``rule_counters_once`` was still at frame 8 after three
-  minutes, and ``log_master_order`` had closed only some of its assertions
-  after seven. A bounded run of ``rule_counters_once`` to 16 cycles had
-  taken 108 s to reach 12 and was stopped, so the depths stay as the table
-  gives them.
+* host writes of a counter racing its updates. The rule-counter proofs
+  send only reads, so these are checked in simulation in
+  ``rule_counters``. Before the helper invariants of ``rule_counters_induct``
+  added the pending updates in the pipeline's order, they added them as
+  one sum, and the induction step did not finish with boolector in 15
+  minutes, with z3 in 25 or with bitwuzla in 4, although the same
+  invariants passed with 8-bit counters. One step with the invariants and
+  the read checks together did not finish in 10 minutes either, hence the
+  two tasks. Yices 2.7.0 is not used for these steps, because it returned
+  induction counterexamples in which a 64-bit increment also set bit 63,
+  which boolector and z3 proved correct on the same model.
 
 Top-level invariants
 ~~~~~~~~~~~~~~~~~~~~
