@@ -87,18 +87,23 @@ Verification not run yet
        unbounded time on the formal build. The decision pace and order
        that the frame-end proofs assume are argued from ``top_header``,
        ``calendar_wait`` and ``top_epoch`` but not proved as one piece
-   * - depth of the log and rule-counter proofs
-     - ``log_master_order`` (11 cycles), ``log_rec_once`` (25 cycles,
-       ``make formal-slow``) and ``rule_counters_once`` (12 cycles) are
-       bounded. Each further step took the solver roughly twice as long,
-       and PDR did not close on the log master within five minutes. The
-       log master's ring is limited to 6 records and its base below 2^12
-       in the proof, and larger rings (up to 64 records) run only in
-       ``fv_log_master``. PDR on ``rule_counters_once`` was at frame 8 after
-       three minutes, and on ``log_master_order`` it had closed only some
-       of its assertions after seven. The rule-counter proof
-       sends only reads, so a host write racing an update is checked in
-       ``rule_counters`` only
+   * - rule-counter proof in CI and host writes
+     - ``rule_counters_once`` in CI is bounded at 12 cycles. The same
+       properties hold for unbounded time in ``rule_counters_induct``,
+       which takes about eight minutes of one core and so runs only in
+       ``make formal-slow``. Its read task assumes the invariants that its
+       other task proves, and it assumes fewer than 2^63 packets and bytes
+       counted while one read is outstanding. The proofs send only reads,
+       so a host write racing an update is checked in ``rule_counters``
+       only
+   * - yices 2.7.0 and 64-bit increments
+     - in induction runs on the rule-counter harness, yices 2.7.0 returned
+       counterexamples in which a 64-bit increment also set bit 63, and
+       boolector and z3 proved the same increment correct on the same
+       model. The proofs whose prove task runs on yices (``acl_view``,
+       ``epoch_flip``, ``policer_view``, ``calendar_wait``, ``top_epoch``,
+       ``top_header``, ``top_globals``, ``hash_view``) have not been re-run
+       with another solver
    * - layouts after the failed-FCS change
      - the flat synthesis of the small build, the equivalence attempts on
        the formal build's synthesized and routed netlists and the netlist
