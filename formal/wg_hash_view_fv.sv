@@ -52,6 +52,7 @@ module wg_hash_view_fv
   localparam logic [3:0] MntFeed = 4'd11;
   localparam logic [3:0] CkoIdle = 4'd0;
   localparam logic [3:0] CkoRead = 4'd1;
+  localparam logic [3:0] CkoWait = 4'd2;
   localparam logic [3:0] CkoStep = 4'd3;
   localparam logic [3:0] CkoMoveRead = 4'd4;
   localparam logic [3:0] CkoMoveClear = 4'd8;
@@ -420,7 +421,22 @@ module wg_hash_view_fv
                                (cko_state > CkoMoveWrite ||
                                 (target_entry.view == '0 && target_entry.poison == '0)));
 
-  assign engine_ok = u_dut.u_maint.u_cuckoo.wait_q <= 2'(EccLat - 1) &&
+  // The path mask of the bucket being read is registered a cycle early
+  logic [BucketEntries-1:0] path_mask;
+
+  always_comb begin
+    path_mask = '0;
+    for (int kick = 0; kick < MaxKicks; kick++) begin
+      if (KickW'(kick) < kicks && path[kick].way == current.way &&
+          path[kick].bucket == current.bucket) begin
+        path_mask[path[kick].slot] = 1'b1;
+      end
+    end
+  end
+
+  assign engine_ok = (!(cko_state inside {CkoWait, CkoStep}) ||
+                      u_dut.u_maint.u_cuckoo.on_path_q == path_mask) &&
+      u_dut.u_maint.u_cuckoo.wait_q <= 2'(EccLat - 1) &&
       u_dut.u_maint.wait_q <= 2'(EccLat - 1) && (cko_state == CkoIdle || mnt_state == MntCuckoo) && cko_state <= CkoDone &&
       kicks <= KickW'(MaxKicks) && &link_ok && move_ok && (!searching || (&held && &apart));
 
@@ -475,7 +491,6 @@ module wg_hash_view_fv
   // words of their buckets, and a pending write keeps the watched answer and the placement.
   localparam logic [3:0] MntWait = 4'd4;
   localparam logic [3:0] MntDecide = 4'd6;
-  localparam logic [3:0] CkoWait = 4'd2;
   localparam logic [3:0] CkoMoveWait = 4'd5;
   localparam logic [3:0] CkoMoveCheck = 4'd6;
   localparam int unsigned RamEntries = NumWays * BucketEntries;
@@ -520,7 +535,6 @@ module wg_hash_view_fv
   entry_t [NumCand-1:0] cand;
   entry_t [NumCand-1:0] cand_now;  // words at the candidate places now
   logic cand_held;
-  logic plan_ok;
 
   assign cand = u_dut.u_maint.cand_q;
 
@@ -579,11 +593,6 @@ module wg_hash_view_fv
 
   assign after_answer = answer(ram_after, stash_after, home, probe_key_i, epoch_i);
 
-  assign plan_ok = &flight_ok &&
-      (!(mnt_state inside {MntMatch, MntDecide}) || cand_held) &&
-      (!(mnt_state == MntDecide && job inside {JobHashed, JobRepair}) || &match_ok) &&
-      (mnt_state != MntWrite || (after_answer == active_answer && &written_ok));
-
   // Kick engine read data and moves
   entry_t moved;
   entry_t victim_entry;
@@ -626,6 +635,35 @@ module wg_hash_view_fv
        (moved.view != '0 && moved.poison == '0)) &&
       (!(mnt_state == MntCuckoo && cko_state == CkoMoveClear) || target_entry == moved);
 
+  // Words after the pending copy or clear of a move, and the watched answer over them
+  entry_t [NumWays-1:0][BucketEntries-1:0][Buckets-1:0] ram_moved;
+  logic move_copy;
+  logic move_clear;
+  hash_res_t moved_answer;
+
+  assign move_copy  = mnt_state == MntCuckoo && cko_state == CkoMoveWrite;
+  assign move_clear = mnt_state == MntCuckoo && cko_state == CkoMoveClear;
+
+  for (genvar way = 0; way < NumWays; way++) begin : g_way_moved
+    for (genvar slot = 0; slot < BucketEntries; slot++) begin : g_slot_moved
+      for (genvar bucket = 0; bucket < Buckets; bucket++) begin : g_bucket_moved
+        localparam place_t Here = '{way: 1'(way), bucket: IndexW'(bucket), slot: SlotW'(slot)};
+        assign ram_moved[way][slot][bucket] = (move_copy && target == Here) ? moved :
+            (move_clear && source == Here) ? entry_t'('0) : ram_entry[way][slot][bucket];
+      end
+    end
+  end
+
+  assign moved_answer = answer(ram_moved, stash_entry, home, probe_key_i, epoch_i);
+
+  // A move of the watched key runs between its own buckets
+  logic move_home_ok;
+
+  assign move_home_ok = !(mnt_state == MntCuckoo && cko_state >= CkoMoveCheck &&
+                          cko_state <= CkoMoveClear && moved.key == probe_key_i &&
+                          moved.view != '0) ||
+      (source.bucket == home[source.way] && target.bucket == home[target.way]);
+
   // Init clears one bucket of both ways a cycle, and the stash is cleared by reset
   logic [Buckets-1:0] cleared;
 
@@ -644,16 +682,48 @@ module wg_hash_view_fv
   assign init_ok = u_dut.u_maint.init_done_q == (mnt_state != MntInit) &&
       (mnt_state != MntInit || (&cleared && stash_entry == '0));
 
+  // Each check task asserts one check and assumes that every check held in the cycle before,
+  // so the tasks together prove all of them by induction.
+  localparam int unsigned NumChecks = 17;
+
+  logic [NumChecks-1:0] checks;
   logic invariant_ok;
 
-  assign invariant_ok = init_ok && (!init_done || (mnt_state != MntInit && &word_ok && &stash_ok &&
-                                        plan_ok && kick_ok && moved_ok)) &&
-      engine_ok && sequencer_ok && pipe_ok;
+  assign checks = {
+    !init_done || move_home_ok,
+    !init_done || !move_clear || moved_answer == active_answer,
+    !init_done || !move_copy || moved_answer == active_answer,
+    !init_done || moved_ok,
+    !init_done || kick_ok,
+    !init_done || mnt_state != MntWrite || &written_ok,
+    !init_done || mnt_state != MntWrite || after_answer == active_answer,
+    !init_done || !(mnt_state == MntDecide && job inside {JobHashed, JobRepair}) || &match_ok,
+    !init_done || !(mnt_state inside {MntMatch, MntDecide}) || cand_held,
+    !init_done || &flight_ok,
+    !init_done || (&word_ok && &stash_ok),
+    !init_done || mnt_state != MntInit,
+    pipe_ok,
+    sequencer_ok,
+    engine_ok,
+    init_ok,
+    hold_ok
+  };
+  assign invariant_ok = &checks[NumChecks-1:1];
 
 `ifdef FORMAL
   logic init_q = 1'b1;
+  logic checks_held_q;  // every check held in the cycle before, or it was a reset cycle
+  logic [1:0] write_kind;  // other, sequencer write, move copy, move clear
+  logic [1:0] write_kind_q;
 
-  always_ff @(posedge clk_i) init_q <= 1'b0;
+  assign write_kind = !u_dut.u_maint.grant ? 2'd0 : (mnt_state == MntWrite) ? 2'd1 :
+      move_copy ? 2'd2 : move_clear ? 2'd3 : 2'd0;
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+    checks_held_q <= !rst_ni || &checks;
+    write_kind_q <= write_kind;
+  end
 
   always_comb begin
     assume (init_q == !rst_ni);
@@ -661,12 +731,24 @@ module wg_hash_view_fv
     if (rst_ni) begin
       assume (environment_ok);
 `ifdef READ_PATH
-      // The invariants are proved by the other task
+      // The invariants are proved by the check tasks
       assume (invariant_ok);
       assert (read_ok);
+`elsif CHECK
+      assume (checks_held_q);
+`ifdef WRITE_KINDS
+      // The hold and clear checks are split by the write of the cycle before
+      assume (4'(`WRITE_KINDS) >> write_kind_q & 4'd1);
+`endif
+      assert (checks[`CHECK]);
+`elsif COVER
+      cover (probed_q[HashLat] && res.hit);
+      cover (init_done_q && flip && active_answer.hit != active_answer_q.hit);
+      cover (steady && mnt_state == MntWrite && u_dut.u_maint.grant);
 `else
-      assert (hold_ok);
-      assert (invariant_ok);
+      for (int check = 0; check < NumChecks; check++) begin
+        assert (checks[check]);
+      end
 `endif
     end
   end
