@@ -319,14 +319,13 @@ formal-bug:
 	  echo "formal-bug: the change did not apply"; exit 1; \
 	fi
 	@start=$$(date +%s); log=$(FORMAL_BUG_DIR)/tree/build/formal/hash_view.log; \
-	rc=0; (cd $(FORMAL_BUG_DIR)/tree/build/formal && sby -f --prefix hash_view ../../formal/slow/hash_view.sby prove > hash_view.log 2>&1) || rc=$$?; \
+	rc=0; (cd $(FORMAL_BUG_DIR)/tree/build/formal && sby -f --prefix hash_view ../../formal/hash_view.sby hold_copy > hash_view.log 2>&1) || rc=$$?; \
 	if [ $$rc -eq 0 ] || ! grep -q "summary: counterexample trace" $$log; then \
 	  echo "formal-bug: hash_view found no counterexample (exit $$rc), see $$log"; exit 1; \
 	fi; \
 	grep -E "(Temporal induction failed|BMC failed|Assert failed in|Trying induction in step|Checking assertions in step)" $$log | \
 	  grep -B1 -E "(induction failed|BMC failed|Assert failed)" | sed -E 's/^SBY +[0-9:]+ //'; \
-	line=$$(sed -nE 's/.*Assert failed in wg_hash_view_fv: wg_hash_view_fv.sv:([0-9]+)\..*/\1/p' $$log | head -1); \
-	[ -z "$$line" ] || echo "failed: $$(sed -n "$${line}p" formal/wg_hash_view_fv.sv | sed -E 's/^ +//')"; \
+	! grep -q "Assert failed in wg_hash_view_fv" $$log || echo "failed: the hold check of task hold_copy"; \
 	echo "formal-bug: hash_view failed on the bug with a counterexample in $$(( $$(date +%s) - start )) s"
 
 # PROTOCOL MODELS
