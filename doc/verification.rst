@@ -1201,33 +1201,39 @@ machine shared with other work, where all ten proofs passed in 512 s.
        of the spill-register argument in the microarchitecture, which has
        no ``fv_*`` test of its own
      - abc pdr (cover 60 with yices: both waits at their bound)
-   * - ``hash_view`` (``formal/slow``, run by ``make formal-slow``)
+   * - ``hash_view``
      - ``wg_hash_table`` at the parameters of the IPv4 label table of the
        formal build (32-bit key, 8-bit label, four buckets a way)
      - for one watched key, held free, the answer that a lookup of it in
        the active view would get from its two buckets and the stash (hit,
        ``ue`` and result) is the same in every cycle between two flips,
        whatever inserts, deletes, finds, reads, repairs, SYNC, scrub,
-       checksum walks, kick searches and moves run (task ``prove``). A
-       lookup of the key returns, ``HashLat`` cycles after it is
-       presented, that answer of its tagged view as of its RAM read cycle
-       (task ``read``, which assumes the invariants of ``prove``). The
-       helper invariants state that no word carries a poison mark, the
-       watched key lives only in its own buckets, the kick path and every
-       move follow the other bucket of their entry, and every read in
-       flight, candidate word and pending write is tied to the stored
-       words. Assumed: every word read decodes without error (no bit
-       flips), at most two lookups a slot and none before initialization
-       (lookup control), and no insert, delete, repair or SYNC in flight at
-       a flip (``epoch_flip`` and the lock of the host command sequencer)
-     - smtbmc with yices, 1 (``prove``) and 7 (``read``). Undecided, so
-       the file is kept out of CI. The base cases pass, but the induction
-       step of ``prove`` did not finish in 7 minutes (nor with boolector in
-       2), abc pdr with every assertion as one output gave no verdict in 26
-       minutes, and the induction step of ``read`` did not finish in 7
-       minutes. ``read`` assumes the invariants of ``prove`` and counts
-       only once ``prove`` passes. ``make formal-bug`` runs ``prove`` on a
-       deliberate test bug
+       checksum walks, kick searches and moves run. A lookup of the key
+       returns, ``HashLat`` cycles after it is presented, that answer of
+       its tagged view as of its RAM read cycle (task ``read``). The helper
+       invariants state that no word carries a poison mark, the watched key
+       lives only in its own buckets, the kick path and every move follow
+       the other bucket of their entry, the registered path mask of a
+       search matches the path, a move of the watched key runs between its
+       own buckets, and every read in flight, candidate word and pending
+       write, copy or clear is tied to the stored words and keeps the
+       watched answer. The hold property and these invariants make 17
+       checks. Each check task asserts one of them and assumes all 17 in
+       the cycle before, so together the tasks prove them by induction. The
+       hold check is split over four tasks and the clear check over two by
+       the RAM write of the cycle before. ``read`` assumes the invariants.
+       Assumed: every word read decodes without error (no bit flips), at
+       most two lookups a slot and none before initialization (lookup
+       control), and no insert, delete, repair or SYNC in flight at a flip
+       (``epoch_flip`` and the lock of the host command sequencer)
+     - smtbmc with bitwuzla, 1 (21 check tasks) and 5 (``read``). Cover 20
+       with yices: a sequencer write after initialization (step 12), a flip
+       that changes the watched answer (step 15) and a hit of the watched
+       key (step 16). The file passed in 564 s with ``make -j2
+       build/formal/hash_view.status`` on a machine shared with other work,
+       using 731 s of processor time for its 23 tasks, and no solver run
+       took more than 116 s (``read``). ``make formal-bug`` runs task
+       ``hold_copy`` on a deliberate test bug
    * - ``log_master_order``
      - ``wg_log_master``
      - every record accepted is numbered. The writes carry the taken
