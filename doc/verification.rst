@@ -1234,16 +1234,17 @@ machine shared with other work, where all ten proofs passed in 512 s.
        using 731 s of processor time for its 23 tasks, and no solver run
        took more than 116 s (``read``). ``make formal-bug`` runs task
        ``hold_copy`` on a deliberate test bug
-   * - ``hash_view_fdb``, ``hash_view_can`` (``formal/slow``, run by
-       ``make formal-slow``)
-     - ``wg_hash_table`` at the parameters of the FDB (60-bit key) and of
-       the CAN route table (35-bit key) of the formal build, both with the
-       43-bit route result and four buckets a way
+   * - ``hash_view_fdb``, ``hash_view_can``, ``hash_view_mac``
+       (``formal/slow``, run by ``make formal-slow``)
+     - ``wg_hash_table`` at the parameters of the FDB (60-bit key, 43-bit
+       route result), the CAN route table (35-bit key, 43-bit route result)
+       and the MAC label table (60-bit key, 8-bit label) of the formal
+       build, four buckets a way
      - the tasks of ``hash_view`` on the same harness
-     - as ``hash_view``. Both pass, and their covers are reached at the
-       same steps. They need several times the processor time of
-       ``hash_view``, so they run outside CI. The MAC and IPv6 label tables
-       have no run of their own
+     - as ``hash_view``. All three pass, and their covers are reached at
+       the same steps. They need about twice the processor time of
+       ``hash_view`` or more, so they run outside CI. The IPv6 label table
+       (128-bit key) has no complete run
    * - ``log_master_order``
      - ``wg_log_master``
      - every record accepted is numbered. The writes carry the taken
