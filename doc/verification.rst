@@ -1242,9 +1242,8 @@ machine shared with other work, where all ten proofs passed in 512 s.
        build, four buckets a way
      - the tasks of ``hash_view`` on the same harness
      - as ``hash_view``. All three pass, and their covers are reached at
-       the same steps. They need about twice the processor time of
-       ``hash_view`` or more, so they run outside CI. The IPv6 label table
-       (128-bit key) has no complete run
+       the same steps. Each takes longer than ``hash_view``, so they run
+       outside CI. The IPv6 label table (128-bit key) has no complete run
    * - ``log_master_order``
      - ``wg_log_master``
      - every record accepted is numbered. The writes carry the taken
