@@ -238,8 +238,13 @@ planned name is the one used in ``verification.rst``.
      - unit test ``epoch_ctrl`` (HELD holds while the engines are busy);
        ``cex_arm_engine`` (insert and delete offered back to back with
        the arm, the walk must cover them); proofs ``epoch_flip`` (shadow
-       locked in HELD, WALK and ARMED), ``acl_view`` and ``policer_view``
-       (the active bank holds between flips)
+       locked in HELD, WALK and ARMED, WALK only with the command engine
+       idle), ``host_cmd`` and ``top_cmd_path`` (no write in flight at a
+       flip), ``acl_view``, ``policer_view``, ``hash_view`` and
+       ``trie_view`` (the active view holds between flips); ``make
+       mutants`` rows M42 and M43 (HELD does not wait, no lock in HELD)
+       fail ``epoch_ctrl``, which ``cex_arm_engine`` cannot reach through
+       the ports
    * - E2
      - The arm did not wait for an abandoned walk. Arm, disarm in mid-walk
        and arm again at once started a second walk while the first still
@@ -249,7 +254,9 @@ planned name is the one used in ``verification.rst``.
      - Each table restarts its walk from the beginning at every walk start
        and drops the step in flight. A completion outside WALK is dropped.
      - ``cex_rearm`` (re-arm after a disarm at 46 walk positions, with and
-       without a shadow change in between, and after a late reject)
+       without a shadow change in between, and after a late reject);
+       ``make mutants`` rows M45, M46 and M47 fail ``cex_rearm``, whose
+       deleted key lies in bucket 0 of both ways
    * - E3
      - Writes accepted in DRAIN were performed at once. A shadow write just
        after the flip changed an item that the lookup dispatched one slot
@@ -262,7 +269,9 @@ planned name is the one used in ``verification.rst``.
        ``top_cuckoo_flip`` (an insert written two cycles after the flip
        is answered after DRAIN and lands in the new shadow view); proofs
        ``top_globals`` (``make formal-slow``, the old view's globals hold
-       through DRAIN), ``acl_view`` and ``policer_view``
+       through DRAIN), ``acl_view``, ``policer_view``, ``hash_view`` and
+       ``trie_view``; ``make mutants`` row M48 (writes in DRAIN performed
+       at once) fails ``cex_drain_hold``
    * - E4
      - DRAIN one cycle shorter than the last old-epoch read. A held write
        landed in the cycle of that read.
@@ -272,7 +281,9 @@ planned name is the one used in ``verification.rst``.
      - ``cex_drain_hold`` (write answered at ``b + 54``, state DRAIN
        until then) and unit test ``epoch_ctrl``; proofs ``top_globals``
        (``make formal-slow``, DRAIN lasts exactly 53 cycles after every
-       flip) and ``top_epoch`` (every read of a lookup by ``t0 + 52``)
+       flip) and ``top_epoch`` (every read of a lookup by ``t0 + 52``);
+       ``make mutants`` rows M49 and M50 (DRAIN 52 and 36 cycles) fail
+       ``cex_drain_hold``
    * - H2
      - A kick path executed from the new key's end overwrote each victim
        before it had moved, so a lookup of that key missed.
@@ -284,8 +295,8 @@ planned name is the one used in ``verification.rst``.
        ``top_cuckoo_flip`` (a two-kick chain through entries of both
        views while traffic looks them up); ``make model`` with
        ``ExecuteForward`` or ``ClearBeforeWrite``; ``make formal-bug``
-       (the move invariant of ``hash_view`` fails on a copy that clears
-       the old place first). ``hash_view`` itself is undecided
+       (the hold check of ``hash_view`` fails on a copy that clears the
+       old place first); ``hash_view`` (``make formal``)
    * - H3
      - A scrub read a bucket, an insert wrote it, and the scrub's write-back
        restored the old word, so the inserted entry was lost.
@@ -295,13 +306,12 @@ planned name is the one used in ``verification.rst``.
        moves.
      - unit tests ``hash_table`` and ``hash_cuckoo`` (inserts and kick
        paths with scrub running, every entry found afterwards);
-       ``hash_view`` (``make formal-slow``) states this row but is
-       undecided
+       ``hash_view`` (``make formal``)
    * - H4
      - Moves ran during WALK. The walk counted a moved entry twice or
        missed it, depending on the order of the move and the walk.
      - high
      - No insert is performed in HELD, WALK or ARMED.
      - ``walk_top`` (insert refused while armed), ``cex_arm_engine``;
-       ``hash_view`` (``make formal-slow``) states this row but is
-       undecided
+       ``hash_view`` (``make formal``); ``make mutants`` row M44 (no lock
+       in WALK) fails ``cex_arm_engine``

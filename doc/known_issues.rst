@@ -61,17 +61,14 @@ Verification not run yet
        old benches, and were not run against those copies again
    * - proofs of the decision invariants
      - the invariants are proved in pieces on ``wg_top`` and its units
-       (Top-level invariants in the verification plan). Not proved: the
-       view protection of the hashed tables (``hash_view`` in
-       ``formal/slow`` passes its base cases, but its induction step gave
-       no answer in 7 minutes and abc pdr none in 26) and of the trie (no
-       proof written), and the path of table commands from the command
-       engine to each table's shadow view. Host writes are therefore
-       proved harmless for the globals, the ACL and the policer
-       configuration only. The hashed tables and the trie are checked in
-       simulation by ``wg_view_hold`` in every top-level test.
-       ``top_globals`` takes about 9 minutes, so it runs with ``make
-       formal-slow``
+       (Top-level invariants in the verification plan). Every table view
+       proof assumes that no word read has a bit flip, so nothing is proved
+       of a table under ECC events. The view proofs of four of the five
+       hashed tables (``hash_view_fdb``, ``hash_view_can``,
+       ``hash_view_mac`` and ``hash_view_ipv6``), ``top_globals``,
+       ``policer_charge_rate``, ``frame_end_spill_small`` and
+       ``rule_counters_induct`` take longer than a CI run allows, so they
+       run with ``make formal-slow``
    * - ``SpillFree_A`` in the large build
      - ``SpillFree_A`` and ``LateCloseFree_A`` of ``wg_frame_end`` are
        proved for the formal build (``frame_end_spill_free``, ``make
@@ -179,18 +176,27 @@ Weaknesses of the tests
        2^32 events would take hours. The cover points of ``FE_FCS`` count
        on the harness's model, and the read that follows checks the design
    * - assumptions of the table view proofs
-     - ``hash_view`` assumes no insert, delete, repair or SYNC in flight at
-       a flip. That rests on ``epoch_flip`` and on two behaviours that no
-       assertion covers: ``wg_epoch_ctrl`` leaves HELD only with idle
-       engines, and ``wg_host_cmd`` refuses shadow commands while locked.
-       Every table proof assumes that no word read has a bit flip.
-       ``acl_view`` and ``policer_view`` have no cover task
+     - every neighbour assumption of a table proof is proved by another
+       piece (the table in Top-level invariants of the verification plan),
+       but the lookup before initialization rests on several proofs
+       together, and which bit of ``wg_top``'s vectors carries each table's
+       ready, response and walk outputs is read from the RTL. ``acl_view``
+       and ``policer_view`` have no cover task, and the trie's covers reach
+       no lookup hit (a cover of one after fills and a flip, 63 steps deep,
+       gave no answer in 20 minutes). A test lookup of the shadow view is
+       left free in the ACL proofs
    * - the deliberate move bug is caught by an induction step
-     - ``make formal-bug`` runs ``hash_view`` on a copy whose kick engine
-       clears the old place first, and the counterexample (two steps)
-       comes from the induction check, not from reset, because a kick needs
-       twelve inserts first. Since ``hash_view`` itself is undecided, this
-       shows only that the move invariant catches the bug
+     - ``make formal-bug`` runs task ``hold_copy`` of ``hash_view`` on a
+       copy whose kick engine clears the old place first, and the
+       counterexample (two steps) comes from the induction check, not from
+       reset, because a kick needs twelve inserts first. The trace starts
+       from a state that meets every check of the harness
+   * - the DRAIN length in the checks
+     - only the arm scenarios check DRAIN against the specified 53 cycles.
+       The unit test ``epoch_ctrl``, the assertion ``DrainAfterFlip_A``, the
+       proofs ``top_globals`` and ``epoch_flip`` and the other scenarios
+       take it from ``DrainCycles`` of the package, so they would follow a
+       wrong value
    * - the view checker in simulation
      - ``wg_view_hold`` compares only keys that are looked up twice between
        flips, eight at a time, and skips lookups that meet a flip or an ECC

@@ -191,15 +191,15 @@ proof then fails with a counterexample.
      - in the RAM port of ``wg_hash_cuckoo.sv`` the cases
        ``CKO_MOVE_WRITE`` and ``CKO_MOVE_CLEAR`` trade places (one
        ``sed`` expression)
-     - ``hash_view``, task ``prove``
-     - an induction counterexample of two steps (depth 1), found in 29 s.
-       At step 0 the kick engine is in its first write step of a move,
-       with the entry in its old place and the target free. At step 1 the
-       old place is clear and the target is still empty, so the move
-       invariant of the harness (``invariant_ok``) fails at step 1. The
-       trace starts from a state that meets every invariant of the
-       harness, not from reset, because a kick needs twelve inserts
-       first
+     - ``hash_view``, task ``hold_copy``
+     - an induction counterexample of two steps (depth 1), found in 24 s
+       by ``make formal-bug``. At step 0 the kick engine is in its first
+       write step of a move, with the watched key's entry in its old place
+       and the target free. At step 1 the old place is clear and the target
+       is still empty, so the watched answer has changed and the hold check
+       fails at step 1. The trace starts from a state that meets every
+       check of the harness, not from reset, because a kick needs twelve
+       inserts first
 
 Removed rows
 ------------

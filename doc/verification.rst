@@ -1176,9 +1176,9 @@ that must reach every cover point of its harness (``frame_end_spill_free``
 has a scripted reach task instead, and ``frame_end_spill_small`` and
 ``policer_charge_rate`` rely on the cover and reach tasks of the formal
 build's files on the same harness), and the same properties
-run in simulation in the ``fv_*`` tests. The times of ``acl_lowest`` and
-the two rule-counter proofs were taken with ``make -j2 formal`` on a
-machine shared with other work, where all ten proofs passed in 512 s.
+run in simulation in the ``fv_*`` tests. The times in the table were taken
+on a machine shared with other work, and ``make ci`` gives the time of
+each proof of ``make formal`` in its log.
 
 .. list-table::
    :header-rows: 1
@@ -1700,10 +1700,8 @@ to 459 configuration reads of the policers).
 
 Not proved yet:
 
-* host writes never alter the active epoch, at the top level (see
-  `Top-level invariants`_);
-* the view protection of the hashed tables (``hash_view`` is undecided)
-  and of the trie (no proof);
+* the table view proofs and the decision invariants under bit flips
+  (every table proof assumes that each word read decodes without error);
 * the ACL scan's rules under uncorrectable words (``acl_lowest`` assumes
   every word decodes without error);
 * ``SpillFree_A`` and ``LateCloseFree_A`` of ``wg_frame_end`` in the large
@@ -1770,10 +1768,13 @@ when its slot began.** The pieces are:
 #. A table answers a lookup tagged ``v`` from view ``v``, and a lookup of a
    fixed key in the active view answers the same in every cycle between
    flips, whatever host commands and moves run. This is proved for the
-   ACL and the policer configuration (``acl_view``, ``policer_view``). For
-   the hashed tables ``hash_view`` is undecided (``formal/slow``), and the
-   trie has no proof, so for those two this piece rests on the simulation
-   check ``wg_view_hold`` in every top-level test.
+   ACL (``acl_view``), the policer configuration (``policer_view``), the
+   trie (``trie_view``) and the hashed tables (``hash_view`` at the
+   parameters of the IPv4 label table, and ``hash_view_fdb``,
+   ``hash_view_can``, ``hash_view_mac`` and ``hash_view_ipv6`` at those of
+   the other four, ``make formal-slow``). Every table proof assumes that
+   no word read has a bit flip. The simulation check ``wg_view_hold`` runs
+   the same rule in every top-level test.
 #. The release line emits the written result unchanged at the due cycle,
    and an entry without a result leaves the overrun descriptor of the epoch
    of the cycle before due (``release_once``). The overrun descriptor
@@ -1822,10 +1823,11 @@ written and its entry overruns, as the specification requires.
 proofs of item 4 above, the shadow lock of ``epoch_flip`` (HELD, WALK and
 ARMED), and for the globals ``top_globals``, which runs the register file's
 write path as wired (the SLVERR and hold rules of the write decode
-included). Of the table proofs only ``acl_view`` and ``policer_view``
-pass, and the write path of table commands (command engine to each
-table's shadow view) has no top-level proof, so this invariant is proved
-for the globals only.
+included). The write path of table commands, from the command engine to
+each table's shadow view, is proved by ``top_cmd_path``, ``host_cmd`` and
+``top_cmd_tables`` (below). With the table proofs of item 4 this invariant
+is proved for the globals and every table, under the assumption that no
+word read has a bit flip.
 
 For the tables, ``top_cmd_path`` runs the register file and the epoch
 controller as wired and proves what the table proofs assume of their
@@ -1845,7 +1847,7 @@ proofs together.
      - every view proof
      - ``top_cmd_path``
    * - no write, fill, insert, delete, repair or SYNC in flight at a flip
-     - ``hash_view``, the trie's view proof, ``acl_view``, ``acl_lowest``
+     - ``hash_view``, ``trie_view``, ``acl_view``, ``acl_lowest``
      - ``top_cmd_path``. A no-op or read may still be in flight at the
        flip (a cover of ``top_cmd_path`` reaches it at step 9), and the
        ACL proofs allow it
@@ -1857,7 +1859,7 @@ proofs together.
      - ``top_cmd_path``, ``epoch_flip``
    * - at most one ACL start a slot, at most two hashed lookups a slot,
        trie starts whole slots apart
-     - ``acl_view``, ``hash_view``, the trie's view proof
+     - ``acl_view``, ``hash_view``, ``trie_view``
      - ``top_epoch`` (each issue only at its offset after a dispatch, and
        dispatches only in phase 0)
    * - a checked ACL start is tagged with the epoch, or within
