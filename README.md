@@ -92,7 +92,7 @@ close. That change touches `wg_frame_end`, the host counters, `wg_log_rec`
 | fixed delay, small build | 1G 192, CAN 1,088 cycles, zero variation | 320, 4,800 cycles at most | `make test` (top_e2e) |
 | decisions under minimum-size frames on all 26 ports, policers active | 9,720 of 9,720 headers (5,560 1G, 3,480 2.5G, 680 CAN) | 100% | `make test` (top_all_ports, seed 1) |
 | policy flip | 16 activation times across a slot, and on a boundary, mid-slot and at phase 15 under full traffic, each at the first boundary at or after the time | never early, at most 16 cycles late | `make test` (top_flip_sweep, top_all_ports_act, top_step), `make formal` (epoch_flip, top_epoch) |
-| every decision under exactly one epoch, one decision per header | proved for unbounded time in pieces on `wg_top` and its units at the formal build, with a reset in any cycle; the view protection of the hashed tables and the trie is not proved (doc/known_issues.rst) | every decision, every header | `make formal` (top_epoch, top_header, release_once, calendar_wait, epoch_flip, acl_view, policer_view), `make formal-slow` (top_globals) |
+| every decision under exactly one epoch, one decision per header, host writes never alter the active epoch | proved for unbounded time in pieces on `wg_top` and its units at the formal build, with a reset in any cycle, for every table at its own parameters, assuming no bit flip in a word read (doc/known_issues.rst) | every decision, every header | `make formal` (top_epoch, top_header, top_cmd_path, top_cmd_tables, host_cmd, release_once, calendar_wait, epoch_flip, acl_view, policer_view, hash_view, trie_view), `make formal-slow` (top_globals, hash_view_fdb, hash_view_can, hash_view_mac, hash_view_ipv6) |
 | policer accuracy, 1 ms window, 1 to 1,000 Mb/s, increment trimmed by +100 and -100 ppm | worst 1,393 bytes over at 1 Mb/s with 1,518-byte frames, within one maximum frame; -36 bytes (-0.03%) at 1,000 Mb/s with 64-byte frames | within 0.1% of rate x time + burst, or one maximum frame | `make test` (policer_accuracy_plus, policer_accuracy_minus) |
 | policer accuracy through `wg_top`, 1 ms, +100 and -100 ppm | 1, 10, 100, 500 and 1,000 Mb/s at +100 ppm and 1, 10 and 1,000 Mb/s at -100 ppm, each within one frame of the traffic over seeds 1 to 3 (worst +382 bytes at 1 Mb/s; +67 bytes, +0.47%, at 100 Mb/s; -191 bytes, -0.15%, at 1,000 Mb/s at +100 ppm) | as above | `make test` (top_policer_accuracy) |
 | charge or close after the later of its frame end and decision | longest 13 cycles (small build) and 30 cycles (large) with every Ethernet frame end in one cycle, seeds 1 to 3 | less than 256 cycles | `make test` (top_charge_window, top_charge_window_large) |
@@ -105,7 +105,7 @@ close. That change touches `wg_frame_end`, the host counters, `wg_log_rec`
 | whole netlist equal to its RTL | small and large builds proved in pieces: every unit instance at `wg_top`'s parameters and the logic between the units (27 and 33 proofs, 1 to 79 s each), with the netlist composed of them (413,976 and 609,094 cells); the formal build's flat netlist gave no answer after 1,800 s on the tree before the FCS change (a failure) | every routed netlist equal to its RTL | `make eq-top-small`, `make eq-top-large`, `make eq-top-formal` |
 | netlists run a top-level test | `top_smoke` passed on the small build's composed netlist (77 s), and, before the FCS change, on the formal build's synthesized and routed netlists (114 s and 48 s) | one top-level test passes | `make gate-sim-smoke` (`GATE_BUILD=formal`, and `GATE_NETLIST=` for the routed one) |
 | netlists leave reset from X | every control output known from the first cycle after release through the open cycle and 400 cycles more, on the small build's composed netlist (20 s) and, before the FCS change, on the formal build's synthesized and routed netlists | every control output known | `make gate-sim-reset` |
-| mutants | 41 rows: 36 killed, 3 proved equivalent, 2 waived | every row killed, equivalent or waived (at most two) | `make mutants` |
+| mutants | 50 rows: 45 killed, 3 proved equivalent, 2 waived | every row killed, equivalent or waived (at most two) | `make mutants` |
 | line and branch coverage of `rtl/*.sv`, every unit test and every top-level test of both builds but `top_smoke` (179 runs) | lines 98.7% (2,247 of 2,277), branches 98.5% (2,420 of 2,457); 135 of 135 cover points of the plan hit | 90% of lines and of branches | `make coverage` |
 
 The full-size builds are laid out unit by unit, because they are over ten
@@ -132,8 +132,7 @@ two processor hours, so it fits a CI run on eight cores and not on two.
 
 These run outside CI: `make model` runs the two protocol models,
 `make formal-slow` the proofs that take longer than a CI run allows
-(`doc/verification.rst`), and fails because `hash_view` among them is
-undecided, `make formal-bug` the hashed-table proof on a
+(`doc/verification.rst`), `make formal-bug` the hashed-table proof on a
 copy of the RTL with a deliberate move bug, `make synth` synthesizes the
 large build, `make pnr` lays out and routes every unit and the formal
 build's top and proves the routed netlists equal to their RTL
