@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Units of wg_top as black boxes: their jobs, the table of their proofs and
-the netlist of the whole top put together from the unit netlists."""
+"""Units of wg_top as black boxes: their jobs, the table of their proofs, the
+netlist of the whole top put together from the unit netlists, and a netlist
+that kept the units (a routed one) taken apart into glue and units again."""
 
 import argparse
 import os
@@ -176,6 +177,66 @@ def command_compose(args):
     print("compose: %s from the glue and %d unit netlists" % (args.output, len(parts)))
 
 
+def module_text(netlist):
+    texts = {}
+    current = None
+    with open(netlist, errors="replace") as text:
+        for line in text:
+            found = MODULE.match(line)
+            if found:
+                current = found.group(1)
+                texts[current] = [line]
+                continue
+            if current is not None:
+                texts[current].append(line)
+                if line.strip().startswith("endmodule"):
+                    current = None
+    return texts
+
+
+def command_split(args):
+    boxes = read_boxes(args.boxes)
+    with open(args.list) as listing:
+        names = [line.split("\t")[0] for line in listing if line.strip()]
+    texts = module_text(args.netlist)
+    failures = []
+    if args.top not in texts:
+        failures.append("no module %s in %s" % (args.top, args.netlist))
+    for name in texts:
+        if name != args.top and name not in names:
+            failures.append("module %s is neither %s nor a box" % (name, args.top))
+    for name in names:
+        if name not in texts:
+            failures.append("%s: no module of that name" % name)
+            continue
+        ports = module_ports(args.netlist, name)
+        if ports != boxes[name]["ports"]:
+            missing = sorted(set(boxes[name]["ports"]) ^ set(ports))
+            unlike = sorted(port for port in set(ports) & set(boxes[name]["ports"])
+                            if ports[port] != boxes[name]["ports"][port])
+            failures.append("%s: ports differ from the box (only on one side %s, unlike %s)"
+                            % (name, missing, unlike))
+    if failures:
+        for failure in failures:
+            print("split: " + failure)
+        sys.exit(1)
+
+    # The glue alone, its boxes coming from the boxes file of the reference
+    os.makedirs(os.path.join(args.out, "glue"), exist_ok=True)
+    with open(os.path.join(args.out, "glue", args.top + ".v"), "w") as out:
+        out.writelines(texts[args.top])
+
+    # Each unit under the name of its module, as its own synthesis wrote it
+    for name in names:
+        module = boxes[name]["module"]
+        os.makedirs(os.path.join(args.out, name), exist_ok=True)
+        lines = texts[name]
+        lines[0] = lines[0].replace(name, module, 1)
+        with open(os.path.join(args.out, name, module + ".v"), "w") as out:
+            out.writelines(lines)
+    print("split: %s into the glue and %d units under %s" % (args.netlist, len(names), args.out))
+
+
 def read_row(path):
     if not os.path.isfile(path):
         return None
@@ -227,6 +288,13 @@ def main():
     compose.add_argument("--units", required=True, help="folder of the units' synthesis folders")
     compose.add_argument("--output", required=True)
 
+    split = commands.add_parser("split", help="a netlist that kept the boxes, into glue and units")
+    split.add_argument("--boxes", required=True)
+    split.add_argument("--list", required=True)
+    split.add_argument("--netlist", required=True)
+    split.add_argument("--top", default="wg_top")
+    split.add_argument("--out", required=True, help="one folder a box, and glue/")
+
     table = commands.add_parser("table", help="one row a proof; fails unless every row is equivalent")
     table.add_argument("--list", required=True)
     table.add_argument("--units", required=True)
@@ -235,7 +303,8 @@ def main():
     table.add_argument("--output", required=True)
 
     args = parser.parse_args()
-    {"specs": command_specs, "compose": command_compose, "table": command_table}[args.command](args)
+    {"specs": command_specs, "compose": command_compose, "split": command_split,
+     "table": command_table}[args.command](args)
 
 
 if __name__ == "__main__":

@@ -1,5 +1,5 @@
-# Netlist checks: eqcheck against the RTL, and Poppy runs of the small build's
-# netlist with the ASAP7 cell models.
+# Netlist checks: eqcheck against the RTL, and Poppy runs of the whole top's
+# netlists with the ASAP7 cell models.
 
 GATES_DIR ?= $(BUILD_DIR)/gates
 EQ_BUDGET ?= 1800
@@ -36,8 +36,8 @@ EQ_CLOCKS ?= clk_i
 EQ_CLOCKS_wg_secded_dec :=
 eq_clocks = $(if $(filter undefined,$(origin EQ_CLOCKS_$1)),$(EQ_CLOCKS),$(EQ_CLOCKS_$1))
 
-.PHONY: eq-units eq-netlist eq-top-small eq-top-large eq-top-formal gates-small gates-large \
-  gates-formal gates-small-flat gate-sim-smoke gate-sim-reset
+.PHONY: eq-units eq-netlist eq-top-small eq-top-large eq-top-formal eq-top-formal-flat eq-top-netlist \
+  gates-small gates-large gates-formal gates-small-flat gates-formal-flat gate-sim-smoke gate-sim-reset
 
 # SYNTHESIS FOR EQUIVALENCE
 # As synth-units, with the stages that guide the proof and the reference
@@ -67,15 +67,17 @@ $(GATES_DIR)/units/%/summary.tsv: $(SYNTH_DEPS)
 	$(call gates_run,$*,$(call synth_top,$*),$(or $(SYNTH_SDC_$*),$(SYNTH_SDC)),$(addprefix -param ,$(SYNTH_PARAMS_$*)),$(SYNTH_UNIT_EXTRA))
 
 # The whole top flattened: the small build for its estimate, and the formal
-# build, which is small enough for one proof
-$(GATES_DIR)/top_small_flat/summary.tsv: $(SYNTH_DEPS)
-	$(call gates_run,wg_top small flat,wg_top,$(SYNTH_SDC),-param Build=wg_pkg::BUILD_SMALL,$(SYNTH_UNLISTED))
+# build as the layout of top_formal takes it
+build_param = -param Build=wg_pkg::BUILD_$(BUILD_NAME_$1)
+BUILD_NAME_small := SMALL
+BUILD_NAME_large := LARGE
+BUILD_NAME_formal := FORMAL
 
-$(GATES_DIR)/top_formal/summary.tsv: $(SYNTH_DEPS)
-	$(call gates_run,wg_top formal,wg_top,$(SYNTH_SDC),-param Build=wg_pkg::BUILD_FORMAL,$(SYNTH_UNLISTED))
+$(GATES_DIR)/top_%_flat/summary.tsv: $(SYNTH_DEPS)
+	$(call gates_run,wg_top $* flat,wg_top,$(SYNTH_SDC),$(call build_param,$*),$(SYNTH_UNLISTED))
 
 gates-small-flat: $(GATES_DIR)/top_small_flat/summary.tsv
-gates-formal: $(GATES_DIR)/top_formal/summary.tsv
+gates-formal-flat: $(GATES_DIR)/top_formal_flat/summary.tsv
 
 # HIERARCHICAL TOP
 # wg_top is synthesized with every unit instance as a black box, one box for
@@ -90,7 +92,6 @@ EQ_BOX_MODULES := $(shell sed -nE $(EQ_BOX_PATTERN) rtl/wg_top.sv | sort -u)
 EQ_BOX_OPTIONS = $(addprefix -blackbox ,$(EQ_BOX_MODULES)) -boxes_by_parameters
 EQ_BOXES := python3 tools/eq_boxes.py
 BOX_DIR := $(GATES_DIR)/boxes
-build_param = -param Build=wg_pkg::BUILD_$(if $(filter large,$1),LARGE,SMALL)
 
 $(GATES_DIR)/glue_%/summary.tsv: $(SYNTH_DEPS)
 	@test -n "$(EQ_BOX_MODULES)" || { echo "gates: no unit instances found in rtl/wg_top.sv"; exit 1; }
@@ -104,7 +105,7 @@ $(GATES_DIR)/glue_%/boxes.txt: $(GATES_DIR)/glue_%/summary.tsv tools/eq_boxes.py
 # the whole top is read once with gatesyn's check for that (SV-035).
 $(GATES_DIR)/glue_%/apart.log: $(SYNTH_DEPS)
 	@mkdir -p $(@D)
-	@if gatesyn ref --top wg_top -G Build=wg_pkg::BUILD_$(if $(filter large,$*),LARGE,SMALL) \
+	@if gatesyn ref --top wg_top -G Build=wg_pkg::BUILD_$(BUILD_NAME_$*) \
 	     -D WG_FAKERAM --ignore-assertions --modules-apart $(addprefix --lib ,$(EQ_CELL_LIBS) $(EQ_MACRO_LIBS)) \
 	     -o $(@D)/apart.v -f $(RTL_LIST) $(SYNTH_UNLISTED) > $@.tmp 2>&1; then \
 	  rm -f $(@D)/apart.v; mv $@.tmp $@; echo "apart $*: units joined by ports alone"; \
@@ -134,6 +135,9 @@ gates-small:
 
 gates-large:
 	$(call top_compose,large)
+
+gates-formal:
+	$(call top_compose,formal)
 
 # EQUIVALENCE JOBS
 # eq_job writes the job, copies its inputs one folder below its own and
@@ -206,14 +210,18 @@ eq-top-small:
 eq-top-large:
 	$(call eq_top_boxes,large)
 
-eq-top-formal: $(GATES_DIR)/top_formal/eq/result.tsv
-	@$(call eq_table,$<,$(GATES_DIR)/eq_top_formal.txt)
+eq-top-formal:
+	$(call eq_top_boxes,formal)
+
+# The flat netlist of the formal build in one job, for a larger budget
+eq-top-formal-flat: $(GATES_DIR)/top_formal_flat/eq/result.tsv
+	@$(call eq_table,$<,$(GATES_DIR)/eq_top_formal_flat.txt)
 
 # ANY NETLIST
 # A routed netlist (6_final.v of the layout flow, say) against the RTL of a
 # synthesis job: make eq-netlist EQ_UNIT=wg_calendar EQ_NETLIST=FILE.
-# EQ_UNIT=top_small or top_large takes the top's reference. The stages of
-# that synthesis are the hints.
+# EQ_UNIT=top_formal_flat or top_small_flat takes the flat top's reference.
+# The stages of that synthesis are the hints.
 
 EQ_UNIT ?=
 EQ_NETLIST ?=
@@ -228,6 +236,33 @@ eq-netlist:
 	@$(MAKE) --no-print-directory $(call eq_unit_dir,$(EQ_UNIT))/summary.tsv
 	@$(call eq_run,$(GATES_DIR)/netlists/$(EQ_NAME),$(EQ_NAME),$(call eq_unit_top,$(EQ_UNIT)),$(call eq_unit_dir,$(EQ_UNIT))/ref.v,$(EQ_NETLIST),$(call eq_unit_dir,$(EQ_UNIT))/stages,$(call eq_clocks,$(EQ_UNIT)))
 	@$(call eq_table,$(GATES_DIR)/netlists/$(EQ_NAME)/result.tsv,$(GATES_DIR)/netlists/$(EQ_NAME).txt)
+
+# A NETLIST THAT KEPT ITS UNITS
+# A whole-top netlist whose units are still modules under their box names,
+# such as the router's from the composed netlist, is taken apart again and
+# proved as eq-top-<build> proves the composed one: each unit module against
+# its box's RTL, and the top module against the glue's RTL with the boxes.
+# make eq-top-netlist EQ_BUILD=formal EQ_NETLIST=FILE
+
+EQ_BUILD ?= formal
+EQ_TOP_NAME ?= top_$(EQ_BUILD)_$(basename $(notdir $(EQ_NETLIST)))
+EQ_SPLIT_DIR = $(GATES_DIR)/netlists/$(EQ_TOP_NAME)
+
+eq-top-netlist:
+	@test -f "$(EQ_NETLIST)" || { echo "eq-top-netlist: set EQ_NETLIST to a netlist"; exit 1; }
+	@command -v eqcheck >/dev/null || { echo "eq: eqcheck not found"; exit 1; }
+	@$(MAKE) -s --no-print-directory gates-$(EQ_BUILD)
+	@rm -rf $(EQ_SPLIT_DIR)
+	@$(EQ_BOXES) split --boxes $(GATES_DIR)/glue_$(EQ_BUILD)/ref.v.boxes --list $(GATES_DIR)/glue_$(EQ_BUILD)/boxes.txt \
+	  --netlist $(EQ_NETLIST) --out $(EQ_SPLIT_DIR)
+	@for box in $$(cut -f 1 $(GATES_DIR)/glue_$(EQ_BUILD)/boxes.txt); do \
+	  module=$$(head -n 1 $(BOX_DIR)/specs/$$box.spec); \
+	  $(call eq_run,$(EQ_SPLIT_DIR)/$$box/eq,$$box,$$module,$(BOX_DIR)/$$box/ref.v,$(EQ_SPLIT_DIR)/$$box/$$module.v,$(BOX_DIR)/$$box/stages,$(EQ_CLOCKS)); \
+	done
+	@$(call eq_run,$(EQ_SPLIT_DIR)/glue/eq,glue_$(EQ_BUILD),wg_top,$(GATES_DIR)/glue_$(EQ_BUILD)/ref.v,$(EQ_SPLIT_DIR)/glue/wg_top.v,$(GATES_DIR)/glue_$(EQ_BUILD)/stages,$(EQ_CLOCKS))
+	@$(EQ_BOXES) table --list $(GATES_DIR)/glue_$(EQ_BUILD)/boxes.txt --units $(EQ_SPLIT_DIR) --glue-name glue_$(EQ_BUILD) \
+	  --glue-result $(EQ_SPLIT_DIR)/glue/eq/result.tsv --output $(GATES_DIR)/netlists/$(EQ_TOP_NAME).txt || \
+	  { echo "eq-top-netlist $(EQ_TOP_NAME): FAILED"; exit 1; }
 
 # NETLIST SIMULATION
 # A netlist of the whole top runs in Poppy, four-state and from X, with the
