@@ -17,6 +17,17 @@ PNR_UNITS ?= $(filter-out wg_secded_dec,$(SYNTH_UNITS))
 PNR_TOPS ?= $(SYNTH_TOPS)
 PNR_JOBS := $(PNR_TOPS) $(PNR_UNITS)
 
+# The formal build laid out with its units kept as modules. It takes the
+# composed netlist of gates-formal, and its routed netlist is proved unit by
+# unit and glue by eq-top-netlist. It is no part of pnr.
+PNR_HIER_TOPS := top_formal_hier
+PNR_TOP_top_formal_hier := wg_top
+PNR_NETLIST_top_formal_hier = $(GATES_DIR)/top_formal/wg_top.v
+PNR_BUILD_top_formal_hier := formal
+
+pnr_top = $(or $(PNR_TOP_$1),$(call synth_top,$1))
+pnr_netlist = $(or $(PNR_NETLIST_$1),$(SYNTH_DIR)/units/$1/$(call synth_top,$1).v)
+
 pnr_results = $(abspath $(PNR_DIR)/$1)/results/asap7/$1/$(PNR_VARIANT)
 pnr_reports = $(abspath $(PNR_DIR)/$1)/reports/asap7/$1/$(PNR_VARIANT)
 
@@ -25,8 +36,8 @@ pnr_reports = $(abspath $(PNR_DIR)/$1)/reports/asap7/$1/$(PNR_VARIANT)
 pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_DIR)/$1) FLOW_VARIANT=$(PNR_VARIANT) \
 	NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$$(command -v laypnr) \
-	PNR_ROOT=$(CURDIR) PNR_UNIT=$1 PNR_TOP=$(call synth_top,$1) \
-	PNR_NETLIST=$(abspath $(SYNTH_DIR)/units/$1/$(call synth_top,$1).v) \
+	PNR_ROOT=$(CURDIR) PNR_UNIT=$1 PNR_TOP=$(call pnr_top,$1) \
+	PNR_NETLIST=$(abspath $(call pnr_netlist,$1)) \
 	-o $(call pnr_results,$1)/1_2_yosys.v -o $(call pnr_results,$1)/1_2_yosys.sdc
 
 PNR_FIGURE_NAMES := cells macros area_um2 die_um nets routed_nets wiring_faults drc setup_wc hold_bc setup_bc hold_wc wall_s
@@ -39,19 +50,29 @@ PNR_FIGURE_NAMES := cells macros area_um2 die_um nets routed_nets wiring_faults 
 
 .PRECIOUS: $(PNR_DIR)/%/flow.done $(PNR_DIR)/%/figures.txt $(PNR_DIR)/%/verdict.txt
 
-$(PNR_DIR)/%/flow.done: $(SYNTH_DIR)/units/%/summary.tsv $(PNR_CONFIG) pnr/units/%.mk $(SYNTH_SDC)
+define pnr_run
 	@command -v laypnr >/dev/null || { echo "pnr: laypnr not found"; exit 1; }
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "pnr: FLOW_HOME has no flow Makefile"; exit 1; }
-	@rm -rf $(PNR_DIR)/$* && mkdir -p $(call pnr_results,$*)
-	@cp $(SYNTH_DIR)/units/$*/$(call synth_top,$*).v $(call pnr_results,$*)/1_2_yosys.v
-	@cp $(SYNTH_SDC) $(call pnr_results,$*)/1_2_yosys.sdc
-	@echo "pnr $*: $(PNR_DIR)/$*"
+	@test -f $(call pnr_netlist,$1) || { echo "pnr $1: no netlist $(call pnr_netlist,$1)"; exit 1; }
+	@rm -rf $(PNR_DIR)/$1 && mkdir -p $(call pnr_results,$1)
+	@cp $(call pnr_netlist,$1) $(call pnr_results,$1)/1_2_yosys.v
+	@cp $(SYNTH_SDC) $(call pnr_results,$1)/1_2_yosys.sdc
+	@echo "pnr $1: $(PNR_DIR)/$1"
 	@start=$$(date +%s); \
-	if ! $(call pnr_flow,$*) $(call pnr_results,$*)/6_final.v $(call pnr_results,$*)/6_final.sdc \
-	     > $(PNR_DIR)/$*/flow.log 2>&1; then \
-	  tail -n 40 $(PNR_DIR)/$*/flow.log; echo "pnr $*: flow FAILED"; exit 1; \
+	if ! $(call pnr_flow,$1) $(call pnr_results,$1)/6_final.v $(call pnr_results,$1)/6_final.sdc \
+	     > $(PNR_DIR)/$1/flow.log 2>&1; then \
+	  tail -n 40 $(PNR_DIR)/$1/flow.log; echo "pnr $1: flow FAILED"; exit 1; \
 	fi; \
-	echo "wall_s $$(( $$(date +%s) - start ))" > $@
+	echo "wall_s $$(( $$(date +%s) - start ))" > $(PNR_DIR)/$1/flow.done
+endef
+
+$(PNR_DIR)/%/flow.done: $(SYNTH_DIR)/units/%/summary.tsv $(PNR_CONFIG) pnr/units/%.mk $(SYNTH_SDC)
+	$(call pnr_run,$*)
+
+# A job on a composed netlist builds it first
+$(foreach job,$(PNR_HIER_TOPS),$(PNR_DIR)/$(job)/flow.done): $(PNR_DIR)/%/flow.done: $(SYNTH_DEPS) $(PNR_CONFIG) pnr/units/%.mk
+	@$(MAKE) -s --no-print-directory gates-$(PNR_BUILD_$*)
+	$(call pnr_run,$*)
 
 # A unit passes when every figure was read, all nets are routed, the router
 # and the wiring check find nothing, and no slack is negative at either corner.
