@@ -25,6 +25,11 @@ PNR_TOP_top_formal_hier := wg_top
 PNR_NETLIST_top_formal_hier = $(GATES_DIR)/top_formal/wg_top.v
 PNR_BUILD_top_formal_hier := formal
 
+# Every step of such a job first tells laypnr to keep the module ports
+PNR_STEPS := FLOORPLAN MACRO_PLACE TAPCELL PDN GLOBAL_PLACE_SKIP_IO IO_PLACEMENT GLOBAL_PLACE \
+  RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS GLOBAL_ROUTE DETAIL_ROUTE FILLCELL FINAL_REPORT
+pnr_hier_hooks = $(if $(filter $1,$(PNR_HIER_TOPS)),$(foreach step,$(PNR_STEPS),PRE_$(step)_TCL=$(CURDIR)/tools/pnr_keep_modules.tcl))
+
 pnr_top = $(or $(PNR_TOP_$1),$(call synth_top,$1))
 pnr_netlist = $(or $(PNR_NETLIST_$1),$(SYNTH_DIR)/units/$1/$(call synth_top,$1).v)
 
@@ -37,7 +42,7 @@ pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_DIR)/$1) FLOW_VARIANT=$(PNR_VARIANT) \
 	NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$$(command -v laypnr) \
 	PNR_ROOT=$(CURDIR) PNR_UNIT=$1 PNR_TOP=$(call pnr_top,$1) \
-	PNR_NETLIST=$(abspath $(call pnr_netlist,$1)) \
+	PNR_NETLIST=$(abspath $(call pnr_netlist,$1)) $(call pnr_hier_hooks,$1) \
 	-o $(call pnr_results,$1)/1_2_yosys.v -o $(call pnr_results,$1)/1_2_yosys.sdc
 
 PNR_FIGURE_NAMES := cells macros area_um2 die_um nets routed_nets wiring_faults drc setup_wc hold_bc setup_bc hold_wc wall_s
