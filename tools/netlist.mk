@@ -245,6 +245,8 @@ eq-netlist:
 # make eq-top-netlist EQ_BUILD=formal EQ_NETLIST=FILE
 
 EQ_BUILD ?= formal
+# Unit proofs that run at once, each with EQ_THREADS
+EQ_JOBS ?= 1
 EQ_TOP_NAME ?= top_$(EQ_BUILD)_$(basename $(notdir $(EQ_NETLIST)))
 EQ_SPLIT_DIR = $(GATES_DIR)/netlists/$(EQ_TOP_NAME)
 
@@ -255,10 +257,9 @@ eq-top-netlist:
 	@rm -rf $(EQ_SPLIT_DIR)
 	@$(EQ_BOXES) split --boxes $(GATES_DIR)/glue_$(EQ_BUILD)/ref.v.boxes --list $(GATES_DIR)/glue_$(EQ_BUILD)/boxes.txt \
 	  --netlist $(EQ_NETLIST) --out $(EQ_SPLIT_DIR)
-	@for box in $$(cut -f 1 $(GATES_DIR)/glue_$(EQ_BUILD)/boxes.txt); do \
-	  module=$$(head -n 1 $(BOX_DIR)/specs/$$box.spec); \
-	  $(call eq_run,$(EQ_SPLIT_DIR)/$$box/eq,$$box,$$module,$(BOX_DIR)/$$box/ref.v,$(EQ_SPLIT_DIR)/$$box/$$module.v,$(BOX_DIR)/$$box/stages,$(EQ_CLOCKS)); \
-	done
+	@cut -f 1 $(GATES_DIR)/glue_$(EQ_BUILD)/boxes.txt | xargs -P $(EQ_JOBS) -n 1 sh -c ' \
+	  box=$$1; module=$$(head -n 1 $(BOX_DIR)/specs/$$box.spec); \
+	  $(call eq_run,$(EQ_SPLIT_DIR)/$$box/eq,$$box,$$module,$(BOX_DIR)/$$box/ref.v,$(EQ_SPLIT_DIR)/$$box/$$module.v,$(BOX_DIR)/$$box/stages,$(EQ_CLOCKS))' sh || true
 	@$(call eq_run,$(EQ_SPLIT_DIR)/glue/eq,glue_$(EQ_BUILD),wg_top,$(GATES_DIR)/glue_$(EQ_BUILD)/ref.v,$(EQ_SPLIT_DIR)/glue/wg_top.v,$(GATES_DIR)/glue_$(EQ_BUILD)/stages,$(EQ_CLOCKS))
 	@$(EQ_BOXES) table --list $(GATES_DIR)/glue_$(EQ_BUILD)/boxes.txt --units $(EQ_SPLIT_DIR) --glue-name glue_$(EQ_BUILD) \
 	  --glue-result $(EQ_SPLIT_DIR)/glue/eq/result.tsv --output $(GATES_DIR)/netlists/$(EQ_TOP_NAME).txt || \
