@@ -221,6 +221,9 @@ def command_split(args):
             print("split: " + failure)
         sys.exit(1)
 
+    # Unit output bits that the top module leaves unconnected
+    unread = unread_outputs(texts[args.top], boxes, names)
+
     # The glue alone, its boxes coming from the boxes file of the reference
     os.makedirs(os.path.join(args.out, "glue"), exist_ok=True)
     with open(os.path.join(args.out, "glue", args.top + ".v"), "w") as out:
@@ -234,7 +237,84 @@ def command_split(args):
         lines[0] = lines[0].replace(name, module, 1)
         with open(os.path.join(args.out, name, module + ".v"), "w") as out:
             out.writelines(lines)
+        if unread.get(name):
+            write_wrapper(os.path.join(args.out, name, "wrap.v"), module, boxes[name]["ports"], unread[name])
+            print("split: %s leaves %d output bits of %s unread: %s" % (args.top, sum(len(bits) for bits in unread[name].values()),
+                  name, ", ".join("%s[%s]" % (port, spans(bits)) for port, bits in sorted(unread[name].items()))))
     print("split: %s into the glue and %d units under %s" % (args.netlist, len(names), args.out))
+
+
+CONNECTION = re.compile(r"\.(\w+)\((\{[^{}]*\}|[^()]*)\)")
+
+
+def unread_outputs(lines, boxes, names):
+    # An output bit is unread where the instance connects it to a no-connect
+    # net (_NC...) that appears nowhere else in the top module
+    text = "".join(lines)
+    uses = {}
+    for word in re.findall(r"\b_NC\d+\b", text):
+        uses[word] = uses.get(word, 0) + 1
+    unread = {}
+    current = None
+    body = []
+    for line in lines:
+        found = INSTANCE.match(line)
+        if found and found.group(1) in names:
+            current = found.group(1)
+            body = [line]
+        elif current is not None:
+            body.append(line)
+        if current is not None and line.rstrip().endswith(");"):
+            ports = boxes[current]["ports"]
+            for port, expression in CONNECTION.findall(" ".join(body)):
+                if port not in ports or ports[port][0] != "output":
+                    continue
+                width = ports[port][1]
+                items = [item.strip() for item in expression.strip("{}").split(",")]
+                if len(items) != width:
+                    items = [expression.strip()] if width == 1 else []
+                bits = [width - 1 - k for k, item in enumerate(items)
+                        if re.fullmatch(r"_NC\d+", item) and uses.get(item) == 2]
+                if bits:
+                    unread.setdefault(current, {})[port] = sorted(bits)
+            current = None
+    return unread
+
+
+def spans(bits):
+    parts = []
+    start = previous = bits[0]
+    for bit in bits[1:] + [None]:
+        if bit is not None and bit == previous + 1:
+            previous = bit
+            continue
+        parts.append("%d" % start if start == previous else "%d:%d" % (previous, start))
+        if bit is not None:
+            start = previous = bit
+    return ",".join(reversed(parts))
+
+
+def write_wrapper(path, module, ports, unread):
+    # The unit with its unread output bits left off, for both sides of a proof
+    names = []
+    lines = []
+    for port, (direction, width) in ports.items():
+        bus = "[%d:0] " % (width - 1) if width > 1 else ""
+        if direction == "output" and port in unread:
+            lines.append("  wire %s%s;\n" % (bus, port))
+            for bit in range(width):
+                if bit not in unread[port]:
+                    name = "%s__%d" % (port, bit)
+                    names.append(name)
+                    lines.append("  output %s;\n  assign %s = %s[%d];\n" % (name, name, port, bit))
+        else:
+            names.append(port)
+            lines.append("  %s %s%s;\n" % (direction, bus, port))
+    connections = ",\n    ".join(".%s(%s)" % (port, port) for port in ports)
+    with open(path, "w") as out:
+        out.write("module %s__read(%s);\n" % (module, ", ".join(names)))
+        out.writelines(lines)
+        out.write("  %s unit (\n    %s);\nendmodule\n" % (module, connections))
 
 
 def read_row(path):

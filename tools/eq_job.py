@@ -66,6 +66,7 @@ def main():
     parser.add_argument("--reference", required=True, help="reference of gatesyn ref, with .boxes beside it")
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--stages", help="stages folder of the synthesis that led to the netlist")
+    parser.add_argument("--wrapper", help="a module around the top, read on both sides; --top names it")
     parser.add_argument("--clock", action="append", default=[])
     parser.add_argument("--lib", action="append", default=[])
     parser.add_argument("--ignore-cell", action="append", default=[])
@@ -87,6 +88,10 @@ def main():
     copy_input(args.reference + ".boxes", os.path.join(inputs, "ref.v.boxes"))
     netlist_name = "net_" + os.path.basename(args.netlist)
     copy_input(args.netlist, os.path.join(inputs, netlist_name))
+    wrapper = []
+    if args.wrapper:
+        copy_input(args.wrapper, os.path.join(inputs, "wrap.v"))
+        wrapper = ["'in/wrap.v'"]
     hints = []
     if args.stages:
         copy_input(args.stages, os.path.join(inputs, "stages"))
@@ -99,8 +104,8 @@ def main():
 
     lines = [
         "input_paths:",
-        "  - ['in/ref.v', 'in/ref.v.boxes']",
-        "  - ['in/%s', 'in/ref.v.boxes']" % netlist_name,
+        "  - [%s]" % ", ".join(["'in/ref.v'"] + wrapper + ["'in/ref.v.boxes'"]),
+        "  - [%s]" % ", ".join(["'in/%s'" % netlist_name] + wrapper + ["'in/ref.v.boxes'"]),
         "verilog_design1_top: '%s'" % args.top,
         "verilog_design2_top: '%s'" % args.top,
         "liberty_files: %s" % yaml_list(libs),

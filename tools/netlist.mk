@@ -242,6 +242,9 @@ eq-netlist:
 # such as the router's from the composed netlist, is taken apart again and
 # proved as eq-top-<build> proves the composed one: each unit module against
 # its box's RTL, and the top module against the glue's RTL with the boxes.
+# Unit output bits that the top module leaves unconnected are left off both
+# sides of that unit's proof by a wrapper, because the router may drop their
+# drivers and nothing reads them.
 # make eq-top-netlist EQ_BUILD=formal EQ_NETLIST=FILE
 
 EQ_BUILD ?= formal
@@ -258,8 +261,9 @@ eq-top-netlist:
 	@$(EQ_BOXES) split --boxes $(GATES_DIR)/glue_$(EQ_BUILD)/ref.v.boxes --list $(GATES_DIR)/glue_$(EQ_BUILD)/boxes.txt \
 	  --netlist $(EQ_NETLIST) --out $(EQ_SPLIT_DIR)
 	@cut -f 1 $(GATES_DIR)/glue_$(EQ_BUILD)/boxes.txt | xargs -P $(EQ_JOBS) -n 1 sh -c ' \
-	  box=$$1; module=$$(head -n 1 $(BOX_DIR)/specs/$$box.spec); \
-	  $(call eq_run,$(EQ_SPLIT_DIR)/$$box/eq,$$box,$$module,$(BOX_DIR)/$$box/ref.v,$(EQ_SPLIT_DIR)/$$box/$$module.v,$(BOX_DIR)/$$box/stages,$(EQ_CLOCKS))' sh || true
+	  box=$$1; module=$$(head -n 1 $(BOX_DIR)/specs/$$box.spec); top=$$module; wrapper=; \
+	  if [ -f $(EQ_SPLIT_DIR)/$$box/wrap.v ]; then top=$${module}__read; wrapper="--wrapper $(EQ_SPLIT_DIR)/$$box/wrap.v"; fi; \
+	  $(call eq_run,$(EQ_SPLIT_DIR)/$$box/eq,$$box,$$top,$(BOX_DIR)/$$box/ref.v,$(EQ_SPLIT_DIR)/$$box/$$module.v,$(BOX_DIR)/$$box/stages,$(EQ_CLOCKS)) $$wrapper' sh || true
 	@$(call eq_run,$(EQ_SPLIT_DIR)/glue/eq,glue_$(EQ_BUILD),wg_top,$(GATES_DIR)/glue_$(EQ_BUILD)/ref.v,$(EQ_SPLIT_DIR)/glue/wg_top.v,$(GATES_DIR)/glue_$(EQ_BUILD)/stages,$(EQ_CLOCKS))
 	@$(EQ_BOXES) table --list $(GATES_DIR)/glue_$(EQ_BUILD)/boxes.txt --units $(EQ_SPLIT_DIR) --glue-name glue_$(EQ_BUILD) \
 	  --glue-result $(EQ_SPLIT_DIR)/glue/eq/result.tsv --output $(GATES_DIR)/netlists/$(EQ_TOP_NAME).txt || \
