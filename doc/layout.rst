@@ -74,8 +74,10 @@ Results
 
 The figures are those of ``make pnr``, each job run on its own as
 ``make build/pnr/<job>/verdict.txt`` (which ``make pnr`` runs for every
-job) and read from its ``figures.txt``. Cells after
-synthesis are those of the job's synthesis table (``make synth-units``).
+job but ``top_formal_hier``) and read from its ``figures.txt``. Cells after
+synthesis are those of the job's synthesis table (``make synth-units``),
+and for ``top_formal_hier`` those of the composed netlist of ``make
+gates-formal``.
 Cells after layout count every placed instance but fillers, taps and
 endcaps, macros, tie cells, port buffers and hold cells included, and the
 area is that of the same instances. Slacks are in ps, from the extracted
@@ -112,6 +114,19 @@ they are several times those of an idle machine.
      - 0
      - all 377,923
      - 1247
+   * - ``top_formal_hier``
+     - 362,875
+     - 399,765
+     - 17
+     - 60,453
+     - 360.5 x 360.5
+     - +438.8
+     - +11.2
+     - +1107.1
+     - +21.6
+     - 0
+     - all 401,941
+     - 1936
    * - ``wg_eth_parser``
      - 8,364
      - 9,197
@@ -386,17 +401,18 @@ into a flop. These lie below the 5 ps margin that hold repair aims at,
 because the extracted wires of the final layout differ a little from the
 estimate that the repair used.
 
-The whole top of the formal build met with +703.3 ps of setup slack at WC
-and +11.7 ps of hold slack at BC. Both worst paths start at the reset
-synchronizer (``u_rst_sync.sync_q[1]``), whose output reaches the reset pin
-of every flop in the block. Its routed netlist is
+The whole top of the formal build met with +568.6 ps of setup slack at WC
+and +8.6 ps of hold slack at BC. Its routed netlist is
 ``build/pnr/top_formal/results/asap7/top_formal/base/6_final.v``. The
-formal build synthesizes to 341,949 cells with 81,151 flops. The 34,118
-cells that the proofs count are word-level cells, and most of their 4,431
-flip-flop cells hold whole words.
+formal build synthesizes to 341,949 cells with 81,151 flops.
 Its first layout took 4,094 s on two cores and 5.6 GB at its peak, in
 detailed routing, and the one in the table, on the current sources, 1,247 s
-on three. The 20 units took 10,289 s in all, one or two cores each.
+on three. It was laid out once more on the current sources for the netlist
+checks (``make build/pnr/top_formal/verdict.txt``, two cores, on a machine
+loaded by a CI run), with the same figures to the last digit in 3,418 s.
+That run was stopped by its time limit in the final report, which was then
+run again alone (325 s) before the figures were read. The 20 units took
+10,289 s in all, one or two cores each.
 
 With the ports timed from the tree, hold repair no longer pads every port
 bit by the insertion delay. The CAN key builder ended at 27,724 cells, where
@@ -522,6 +538,39 @@ of repair, ``RSZ-0026`` for buffers removed at floorplan).
 - The trie spreads its 56 macros over a 658 um die, so repair buffers its
   long wires, and 1,967 constant loads get tie cells.
 
+Formal-build top with its units kept
+------------------------------------
+
+The flat layout of ``top_formal`` gives a netlist of 375,574 cells that has
+to be proved in one job, and that job has not given an answer (see Not
+run). We therefore lay out the formal build a second time with its
+hierarchy kept (job ``top_formal_hier``, ``make
+build/pnr/top_formal_hier/verdict.txt``, not part of ``make pnr``). It takes
+the composed netlist of ``make gates-formal`` (the glue and 24 unit
+netlists, 362,875 cells), and ``pnr/units/top_formal_hier.mk`` sets
+``SYNTH_HIERARCHICAL`` and ``OPENROAD_HIERARCHICAL``, so the flow links it
+with its modules and writes a routed netlist with one module for each unit.
+Configuration, constraints and criteria are those of ``top_formal``.
+
+Two of the flow's steps break the hierarchy for a proof, and the layout job
+turns them off:
+
+- Buffering, tie repair and clock tree would add module ports. After the
+  floorplan alone, 23 of the 24 unit modules had new ports, for example a
+  buffered copy of the reset net driven from the top. Every step of the job
+  keeps the module ports as they are.
+- The removal of dead logic at floorplan took out 5,326 cells and left 912
+  unit output bits without a connection to the nets that still reach other
+  units' input pins, so the glue had undriven nets at box pins. The step is
+  skipped in this job, and the 5,326 cells stay in the layout.
+
+The job met with every net routed, no design rule fault and no negative
+slack (the ``top_formal_hier`` row above), in 1,936 s on three cores. It
+ends with 24,191 cells more than the flat layout, 362,875 after synthesis
+against 341,949 for the flat netlist, because nothing is optimized across
+the unit borders, and its worst setup slack at WC is +438.8 ps against
++568.6 ps.
+
 Equivalence
 -----------
 
@@ -619,13 +668,32 @@ All 20 routed netlists are equivalent to their RTL.
      - 12
 
 
+Equivalence of the formal-build top
+-----------------------------------
+
+``pnr-eq`` leaves the whole top out. The flat routed netlist of
+``top_formal`` (375,574 cells) was checked in one job with ``make
+eq-netlist EQ_UNIT=top_formal_flat EQ_BUDGET=3600 EQ_RSS_GB=12
+EQ_THREADS=1``. FLAT_EQ_LAYOUT
+
+The routed netlist of ``top_formal_hier`` was checked with ``make
+eq-top-netlist EQ_BUILD=formal EQ_JOBS=2 EQ_THREADS=1`` (745 s). It kept
+the 24 unit modules with the ports of their boxes. 23 of the 24 units were
+proved equal to their RTL, 1 s to 288 s each. Not closed:
+
+- ``u_ipv6_label`` (64,162 cells) ended without an answer after 471 s
+  (exit 2, no relation found between the registers). IPV6_RETRY
+- The glue was refused (exit 3). Bit 206 of the resolve unit's ``dec_o`` is
+  unconnected at the unit's pin in the routed top, but its net still
+  reaches ``dec_i[206]`` of ``u_frame_end``, ``u_log_rec`` and
+  ``u_rule_counters``, which no cell drives. The net was whole after the
+  floorplan, so a later step cut it. Which step did was not found.
+
+The routed netlist of ``top_formal_hier`` is therefore not proved equal to
+its RTL either.
+
 Not run
 -------
-
-``pnr-eq`` leaves the whole top out. Its routed netlist was checked with
-``make eq-netlist EQ_UNIT=top_formal`` and gave no answer when the 6 GB
-memory budget ran out after 722 s, which counts as a failure (see the known
-issues).
 
 The units were first laid out before a frame end with a failed FCS became
 a close. The frame-end unit, the host registers and the log record unit
@@ -635,5 +703,4 @@ equivalence (``make pnr-eq PNR_UNITS=...``) are from those runs. The log
 record unit's netlist did not change, and its layout gave the same figures.
 The whole top of the formal build was laid out again on the current
 sources too (``make build/pnr/top_formal/verdict.txt``), and its row is
-from that run. Its routed netlist's equivalence was tried only on the
-first layout.
+from that run.

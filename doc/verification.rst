@@ -1599,9 +1599,17 @@ netlists of ``synth`` and ``gates-small-flat`` are optimized across the unit
 borders and are not covered by the chain. They serve for the timing
 estimate only.
 
-The formal build (``Build = BUILD_FORMAL``) is synthesized flat as a
-whole, because its top is laid out as a whole. Its proof is one job, and
-that job has not yet ended with an answer (see What was run).
+The formal build (``Build = BUILD_FORMAL``) is proved in the same pieces
+by ``eq-top-formal``. Its top is also synthesized flat
+(``gates-formal-flat``), because the layout job ``top_formal`` takes the
+whole top flat. That netlist is optimized across the unit borders, so only
+a proof of the whole netlist in one job covers it (``eq-top-formal-flat``,
+and ``eq-netlist EQ_UNIT=top_formal_flat`` for the routed one). A second
+layout job, ``top_formal_hier``, takes the composed netlist of
+``gates-formal`` and keeps every unit a module with the ports of its box.
+``eq-top-netlist`` takes its routed netlist apart again into the top module
+and one module for each box, refuses it if a module or a port differs from
+the boxes, and proves every piece as ``eq-top-formal`` does.
 
 .. list-table::
    :header-rows: 1
@@ -1615,17 +1623,23 @@ that job has not yet ended with an answer (see What was run).
        instantiates at its default parameters, proved equal to its RTL; the
        table goes to ``build/gates/eq_units.txt``
    * - equivalence, whole top, hierarchically
-     - ``eq-top-small``, ``eq-top-large``
+     - ``eq-top-small``, ``eq-top-large``, ``eq-top-formal``
      - every unit instance at the parameters of ``wg_top`` and the glue
        proved equal to their RTL, the netlist composed of them and the
        seam check clean; the table goes to ``build/gates/eq_top_<build>.txt``
-   * - equivalence, formal build
-     - ``eq-top-formal``
-     - the flat netlist of the formal build proved equal to its RTL
+   * - equivalence, formal build flat
+     - ``eq-top-formal-flat``
+     - the flat netlist of the formal build proved equal to its RTL in one
+       job
    * - equivalence of another netlist
      - ``eq-netlist EQ_UNIT=<job> EQ_NETLIST=<file>``
      - a routed netlist proved equal to the RTL of its synthesis job
-       (``EQ_UNIT=top_formal`` for the formal build's top)
+       (``EQ_UNIT=top_formal_flat`` for the formal build's flat top)
+   * - equivalence of a routed netlist that kept its units
+     - ``eq-top-netlist EQ_BUILD=formal EQ_NETLIST=<file>``
+     - every unit module and the top module of the netlist proved equal to
+       the RTL of its box and of the glue; the table goes to
+       ``build/gates/netlists/top_formal_<netlist>.txt``
    * - ``top_smoke`` on a netlist
      - ``gate-sim-smoke`` (``GATE_BUILD``, ``GATE_NETLIST``)
      - the directed test passes unchanged on the netlist
@@ -1778,24 +1792,49 @@ What was run
    * - ``eq-top-small`` and ``eq-top-large`` after the failed-FCS close
      - all 27 and all 33 rows proved equal again, 1 to 66 s and 1 to 79 s
        each, the glue included
+   * - ``gates-formal-flat``
+     - formal build flat, 341,949 cells and 17 macros, in 878 s on one
+       thread on a machine loaded by a CI run. It is the netlist that the
+       layout job ``top_formal`` takes
    * - ``gates-formal``
-     - formal build, 341,898 cells and 17 macros (flat), in 234 s
+     - the formal build's netlist composed of the glue (5 cells, 24 boxes)
+       and 24 unit netlists, 362,875 cells with 17 macros. The 24 unit
+       syntheses took 1,008 s in all, two at a time
    * - ``eq-top-formal``
-     - no answer: the budget of 1,800 s ran out (exit 2), with about
-       2.4 GB in use. This is a failure
+     - all 25 rows proved equal on the current RTL: the 24 unit instances
+       at the formal build's parameters, from 5 cells in 3 s
+       (``wg_rst_sync``) to 57,874 cells in 337 s (``u_ipv6_label``), and
+       the glue in 5 s; 1,476 s of proofs in all, one at a time with two
+       threads each, on a loaded machine. The seam check was clean. Before,
+       the flat netlist had ended without an answer after 1,800 s
    * - ``gate-sim-reset GATE_BUILD=formal``, ``gate-sim-smoke
        GATE_BUILD=formal``
-     - both passed on the formal build's netlist, the reset bench in 26 s
-       and ``top_smoke`` in 114 s. The reset bench with the small build's
-       settings failed at once on this netlist, as it should
-   * - the same two runs and ``eq-netlist EQ_UNIT=top_formal`` on the
-       routed netlist of the formal build's top
-     - the reset bench passed in 12 s and ``top_smoke`` in 48 s on the
-       routed netlist from the layout flow under development (copied into
-       the build folder). Its equivalence check (``eq-netlist
-       EQ_UNIT=top_formal``, 379,691 cells) ended without an answer after
-       722 s, when the memory budget of 6 GB ran out (exit 2). This is a
-       failure
+     - both passed on the composed netlist of the current RTL, the reset
+       bench in 21 s and ``top_smoke`` in 237 s. The ports opened 259
+       cycles after release, and the controls were known in all 659
+       cycles checked. The same two runs on the flat netlist
+       (``GATE_NETLIST=build/gates/top_formal_flat/wg_top.v``) passed in
+       30 s and 291 s with the same cycle counts
+   * - the same two runs on the routed netlist of ``top_formal``
+       (``GATE_NETLIST=build/pnr/top_formal/results/asap7/top_formal/base/6_final.v``)
+     - both passed on the current RTL, the reset bench in 54 s and
+       ``top_smoke`` in 198 s, with the same cycle counts
+   * - ``eq-netlist EQ_UNIT=top_formal_flat`` on the routed netlist of
+       ``top_formal`` (``EQ_BUDGET=3600 EQ_RSS_GB=12 EQ_THREADS=1``)
+     - ROUTED_FLAT_RESULT
+   * - ``eq-top-netlist EQ_BUILD=formal`` on the routed netlist of
+       ``top_formal_hier`` (``EQ_JOBS=2 EQ_THREADS=1``)
+     - not closed, a failure. 23 of the 24 unit modules were proved equal
+       to their RTL, 1 s to 288 s each, the three label tables and the
+       resolve unit with the output bits that the routed top leaves
+       unconnected left off both sides. ``u_ipv6_label`` (64,162 cells)
+       ended without an answer after 471 s (exit 2), and the glue was
+       refused (exit 3), because ``dec_i[206]`` of three units hangs on a
+       net that no cell drives (see Layout). The run took 745 s
+   * - the same two netlist runs on the routed netlist of
+       ``top_formal_hier``
+     - both passed, the reset bench in 9 s and ``top_smoke`` in 51 s, with
+       the same cycle counts
    * - ``pnr``
      - the whole top of the formal build (341,898 cells after synthesis)
        and all 20 clocked units of ``synth-units`` routed with every net
@@ -1813,5 +1852,6 @@ current RTL.
 
 Not run: ``vtest-top`` after the arm scenarios moved into the harness (its
 tests but ``top_smoke`` ran in the coverage run above, on the same models),
-``formal-slow``, and the equivalence of the whole top's routed netlist.
+and ``formal-slow``. The equivalence of the formal build's routed top was
+run in both forms above and did not close.
 
