@@ -674,7 +674,9 @@ Equivalence of the formal-build top
 ``pnr-eq`` leaves the whole top out. The flat routed netlist of
 ``top_formal`` (375,574 cells) was checked in one job with ``make
 eq-netlist EQ_UNIT=top_formal_flat EQ_BUDGET=3600 EQ_RSS_GB=12
-EQ_THREADS=1``. FLAT_EQ_LAYOUT
+EQ_THREADS=1``. It ended without an answer after 3,056 s, when its 12 GB
+memory budget ran out (exit 2), which counts as a failure. The attempt
+before it, on the first layout, had run out of 6 GB after 722 s.
 
 The routed netlist of ``top_formal_hier`` was checked with ``make
 eq-top-netlist EQ_BUILD=formal EQ_JOBS=2 EQ_THREADS=1`` (745 s). It kept
@@ -682,12 +684,16 @@ the 24 unit modules with the ports of their boxes. 23 of the 24 units were
 proved equal to their RTL, 1 s to 288 s each. Not closed:
 
 - ``u_ipv6_label`` (64,162 cells) ended without an answer after 471 s
-  (exit 2, no relation found between the registers). IPV6_RETRY
+  (exit 2, no relation found between the registers). A second run of
+  the same job with two threads ended the same way after 258 s and
+  reported 428 registers without a partner. The same unit's synthesized
+  netlist was proved against the same reference in 337 s.
 - The glue was refused (exit 3). Bit 206 of the resolve unit's ``dec_o`` is
-  unconnected at the unit's pin in the routed top, but its net still
-  reaches ``dec_i[206]`` of ``u_frame_end``, ``u_log_rec`` and
-  ``u_rule_counters``, which no cell drives. The net was whole after the
-  floorplan, so a later step cut it. Which step did was not found.
+  unconnected at the unit's pin in the routed top, but its net, which no
+  cell drives now, still reaches ``dec_i[206]`` of ``u_frame_end``,
+  ``u_log_rec`` and ``u_rule_counters``. The glue was proved equal on a
+  netlist written after the floorplan, so a later step cut the net. Which
+  step did was not found.
 
 The routed netlist of ``top_formal_hier`` is therefore not proved equal to
 its RTL either.

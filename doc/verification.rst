@@ -1821,7 +1821,8 @@ What was run
        ``top_smoke`` in 198 s, with the same cycle counts
    * - ``eq-netlist EQ_UNIT=top_formal_flat`` on the routed netlist of
        ``top_formal`` (``EQ_BUDGET=3600 EQ_RSS_GB=12 EQ_THREADS=1``)
-     - ROUTED_FLAT_RESULT
+     - no answer after 3,056 s, when the memory budget of 12 GB ran out
+       (exit 2). This is a failure
    * - ``eq-top-netlist EQ_BUILD=formal`` on the routed netlist of
        ``top_formal_hier`` (``EQ_JOBS=2 EQ_THREADS=1``)
      - not closed, a failure. 23 of the 24 unit modules were proved equal
