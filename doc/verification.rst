@@ -1609,7 +1609,10 @@ layout job, ``top_formal_hier``, takes the composed netlist of
 ``gates-formal`` and keeps every unit a module with the ports of its box.
 ``eq-top-netlist`` takes its routed netlist apart again into the top module
 and one module for each box, refuses it if a module or a port differs from
-the boxes, and proves every piece as ``eq-top-formal`` does.
+the boxes, and proves every piece as ``eq-top-formal`` does. Unit output
+bits that the routed top leaves unconnected are compared on neither side of
+that unit's proof, because nothing reads them and the glue is proved for
+every value at a box output.
 
 .. list-table::
    :header-rows: 1
