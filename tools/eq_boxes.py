@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Units of wg_top as black boxes: their jobs, the table of their proofs and
-the netlist of the whole top put together from the unit netlists."""
+"""Units of wg_top as black boxes: their jobs, the table of their proofs, the
+netlist of the whole top put together from the unit netlists, and a netlist
+that kept the units (a routed one) taken apart into glue and units again."""
 
 import argparse
 import os
@@ -176,6 +177,146 @@ def command_compose(args):
     print("compose: %s from the glue and %d unit netlists" % (args.output, len(parts)))
 
 
+def module_text(netlist):
+    texts = {}
+    current = None
+    with open(netlist, errors="replace") as text:
+        for line in text:
+            found = MODULE.match(line)
+            if found:
+                current = found.group(1)
+                texts[current] = [line]
+                continue
+            if current is not None:
+                texts[current].append(line)
+                if line.strip().startswith("endmodule"):
+                    current = None
+    return texts
+
+
+def command_split(args):
+    boxes = read_boxes(args.boxes)
+    with open(args.list) as listing:
+        names = [line.split("\t")[0] for line in listing if line.strip()]
+    texts = module_text(args.netlist)
+    failures = []
+    if args.top not in texts:
+        failures.append("no module %s in %s" % (args.top, args.netlist))
+    for name in texts:
+        if name != args.top and name not in names:
+            failures.append("module %s is neither %s nor a box" % (name, args.top))
+    for name in names:
+        if name not in texts:
+            failures.append("%s: no module of that name" % name)
+            continue
+        ports = module_ports(args.netlist, name)
+        if ports != boxes[name]["ports"]:
+            missing = sorted(set(boxes[name]["ports"]) ^ set(ports))
+            unlike = sorted(port for port in set(ports) & set(boxes[name]["ports"])
+                            if ports[port] != boxes[name]["ports"][port])
+            failures.append("%s: ports differ from the box (only on one side %s, unlike %s)"
+                            % (name, missing, unlike))
+    if failures:
+        for failure in failures:
+            print("split: " + failure)
+        sys.exit(1)
+
+    # Unit output bits that the top module leaves unconnected
+    unread = unread_outputs(texts[args.top], boxes, names)
+
+    # The glue alone, its boxes coming from the boxes file of the reference
+    os.makedirs(os.path.join(args.out, "glue"), exist_ok=True)
+    with open(os.path.join(args.out, "glue", args.top + ".v"), "w") as out:
+        out.writelines(texts[args.top])
+
+    # Each unit under the name of its module, as its own synthesis wrote it
+    for name in names:
+        module = boxes[name]["module"]
+        os.makedirs(os.path.join(args.out, name), exist_ok=True)
+        lines = texts[name]
+        lines[0] = lines[0].replace(name, module, 1)
+        with open(os.path.join(args.out, name, module + ".v"), "w") as out:
+            out.writelines(lines)
+        if unread.get(name):
+            write_wrapper(os.path.join(args.out, name, "wrap.v"), module, boxes[name]["ports"], unread[name])
+            print("split: %s leaves %d output bits of %s unread: %s" % (args.top, sum(len(bits) for bits in unread[name].values()),
+                  name, ", ".join("%s[%s]" % (port, spans(bits)) for port, bits in sorted(unread[name].items()))))
+    print("split: %s into the glue and %d units under %s" % (args.netlist, len(names), args.out))
+
+
+CONNECTION = re.compile(r"\.(\w+)\((\{[^{}]*\}|[^()]*)\)")
+
+
+def unread_outputs(lines, boxes, names):
+    # An output bit is unread where the instance connects it to a no-connect
+    # net (_NC...) that appears nowhere else in the top module
+    text = "".join(lines)
+    uses = {}
+    for word in re.findall(r"\b_NC\d+\b", text):
+        uses[word] = uses.get(word, 0) + 1
+    unread = {}
+    current = None
+    body = []
+    for line in lines:
+        found = INSTANCE.match(line)
+        if found and found.group(1) in names:
+            current = found.group(1)
+            body = [line]
+        elif current is not None:
+            body.append(line)
+        if current is not None and line.rstrip().endswith(");"):
+            ports = boxes[current]["ports"]
+            for port, expression in CONNECTION.findall(" ".join(body)):
+                if port not in ports or ports[port][0] != "output":
+                    continue
+                width = ports[port][1]
+                items = [item.strip() for item in expression.strip("{}").split(",")]
+                if len(items) != width:
+                    items = [expression.strip()] if width == 1 else []
+                bits = [width - 1 - k for k, item in enumerate(items)
+                        if re.fullmatch(r"_NC\d+", item) and uses.get(item) == 2]
+                if bits:
+                    unread.setdefault(current, {})[port] = sorted(bits)
+            current = None
+    return unread
+
+
+def spans(bits):
+    parts = []
+    start = previous = bits[0]
+    for bit in bits[1:] + [None]:
+        if bit is not None and bit == previous + 1:
+            previous = bit
+            continue
+        parts.append("%d" % start if start == previous else "%d:%d" % (previous, start))
+        if bit is not None:
+            start = previous = bit
+    return ",".join(reversed(parts))
+
+
+def write_wrapper(path, module, ports, unread):
+    # The unit with its unread output bits left off, for both sides of a proof
+    names = []
+    lines = []
+    for port, (direction, width) in ports.items():
+        bus = "[%d:0] " % (width - 1) if width > 1 else ""
+        if direction == "output" and port in unread:
+            lines.append("  wire %s%s;\n" % (bus, port))
+            for bit in range(width):
+                if bit not in unread[port]:
+                    name = "%s__%d" % (port, bit)
+                    names.append(name)
+                    lines.append("  output %s;\n  assign %s = %s[%d];\n" % (name, name, port, bit))
+        else:
+            names.append(port)
+            lines.append("  %s %s%s;\n" % (direction, bus, port))
+    connections = ",\n    ".join(".%s(%s)" % (port, port) for port in ports)
+    with open(path, "w") as out:
+        out.write("module %s__read(%s);\n" % (module, ", ".join(names)))
+        out.writelines(lines)
+        out.write("  %s unit (\n    %s);\nendmodule\n" % (module, connections))
+
+
 def read_row(path):
     if not os.path.isfile(path):
         return None
@@ -227,6 +368,13 @@ def main():
     compose.add_argument("--units", required=True, help="folder of the units' synthesis folders")
     compose.add_argument("--output", required=True)
 
+    split = commands.add_parser("split", help="a netlist that kept the boxes, into glue and units")
+    split.add_argument("--boxes", required=True)
+    split.add_argument("--list", required=True)
+    split.add_argument("--netlist", required=True)
+    split.add_argument("--top", default="wg_top")
+    split.add_argument("--out", required=True, help="one folder a box, and glue/")
+
     table = commands.add_parser("table", help="one row a proof; fails unless every row is equivalent")
     table.add_argument("--list", required=True)
     table.add_argument("--units", required=True)
@@ -235,7 +383,8 @@ def main():
     table.add_argument("--output", required=True)
 
     args = parser.parse_args()
-    {"specs": command_specs, "compose": command_compose, "table": command_table}[args.command](args)
+    {"specs": command_specs, "compose": command_compose, "split": command_split,
+     "table": command_table}[args.command](args)
 
 
 if __name__ == "__main__":
