@@ -18,17 +18,23 @@ No test is known to fail. Two netlist checks fail:
 
    * - check
      - what was seen
-   * - ``make eq-top-formal``
-     - the equivalence check of the formal build's whole netlist (341,898
-       cells, 17 macros) ended without an answer when its 1,800 s budget
-       ran out (exit 2), using about 2.4 GB. This is no proof and no
-       counterexample, and no other check covers the formal build's
-       netlist
-   * - ``make eq-netlist EQ_UNIT=top_formal`` on the routed netlist of
-       ``top_formal``
-     - the check of the routed formal-build top (379,691 cells) ended
-       without an answer after 722 s, when its 6 GB memory budget ran out
-       (exit 2)
+   * - ``make eq-netlist EQ_UNIT=top_formal_flat`` on the routed netlist of
+       ``top_formal`` (``EQ_BUDGET=3600 EQ_RSS_GB=12``)
+     - the check of the flat routed formal-build top (375,574 cells) ended
+       without an answer after 3,056 s, when its 12 GB memory budget ran
+       out (exit 2). This is no proof and no counterexample. An earlier
+       attempt with 6 GB ended the same way after 722 s
+   * - ``make eq-top-netlist EQ_BUILD=formal`` on the routed netlist of
+       ``top_formal_hier``
+     - the formal-build top laid out with its units kept (399,765 cells) is
+       proved unit by unit and glue. 23 of its 24 unit modules are proved
+       equal to their RTL, but ``u_ipv6_label`` ended without an answer
+       (exit 2, after 471 s and again after 258 s), and the glue is refused
+       (exit 3) because ``dec_i[206]`` of the frame-end, log record and
+       rule-counter units hangs on a net that no cell drives. A layout step
+       after the floorplan cut that net at the resolve unit's pin, and
+       which one was not found. The routed formal-build top is therefore
+       proved in neither form
 
 Departures from the specification or the requirements
 -----------------------------------------------------
@@ -102,13 +108,17 @@ Verification not run yet
        ``top_header``, ``top_globals``, ``hash_view``) have not been re-run
        with another solver
    * - layouts after the failed-FCS change
-     - the flat synthesis of the small build, the equivalence attempts on
-       the formal build's synthesized and routed netlists and the netlist
-       runs of the formal build were made on the RTL before a frame end
-       with a failed FCS became a close. The layouts of the changed units
-       and of the formal-build top, their routed equivalence, the large
-       build's synthesis, the hierarchical proofs of both builds and the
-       small build's netlist runs were made again on the current RTL
+     - the flat synthesis of the small build and the one-job check of the
+       formal build's flat synthesized netlist (``make
+       eq-top-formal-flat``) were made on the RTL before a frame end with a
+       failed FCS became a close. The formal build's synthesized netlist is
+       proved on the current RTL in pieces (``make eq-top-formal``), but
+       the flat netlist that the layout ``top_formal`` takes is covered
+       only by the routed check above, which failed. The layouts of the
+       changed units and of the formal-build top, their routed equivalence,
+       the large build's synthesis, the hierarchical proofs of all three
+       builds and the netlist runs of the small and formal builds were
+       made again on the current RTL
    * - layout of the full-size builds
      - the large build (520,395 cells) and the small build are laid out
        unit by unit, and only the formal build's whole top is laid out
@@ -116,8 +126,8 @@ Verification not run yet
        routed only at the formal build's size
    * - netlist simulation of the large build and of other top-level tests
      - only ``top_smoke`` and the reset bench ran on a netlist: the small
-       build's composed netlist and the formal build's synthesized and
-       routed netlists. The harness tests reach into the design by
+       build's composed netlist and the formal build's composed, flat,
+       routed and hierarchically routed netlists. The harness tests reach into the design by
        hierarchical names or were not tried
 
 Weaknesses of the tests
@@ -139,16 +149,17 @@ Weaknesses of the tests
        are positive but below the 5 ps repair margin. The top's own ports
        use the same rule, although in the chip they face logic outside
        the block
-   * - the whole netlists of the small and large builds are proved in
-       pieces
+   * - the whole netlists of the small, large and formal builds are proved
+       in pieces
      - each unit instance at ``wg_top``'s parameters and the logic between
-       the units are proved apart, and the netlist of ``gates-small`` and
-       ``gates-large`` is composed of exactly those pieces. The flat
-       netlists of ``make synth`` and ``make gates-small-flat``, which are
+       the units are proved apart, and the netlist of ``gates-small``,
+       ``gates-large`` and ``gates-formal`` is composed of exactly those
+       pieces. The flat netlists of ``make synth``, ``make
+       gates-small-flat`` and ``make gates-formal-flat``, which are
        optimized across unit borders, are not proved, and the composed
-       netlists (413,976 and 609,094 cells) have no timing estimate. The
-       check that nothing but ports joins a unit to the top was never
-       shown to fail
+       netlists (413,976, 609,094 and 362,875 cells) have no timing
+       estimate. The check that nothing but ports joins a unit to the top
+       was never shown to fail
    * - some policer checks are accepted either way
      - where a charge less than 256 cycles away or a full bucket leaves an
        admission open, the model accepts either outcome. This holds for about

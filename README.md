@@ -100,11 +100,11 @@ close. That change touches `wg_frame_end`, the host counters, `wg_log_rec`
 | synthesis, large build, slow corner | 520,395 cells and 427 macros, estimated slack +497 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
 | synthesis, small build, slow corner (before the FCS change) | 367,895 cells and 137 macros, estimated slack +474 ps at 2.5 ns (synthesis aimed at 2.05 ns) | none | `make gates-small-flat` (estimate before placement) |
 | layout, unit by unit, WC and BC corners | all 20 clocked units routed with every net wired, no design rule fault and no negative slack (10 to 145,395 cells; worst setup +335.0 ps at WC in the trie, worst hold +2.0 ps at BC in the policer), ports timed from the first register of each unit's own tree | every net routed, no router design rule fault, no negative setup or hold slack at 400 MHz | `make pnr` (doc/layout.rst) |
-| layout of the whole top, formal build | 375,574 cells and 17 macros, every one of 377,923 nets routed, no design rule fault, setup +568.6 ps at WC, hold +8.6 ps at BC | as above | `make build/pnr/top_formal/verdict.txt` (part of `make pnr`) |
-| routed netlists equal to their RTL | all 20 routed units proved equal (6 to 105 s each; the frame-end unit, host registers and log builder again after the FCS change); the formal-build top's routed netlist gave no answer (a failure, see doc/known_issues.rst) | every routed netlist equal to its RTL | `make pnr-eq` |
-| whole netlist equal to its RTL | small and large builds proved in pieces: every unit instance at `wg_top`'s parameters and the logic between the units (27 and 33 proofs, 1 to 79 s each), with the netlist composed of them (413,976 and 609,094 cells); the formal build's flat netlist gave no answer after 1,800 s on the tree before the FCS change (a failure) | every routed netlist equal to its RTL | `make eq-top-small`, `make eq-top-large`, `make eq-top-formal` |
-| netlists run a top-level test | `top_smoke` passed on the small build's composed netlist (77 s), and, before the FCS change, on the formal build's synthesized and routed netlists (114 s and 48 s) | one top-level test passes | `make gate-sim-smoke` (`GATE_BUILD=formal`, and `GATE_NETLIST=` for the routed one) |
-| netlists leave reset from X | every control output known from the first cycle after release through the open cycle and 400 cycles more, on the small build's composed netlist (20 s) and, before the FCS change, on the formal build's synthesized and routed netlists | every control output known | `make gate-sim-reset` |
+| layout of the whole top, formal build | flat: 375,574 cells and 17 macros, every one of 377,923 nets routed, no design rule fault, setup +568.6 ps at WC, hold +8.6 ps at BC; with its units kept: 399,765 cells, every one of 401,941 nets routed, no design rule fault, setup +438.8 ps at WC, hold +11.2 ps at BC | as above | `make build/pnr/top_formal/verdict.txt` (part of `make pnr`), `make build/pnr/top_formal_hier/verdict.txt` |
+| routed netlists equal to their RTL | all 20 routed units proved equal (6 to 105 s each; the frame-end unit, host registers and log builder again after the FCS change); the formal-build top is not proved: flat, no answer after 3,056 s (12 GB); with its units kept, 23 of 24 units proved, one table without an answer and the glue refused on one undriven net (failures, see doc/known_issues.rst) | every routed netlist equal to its RTL | `make pnr-eq`, `make eq-netlist EQ_UNIT=top_formal_flat`, `make eq-top-netlist EQ_BUILD=formal` |
+| whole netlist equal to its RTL | small, large and formal builds proved in pieces: every unit instance at `wg_top`'s parameters and the logic between the units (27, 33 and 25 proofs, 1 to 337 s each), with the netlist composed of them (413,976, 609,094 and 362,875 cells) | every routed netlist equal to its RTL | `make eq-top-small`, `make eq-top-large`, `make eq-top-formal` |
+| netlists run a top-level test | `top_smoke` passed on the small build's composed netlist (77 s) and on the formal build's composed, flat, routed and hierarchically routed netlists (237, 291, 198 and 51 s) | one top-level test passes | `make gate-sim-smoke` (`GATE_BUILD=formal`, and `GATE_NETLIST=` for another netlist) |
+| netlists leave reset from X | every control output known from the first cycle after release through the open cycle and 400 cycles more, on the small build's composed netlist (20 s) and on the formal build's composed, flat, routed and hierarchically routed netlists (21, 30, 54 and 9 s) | every control output known | `make gate-sim-reset` |
 | mutants | 50 rows: 45 killed, 3 proved equivalent, 2 waived | every row killed, equivalent or waived (at most two) | `make mutants` |
 | line and branch coverage of `rtl/*.sv`, every unit test and every top-level test of both builds but `top_smoke` (179 runs) | lines 98.7% (2,247 of 2,277), branches 98.5% (2,420 of 2,457); 135 of 135 cover points of the plan hit | 90% of lines and of branches | `make coverage` |
 
@@ -136,8 +136,9 @@ These run outside CI: `make model` runs the two protocol models,
 copy of the RTL with a deliberate move bug, `make synth` synthesizes the
 large build, `make pnr` lays out and routes every unit and the formal
 build's top and proves the routed netlists equal to their RTL
-([doc/layout.rst](doc/layout.rst)), and `make eq-top-small` and
-`make eq-top-large` prove the whole netlists in pieces.
+([doc/layout.rst](doc/layout.rst)), and `make eq-top-small`,
+`make eq-top-large` and `make eq-top-formal` prove the whole netlists in
+pieces.
 
 The specification is [doc/interface.rst](doc/interface.rst), and the tools behind each step and
 their versions are listed in [tools/README.rst](tools/README.rst).
