@@ -1024,13 +1024,13 @@ hand during that run, and no run came near 600 s of processor time.
      - hit of total
      - figure
    * - lines of ``rtl/*.sv``
-     - 2,238 of 2,268
+     - 2,247 of 2,277
      - 98.7%
    * - branches of ``rtl/*.sv``
-     - 2,417 of 2,454
+     - 2,420 of 2,457
      - 98.5%
    * - cover points of the plan
-     - 135 of 135
+     - 137 of 137
      -
 
 Both figures meet the required 90%, and they equal those of the unit tests
@@ -2040,24 +2040,30 @@ What was run
      - result
    * - ``ci`` in a fresh clone (through ``.ci/run``)
      - lint clean on 45 top and build pairs with Verilator and slang, the
-       elaboration check clean on the same 45, the 14 proofs passed
-       (``calendar_wait`` 220 s, ``acl_view`` 131 s, ``acl_lowest`` 121 s,
-       ``top_epoch`` 90 s, ``release_once`` 86 s, ``top_header`` 60 s,
-       ``rule_counters_once`` 39 s, ``frame_end_spill_wait`` 34 s,
-       ``log_master_order`` 29 s, ``policer_walk_drop`` 9 s,
-       ``policer_view`` 5 s, ``epoch_flip``, ``rr_arbiter_bound`` and
-       ``rule_counters_stall`` 3 s, each with its cover task where it has
-       one), 180 test runs passed and none failed, the 41 mutant rows
-       passed (36 killed, 3 equivalent, 2 waived), and coverage passed over
-       179 Verilator runs (lines 98.7%, 2,247 of 2,277, branches 98.5%,
-       2,420 of 2,457, 135 of 135 cover points; its runs took 1,250 s). The
-       whole run took 2,128 s on eight cores, with a layout running beside
-       it at low priority
-   * - ``formal`` and ``formal-slow``, the three log and counter proofs
-       alone on the current tree
-     - ``log_master_order`` passed in 23 s, ``rule_counters_once`` in 19 s
-       and ``log_rec_once`` in 547 s, each with its cover task, on a
-       machine shared with other work
+       elaboration check clean on the same 45, the 22 proofs passed
+       (``hash_view`` 331 s, ``trie_view`` 185 s, ``calendar_wait`` 183 s,
+       ``acl_view`` 109 s, ``top_cmd_tables`` 102 s,
+       ``policer_charge_stall`` 99 s, ``acl_lowest`` 97 s,
+       ``frame_end_spill_free`` 88 s, ``top_epoch`` 84 s,
+       ``log_master_order`` 57 s, ``release_once`` 55 s, ``top_cmd_path``
+       49 s, ``rule_counters_once`` 45 s, ``top_header`` 33 s,
+       ``frame_end_spill_wait`` 26 s, ``log_rec_once`` 16 s, ``host_cmd``
+       9 s, ``policer_walk_drop`` 6 s, ``policer_view`` 4 s,
+       ``rr_arbiter_bound`` and ``epoch_flip`` 3 s and
+       ``rule_counters_stall`` 2 s, each with its cover task where it has
+       one, all 22 within the first 10 minutes beside lint), 181 test runs
+       passed and none failed, the 50 mutant rows passed (45 killed, 3
+       equivalent, 2 waived, in 78 s), and coverage passed over 180
+       Verilator runs (lines 98.7%, 2,247 of 2,277, branches 98.5%, 2,420
+       of 2,457, 137 of 137 cover points; its runs took 830 s). The whole
+       run took 1,605 s on eight cores, with the proofs of ``formal-slow``
+       running beside it at the lowest priority
+   * - ``build/formal/<name>.status`` for ``top_globals``,
+       ``frame_end_spill_small`` and ``policer_charge_rate``
+     - all three passed, each with its cover or reach task where it has
+       one: ``top_globals`` in 1,687 s, ``frame_end_spill_small`` in
+       1,724 s and ``policer_charge_rate`` in 1,841 s, run at the lowest
+       priority beside a CI run. Alone they took 537 s, 581 s and 605 s
    * - ``build/formal/<name>.status`` for ``top_epoch``, ``top_header``,
        ``release_once`` and ``top_globals``, then the top-level tests
        ``top_e2e``, ``top_all_ports_act_small`` and ``top_reset`` with the

@@ -106,7 +106,7 @@ close. That change touches `wg_frame_end`, the host counters, `wg_log_rec`
 | netlists run a top-level test | `top_smoke` passed on the small build's composed netlist (77 s) and on the formal build's composed, flat, routed and hierarchically routed netlists (237, 291, 198 and 51 s) | one top-level test passes | `make gate-sim-smoke` (`GATE_BUILD=formal`, and `GATE_NETLIST=` for another netlist) |
 | netlists leave reset from X | every control output known from the first cycle after release through the open cycle and 400 cycles more, on the small build's composed netlist (20 s) and on the formal build's composed, flat, routed and hierarchically routed netlists (21, 30, 54 and 9 s) | every control output known | `make gate-sim-reset` |
 | mutants | 50 rows: 45 killed, 3 proved equivalent, 2 waived | every row killed, equivalent or waived (at most two) | `make mutants` |
-| line and branch coverage of `rtl/*.sv`, every unit test and every top-level test of both builds but `top_smoke` (179 runs) | lines 98.7% (2,247 of 2,277), branches 98.5% (2,420 of 2,457); 135 of 135 cover points of the plan hit | 90% of lines and of branches | `make coverage` |
+| line and branch coverage of `rtl/*.sv`, every unit test and every top-level test of both builds but `top_smoke` (180 runs) | lines 98.7% (2,247 of 2,277), branches 98.5% (2,420 of 2,457); 137 of 137 cover points of the plan hit | 90% of lines and of branches | `make coverage` |
 
 The full-size builds are laid out unit by unit, because they are over ten
 times the 40,000 cells up to which a block is laid out whole, and only the
@@ -128,7 +128,8 @@ cover point of the plan. A top-level test is one of two shared testbenches
 its folder. `vtest`, `vtest-top` and `coverage` share one Verilator model
 per file list, so each build has one top-level model. Coverage takes about
 two processor hours, so it fits a CI run on eight cores and not on two.
-`.ci/run` took 2,128 s (35 minutes) on eight cores in a fresh clone.
+`.ci/run` took 1,605 s (27 minutes) on eight cores in a fresh clone, with
+longer proofs running beside it at the lowest priority.
 
 These run outside CI: `make model` runs the two protocol models,
 `make formal-slow` the proofs that take longer than a CI run allows
