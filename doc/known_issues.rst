@@ -54,6 +54,15 @@ Verification not run yet
 
    * - item
      - reason
+   * - proofs outside CI
+     - ``make formal`` runs 22 proofs in CI, and nine more take longer than
+       a CI run of 45 minutes allows, so they run with ``make formal-slow``
+       (``make build/formal/<name>.status``, each alone or beside other
+       work): ``top_globals`` (537 s alone), ``policer_charge_rate``
+       (605 s), ``frame_end_spill_small`` (581 s), ``rule_counters_induct``
+       (369 s), and ``hash_view_fdb``, ``hash_view_can``,
+       ``hash_view_mac`` and ``hash_view_ipv6`` (908 to 3,395 s beside a CI
+       run). Together they need about three processor hours
    * - ``top_smoke`` under Verilator in CI
      - ``make coverage`` runs every unit test and every top-level test of
        both builds under Verilator but ``top_smoke``, which would need a

@@ -1355,16 +1355,20 @@ each proof of ``make formal`` in its log.
        using 731 s of processor time for its 23 tasks, and no solver run
        took more than 116 s (``read``). ``make formal-bug`` runs task
        ``hold_copy`` on a deliberate test bug
-   * - ``hash_view_fdb``, ``hash_view_can``, ``hash_view_mac``
-       (``formal/slow``, run by ``make formal-slow``)
+   * - ``hash_view_fdb``, ``hash_view_can``, ``hash_view_mac``,
+       ``hash_view_ipv6`` (``formal/slow``, run by ``make formal-slow``)
      - ``wg_hash_table`` at the parameters of the FDB (60-bit key, 43-bit
-       route result), the CAN route table (35-bit key, 43-bit route result)
-       and the MAC label table (60-bit key, 8-bit label) of the formal
-       build, four buckets a way
+       route result), the CAN route table (35-bit key, 43-bit route result),
+       the MAC label table (60-bit key, 8-bit label) and the IPv6 label
+       table (128-bit key, 8-bit label) of the formal build, four buckets a
+       way
      - the tasks of ``hash_view`` on the same harness
-     - as ``hash_view``. All three pass, and their covers are reached at
-       the same steps. Each takes longer than ``hash_view``, so they run
-       outside CI. The IPv6 label table (128-bit key) has no complete run
+     - as ``hash_view``. All four pass, and their covers are reached at
+       the same steps. With ``make build/formal/<name>.status``, run beside
+       a CI run at the lowest priority and then alone, the FDB took
+       2,602 s, the CAN route table 908 s, the MAC label table 955 s and the
+       IPv6 label table 3,395 s (three tasks at a time). Each takes longer
+       than ``hash_view``, so they run outside CI
    * - ``host_cmd``
      - ``wg_host_cmd``
      - a command started by ``CMD_GO`` is sent once, to the table that
