@@ -113,8 +113,11 @@ Verification not run yet
        counterexamples in which a 64-bit increment also set bit 63, and
        boolector and z3 proved the same increment correct on the same
        model. The proofs whose prove task runs on yices (``acl_view``,
-       ``epoch_flip``, ``policer_view``, ``calendar_wait``, ``top_epoch``,
-       ``top_header``, ``top_globals``, ``hash_view``) have not been re-run
+       ``calendar_wait``, ``epoch_flip``, ``frame_end_spill_free``,
+       ``host_cmd``, ``policer_charge_stall``, ``policer_view``,
+       ``top_cmd_path``, ``top_epoch``, ``top_header``, ``trie_view``, and
+       in ``make formal-slow`` ``frame_end_spill_small``,
+       ``policer_charge_rate`` and ``top_globals``) have not been re-run
        with another solver
    * - layouts after the failed-FCS change
      - the flat synthesis of the small build and the one-job check of the
