@@ -63,21 +63,32 @@ def port_lines(line):
 # NETLISTS
 
 def module_ports(netlist, module):
-    ports = {}
+    lines = []
     inside = False
     with open(netlist, errors="replace") as text:
         for line in text:
             found = MODULE.match(line)
             if found:
                 inside = found.group(1) == module
+                if inside:
+                    lines = [line]
                 continue
-            if not inside:
-                continue
-            if line.strip().startswith("endmodule"):
-                break
-            for direction, width, names in port_lines(line):
-                for name in names:
-                    ports[name] = (direction, width)
+            if inside:
+                lines.append(line)
+                if line.strip().startswith("endmodule"):
+                    break
+    return ports_of(lines)
+
+
+def ports_of(lines):
+    # Ports declared in the body of one module, its header line first
+    ports = {}
+    for line in lines[1:]:
+        if line.strip().startswith("endmodule"):
+            break
+        for direction, width, names in port_lines(line):
+            for name in names:
+                ports[name] = (direction, width)
     return ports
 
 
@@ -209,7 +220,7 @@ def command_split(args):
         if name not in texts:
             failures.append("%s: no module of that name" % name)
             continue
-        ports = module_ports(args.netlist, name)
+        ports = ports_of(texts[name])
         if ports != boxes[name]["ports"]:
             missing = sorted(set(boxes[name]["ports"]) ^ set(ports))
             unlike = sorted(port for port in set(ports) & set(boxes[name]["ports"])
