@@ -22,7 +22,8 @@ FAIL_MARK = "TEST FAILED"
 # A run is limited in processor seconds, so a loaded machine does not end a
 # passing run. The wall clock only catches a run that waits without computing.
 WALL_FACTOR = 4
-CPU_KILLED = (-signal.SIGXCPU, -signal.SIGKILL, 128 + signal.SIGXCPU, 128 + signal.SIGKILL)
+SHELL_KILLED = (128 + signal.SIGXCPU, 128 + signal.SIGKILL)
+CPU_KILLED = (-signal.SIGXCPU, -signal.SIGKILL, *SHELL_KILLED)
 
 
 def parse_args():
@@ -306,7 +307,7 @@ def verilator_make(unit_dir, users, tops, runs, jobs, build_timeout, run_timeout
                 f"(ulimit -t {int(run_timeout)}; exec timeout -s KILL {int(WALL_FACTOR * run_timeout)} "
                 f"{shlex.join(run)}) >> {run_log} 2>&1 < /dev/null",
                 "rc=$?",
-                f"case $rc in 137|{128 + signal.SIGXCPU}) echo 'runner: stopped at its processor or wall-time limit' >> {run_log};; esac",
+                f"case $rc in {'|'.join(map(str, SHELL_KILLED))}) echo 'runner: stopped at its processor or wall-time limit' >> {run_log};; esac",
                 f"echo $rc $(( ($(date +%s%N) - start) / 1000000 )) > {run_result}",
                 ""]))
             run_rules.append(f"{name}:\n\t@sh {run_script}\n")
@@ -360,7 +361,7 @@ def verilator_make(unit_dir, users, tops, runs, jobs, build_timeout, run_timeout
                 results[(test, seed)] = (None, False, 0.0)
                 continue
             code, milliseconds = (int(w) for w in run_result.read_text().split())
-            results[(test, seed)] = (code, code in (137, 128 + signal.SIGXCPU), milliseconds / 1000)
+            results[(test, seed)] = (code, code in SHELL_KILLED, milliseconds / 1000)
     return builds, results
 
 
