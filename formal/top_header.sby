@@ -24,6 +24,7 @@ async2sync
 
 [files]
 ../../rtl/wg_assert.svh
+../../formal/wg_top_fv_dut.svh
 ../../rtl/wg_pkg.sv
 ../../rtl/wg_secded_pkg.sv
 ../../rtl/wg_hash_pkg.sv
