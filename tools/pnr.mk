@@ -38,7 +38,10 @@ pnr_reports = $(abspath $(PNR_DIR)/$1)/reports/asap7/$1/$(PNR_VARIANT)
 
 # The flow's synthesis is skipped: the netlist and constraints of synthesis
 # are put where the flow keeps its own, and make is told they are up to date.
-pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# The flow runs its own steps one at a time, because its rules for the
+# constraints of a stage name files that an earlier stage writes on the side,
+# and a parallel make stops on them ("No rule to make target").
+pnr_flow = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(abspath $(PNR_DIR)/$1) FLOW_VARIANT=$(PNR_VARIANT) \
 	NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$$(command -v laypnr) \
 	PNR_ROOT=$(CURDIR) PNR_UNIT=$1 PNR_TOP=$(call pnr_top,$1) \
