@@ -328,6 +328,103 @@ formal-bug:
 	! grep -q "Assert failed in wg_hash_view_fv" $$log || echo "failed: the hold check of task hold_copy"; \
 	echo "formal-bug: hash_view failed on the bug with a counterexample in $$(( $$(date +%s) - start )) s"
 
+# SECOND SOLVER
+# The proofs whose prove tasks run on yices run once more on copies of their
+# files in which only the smtbmc solver is switched and the file paths are
+# made absolute. Cover tasks only show reachability, so they run only when
+# SOLVER_MODES names cover. Each copy is checked to give every selected task
+# the second solver alone, which keeps a failed switch from re-running yices.
+
+SOLVER_ENGINE ?= bitwuzla
+SOLVER_MODES ?= prove
+SOLVER_DIR := $(BUILD_DIR)/formal-solvers/$(SOLVER_ENGINE)
+SOLVER_PROOFS ?= acl_view calendar_wait epoch_flip frame_end_spill_free host_cmd \
+  policer_charge_stall policer_view top_cmd_path top_epoch top_header trie_view
+SOLVER_SLOW_PROOFS ?= frame_end_spill_small policer_charge_rate top_globals
+
+define SOLVER_TASKS_PY
+import json, sys
+
+action, solver, modes = sys.argv[1], sys.argv[2], sys.argv[3].split()
+tasks = json.load(sys.stdin)
+
+def engines(info):
+    return [args for group in info["engines"].values() for args in group]
+
+if action == "select":
+    for name, info in tasks.items():
+        on_yices = any(args[0] == "smtbmc" and "yices" in args[1:] for args in engines(info))
+        if info["mode"] in modes and on_yices:
+            print(name or "-")
+else:
+    for name in sys.argv[4:]:
+        info = tasks.get("" if name == "-" else name)
+        if info is None or info["mode"] not in modes:
+            sys.exit(f"task {name} missing from the copy or not in {modes}")
+        for args in engines(info):
+            if args[0] != "smtbmc" or solver not in args[1:] or "yices" in args[1:]:
+                sys.exit(f"task {name} still runs {' '.join(args)}")
+endef
+export SOLVER_TASKS_PY
+
+.PHONY: formal-solvers formal-solvers-slow
+
+formal-solvers: $(patsubst %,$(SOLVER_DIR)/%.status,$(SOLVER_PROOFS))
+	@echo "formal-solvers: $(words $^) proofs passed with $(SOLVER_ENGINE)"
+
+formal-solvers-slow: $(patsubst %,$(SOLVER_DIR)/%.status,$(SOLVER_SLOW_PROOFS))
+	@echo "formal-solvers-slow: $(words $^) proofs passed with $(SOLVER_ENGINE)"
+
+$(SOLVER_DIR)/%.status: FORCE
+	@for tool in sby python3 $(SOLVER_ENGINE); do \
+	  command -v $$tool >/dev/null || { echo "formal-solvers: $$tool not found"; exit 1; }; \
+	done
+	@src="$(firstword $(wildcard formal/$*.sby formal/slow/$*.sby))"; \
+	[ -n "$$src" ] || { echo "formal-solvers $*: no such proof in formal or formal/slow"; exit 1; }; \
+	mkdir -p $(@D); rm -rf $@ $(@D)/$* $(@D)/$*_* $(@D)/$*.sby $(@D)/$*.log $(@D)/$*.result; \
+	copy=$(@D)/$*.sby; \
+	tasks=$$(sby --dumptaskinfo $$src | python3 -c "$$SOLVER_TASKS_PY" select $(SOLVER_ENGINE) "$(SOLVER_MODES)") \
+	  || { echo "formal-solvers $*: the tasks of $$src not read"; exit 1; }; \
+	[ -n "$$tasks" ] || { echo "formal-solvers $*: no $(SOLVER_MODES) task runs on yices in $$src"; exit 1; }; \
+	sed -E -e 's/\<smtbmc([[:space:]]+-[^[:space:]]+)*[[:space:]]+yices\>/smtbmc\1 $(SOLVER_ENGINE)/' \
+	  -e '/^\[files\]/,/^\[/s#^\.\./\.\./#$(CURDIR)/#' $$src > $$copy; \
+	if cmp -s $$src $$copy || ! grep -Eq '\<smtbmc\>.*\<$(SOLVER_ENGINE)\>' $$copy; then \
+	  echo "formal-solvers $*: the engine switch did not apply to $$copy"; exit 1; \
+	fi; \
+	sby --dumptaskinfo $$copy | python3 -c "$$SOLVER_TASKS_PY" check $(SOLVER_ENGINE) "$(SOLVER_MODES)" $$tasks \
+	  || { echo "formal-solvers $*: the engine switch did not apply to $$copy"; exit 1; }; \
+	for file in $$(sby --dumpfiles $$copy); do \
+	  [ -f "$$file" ] || { echo "formal-solvers $*: $$file missing"; exit 1; }; \
+	done; \
+	names=$$tasks; [ "$$tasks" != - ] || names=""; \
+	start=$$(date +%s); rc=0; \
+	(cd $(@D) && sby -f --prefix $* $*.sby $$names > $*.log 2>&1) || rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	failures=""; times=""; \
+	for task in $$tasks; do \
+	  if [ "$$task" = - ]; then dir=$(@D)/$*; else dir=$(@D)/$*_$$task; fi; \
+	  log=$$dir/logfile.txt; result=NONE; \
+	  for status in PASS FAIL UNKNOWN TIMEOUT ERROR CANCELLED; do \
+	    if [ -f $$dir/$$status ]; then result=$$status; break; fi; \
+	  done; \
+	  if [ ! -f $$log ] || ! grep -q "Solver: $(SOLVER_ENGINE)$$" $$log \
+	     || grep "Solver: " $$log | grep -vq "Solver: $(SOLVER_ENGINE)$$"; then \
+	    result="$$result without the solver confirmed"; \
+	  fi; \
+	  task_time=$$(sed -nE 's/.*summary: Elapsed clock time .*\(([0-9]+)\)$$/\1/p' $$log 2>/dev/null | tail -n 1); \
+	  times="$$times, $${task/#-/$*} $${task_time:-?} s"; \
+	  [ "$$result" = PASS ] || failures="$$failures, $${task/#-/$*} $$result"; \
+	done; \
+	[ $$rc -eq 0 ] || [ -n "$$failures" ] || failures=", exit $$rc"; \
+	verdict=PASS; [ -z "$$failures" ] || verdict="FAILED ($${failures#, })"; \
+	line="formal-solvers $* with $(SOLVER_ENGINE): $$verdict in $$seconds s ($${times#, })"; \
+	echo "$$line" > $(@D)/$*.result; \
+	if [ -z "$$failures" ]; then \
+	  echo "$$line" | tee $@; \
+	else \
+	  echo "$$line, see $(@D)/$*.log"; exit 1; \
+	fi
+
 # PROTOCOL MODELS
 # Each model must pass as written. Each switch turns one decision of the
 # protocol off, and the model must then find its counterexample.
