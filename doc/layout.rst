@@ -37,10 +37,43 @@ placement density of a job, and for the reset synchronizer its die.
   two pins or more has wires, the wiring check and the design rule check
   find nothing, and no setup or hold slack is negative at either corner.
 
+A job must also leave a sound routed netlist, whatever the equivalence check
+says and whether or not it decides. ``6_final.v`` is read back with Yosys and
+the Liberty files that the flow read at WC, the fakeram models included, so
+every pin has a direction (``pnr/netlist_check.py``). The netlist is
+flattened first, because a net that reaches an input pin of a kept unit is a
+load only where a cell inside the unit uses it. The verdict then misses with
+
+- ``undriven`` when a net bit has a load (a cell input pin or an output port
+  of the top) and no driver (a cell output pin or an input port of the top),
+- ``multidriven`` when a net bit has more than one driver,
+- ``unconnected`` when an input pin of a cell or macro has no net at all,
+  either left out of the instance or tied to a constant in the text.
+
+A result that is missing or cannot be read fails the verdict as well. The
+counts, with the first five names of each kind, are kept in
+``build/pnr/<job>/netlist_check.txt`` and shown in the table of ``make pnr``.
+The check applies to every job, ``top_formal_hier`` included. The verdicts
+under Results predate the check.
+
 The SECDED decoder job has no clock and is laid out inside every RAM wrapper
 that uses it, so it has no layout of its own. The reset synchronizer
 (5 cells) is too small for the power straps at any utilization, so its die
 is set to 12 um.
+
+We made sure that the netlist check can fail. Copies of the routed netlist of
+``wg_irq`` (159 cells) were put in place of its ``6_final.v`` one at a time
+and checked with ``make build/pnr/wg_irq/verdict.txt``.
+
+- With the ``Y`` pin of the cell that drives ``_033_`` left out, the check
+  found one undriven net (``_033_``, the ``D`` input of ``irq_q[0]``).
+- With a second inverter driving ``net73``, it found one net with two
+  drivers (``net73``).
+- With the ``A2`` pin of ``_084_`` left out, it found one unconnected pin
+  (``_084_/A2``).
+
+Each verdict missed with the matching reason. The unchanged netlist gave
+none of the three and met, and its check took 2 s.
 
 Port timing
 -----------
