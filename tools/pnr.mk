@@ -56,7 +56,7 @@ PNR_FIGURE_NAMES := cells macros area_um2 die_um nets routed_nets wiring_faults 
 # The flow, the reading of its figures and the verdict are kept apart, so a
 # change to the report does not lay the unit out again.
 
-.PRECIOUS: $(PNR_DIR)/%/flow.done $(PNR_DIR)/%/figures.txt $(PNR_DIR)/%/verdict.txt
+.PRECIOUS: $(PNR_DIR)/%/flow.done $(PNR_DIR)/%/figures.txt $(PNR_DIR)/%/netlist_check.txt $(PNR_DIR)/%/verdict.txt
 
 define pnr_run
 	@command -v laypnr >/dev/null || { echo "pnr: laypnr not found"; exit 1; }
@@ -83,7 +83,9 @@ $(foreach job,$(PNR_HIER_TOPS),$(PNR_DIR)/$(job)/flow.done): $(PNR_DIR)/%/flow.d
 	$(call pnr_run,$*)
 
 # A unit passes when every figure was read, all nets are routed, the router
-# and the wiring check find nothing, and no slack is negative at either corner.
+# and the wiring check find nothing, no slack is negative at either corner,
+# and the routed netlist has no undriven load, multiple driver or unconnected
+# input pin.
 
 $(PNR_DIR)/%/figures.txt: $(PNR_DIR)/%/flow.done pnr/report.tcl
 	@rm -f $@ $(PNR_DIR)/$*/figures.part
@@ -95,8 +97,8 @@ $(PNR_DIR)/%/figures.txt: $(PNR_DIR)/%/flow.done pnr/report.tcl
 	@cat $< >> $(PNR_DIR)/$*/figures.part
 	@mv $(PNR_DIR)/$*/figures.part $@
 
-$(PNR_DIR)/%/verdict.txt: $(PNR_DIR)/%/figures.txt
-	@awk -v unit=$* -v names="$(PNR_FIGURE_NAMES)" ' \
+$(PNR_DIR)/%/verdict.txt: $(PNR_DIR)/%/figures.txt $(PNR_DIR)/%/netlist_check.txt
+	@awk -v unit=$* -v names="$(PNR_FIGURE_NAMES) $(PNR_CHECK_NAMES)" ' \
 	  { value[$$1] = $$2 } \
 	  END { \
 	    bad = ""; n = split(names, list, " "); \
@@ -113,23 +115,48 @@ $(PNR_DIR)/%/verdict.txt: $(PNR_DIR)/%/figures.txt
 	      if (value["setup_bc"] < 0) bad = bad " setup-BC"; \
 	      if (value["hold_bc"] < 0) bad = bad " hold-BC"; \
 	      if (value["hold_wc"] < 0) bad = bad " hold-WC"; \
+	      if (value["undriven"] != 0) bad = bad " undriven"; \
+	      if (value["multidriven"] != 0) bad = bad " multidriven"; \
+	      if (value["unconnected"] != 0) bad = bad " unconnected"; \
 	    } \
 	    print (bad == "" ? "met" : "missed" bad); \
-	  }' $< > $@
+	  }' $^ > $@
 	@echo "pnr $*: $$(cat $@)"
+
+# NETLIST CHECK
+# The routed netlist is read back with the Liberty files that the flow read
+# at its own corner, macros included. The old verdict goes first, so a check
+# that fails leaves no stale met behind.
+
+PNR_CHECK_NAMES := undriven multidriven unconnected
+
+# Make does not remake a missing intermediate file, and a deleted result
+# would then leave an old verdict standing.
+.NOTINTERMEDIATE: $(PNR_DIR)/%/netlist_check.txt
+
+$(PNR_DIR)/%/netlist_check.txt: $(PNR_DIR)/%/flow.done pnr/netlist_check.py
+	@rm -f $@ $(PNR_DIR)/$*/verdict.txt
+	@command -v yosys >/dev/null || { echo "pnr $*: yosys not found"; exit 1; }
+	@libs=$$($(call pnr_flow,$*) print-LIB_FILES 2>/dev/null | sed -n 's/^LIB_FILES: //p') || libs=; \
+	if [ -z "$$libs" ]; then echo "pnr $*: the flow names no Liberty files"; exit 1; fi; \
+	if ! python3 pnr/netlist_check.py --top $(call pnr_top,$*) --netlist $(call pnr_results,$*)/6_final.v \
+	     --work $(PNR_DIR)/$*/netlist_check --out $@ $$libs > $(PNR_DIR)/$*/netlist_check.log 2>&1; then \
+	  tail -n 20 $(PNR_DIR)/$*/netlist_check.log; echo "pnr $*: netlist check FAILED"; exit 1; \
+	fi
 
 # TABLE
 
 # The cells of synthesis are the last row of the job's summary.
 pnr_table = { \
-	printf '%-20s %8s %8s %6s %10s %12s %9s %9s %9s %9s %5s %15s %6s  %s\n' unit synth cells macros area_um2 die_um setup_wc hold_bc setup_bc hold_wc drc routed wall_s verdict; \
+	printf '%-20s %8s %8s %6s %10s %12s %9s %9s %9s %9s %5s %15s %8s %11s %11s %6s  %s\n' unit synth cells macros area_um2 die_um setup_wc hold_bc setup_bc hold_wc drc routed undriven multidriven unconnected wall_s verdict; \
 	for unit in $1; do \
-	  figures=$(PNR_DIR)/$$unit/figures.txt; verdict=$(PNR_DIR)/$$unit/verdict.txt; \
+	  figures=$(PNR_DIR)/$$unit/figures.txt; check=$(PNR_DIR)/$$unit/netlist_check.txt; verdict=$(PNR_DIR)/$$unit/verdict.txt; \
 	  synth=$$(tail -n 1 $(SYNTH_DIR)/units/$$unit/summary.tsv 2>/dev/null | cut -f 7); \
 	  if [ -f $$verdict ]; then \
-	    awk -v unit=$$unit -v synth="$${synth:--}" -v verdict="$$(cat $$verdict)" '{ v[$$1] = $$2 } END { \
-	      printf "%-20s %8s %8s %6s %10s %12s %9s %9s %9s %9s %5s %15s %6s  %s\n", unit, synth, v["cells"], v["macros"], v["area_um2"], v["die_um"], \
-	        v["setup_wc"], v["hold_bc"], v["setup_bc"], v["hold_wc"], v["drc"], v["routed_nets"] "/" v["nets"], v["wall_s"], verdict }' $$figures; \
+	    { cat $$figures; cat $$check 2>/dev/null || true; } | awk -v unit=$$unit -v synth="$${synth:--}" -v verdict="$$(cat $$verdict)" '{ v[$$1] = $$2 } END { \
+	      printf "%-20s %8s %8s %6s %10s %12s %9s %9s %9s %9s %5s %15s %8s %11s %11s %6s  %s\n", unit, synth, v["cells"], v["macros"], v["area_um2"], v["die_um"], \
+	        v["setup_wc"], v["hold_bc"], v["setup_bc"], v["hold_wc"], v["drc"], v["routed_nets"] "/" v["nets"], \
+	        v["undriven"], v["multidriven"], v["unconnected"], v["wall_s"], verdict }'; \
 	  else \
 	    printf '%-20s %s\n' $$unit 'no result (flow or report failed)'; \
 	  fi; \
