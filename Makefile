@@ -446,7 +446,7 @@ MODEL_TIMEOUT ?= 300
 model:
 	@command -v rumur >/dev/null || { echo "model: rumur not found (Debian package rumur)"; exit 1; }
 	@command -v cc >/dev/null || { echo "model: no C compiler"; exit 1; }
-	@mkdir -p $(MODEL_DIR)
+	@rm -rf $(MODEL_DIR); mkdir -p $(MODEL_DIR)
 	@for m in $(MODELS); do \
 	  rumur --quiet --output $(MODEL_DIR)/$$m.c model/$$m.m; \
 	  cc -O2 -mcx16 -o $(MODEL_DIR)/$$m $(MODEL_DIR)/$$m.c -lpthread; \
@@ -465,10 +465,12 @@ model:
 	  ! cmp -s model/$$m.m $$variant.m || { echo "model $$m: no switch $$switch"; exit 1; }; \
 	  rumur --quiet --output $$variant.c $$variant.m; \
 	  cc -O2 -mcx16 -o $$variant $$variant.c -lpthread; \
-	  if timeout $(MODEL_TIMEOUT) $$variant > $$variant.log 2>&1; then \
-	    echo "model $$m with $$switch flipped: no counterexample, FAILED"; exit 1; \
+	  rc=0; timeout $(MODEL_TIMEOUT) $$variant > $$variant.log 2>&1 || rc=$$?; \
+	  found=$$(grep -m 1 -E 'invariant .* failed|Assertion failed|violated|deadlock' $$variant.log | sed 's/^[[:space:]]*//' || true); \
+	  if [ $$rc -eq 0 ] || [ $$rc -eq 124 ] || [ -z "$$found" ]; then \
+	    echo "model $$m with $$switch flipped: no counterexample (exit $$rc), FAILED"; exit 1; \
 	  fi; \
-	  echo "model $$m with $$switch flipped: $$(grep -m 1 -E 'invariant .* failed|Assertion failed|violated|deadlock' $$variant.log | sed 's/^[[:space:]]*//')"; \
+	  echo "model $$m with $$switch flipped: $$found"; \
 	done
 
 # Refusal bounds of the policer's charge port, enumerated from its issue rule
