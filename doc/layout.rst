@@ -42,13 +42,15 @@ says and whether or not it decides. ``6_final.v`` is read back with Yosys and
 the Liberty files that the flow read at WC, the fakeram models included, so
 every pin has a direction (``pnr/netlist_check.py``). The netlist is
 flattened first, because a net that reaches an input pin of a kept unit is a
-load only where a cell inside the unit uses it. The verdict then misses with
+load only where a cell inside the unit uses it. The verdict then misses
+with one of three reasons:
 
-- ``undriven`` when a net bit has a load (a cell input pin or an output port
-  of the top) and no driver (a cell output pin or an input port of the top),
-- ``multidriven`` when a net bit has more than one driver,
-- ``unconnected`` when an input pin of a cell or macro has no net at all,
-  either left out of the instance or tied to a constant in the text.
+- ``undriven``, when a net bit has a load (a cell input pin or an output
+  port of the top) and no driver (a cell output pin or an input port of the
+  top).
+- ``multidriven``, when a net bit has more than one driver.
+- ``unconnected``, when an input pin of a cell or macro has no net at all,
+  because it is left out of the instance or tied to a constant in the text.
 
 A result that is missing or cannot be read fails the verdict as well. The
 counts, with the first five names of each kind, are kept in
@@ -73,7 +75,11 @@ and checked with ``make build/pnr/wg_irq/verdict.txt``.
   (``_084_/A2``).
 
 Each verdict missed with the matching reason. The unchanged netlist gave
-none of the three and met, and its check took 2 s.
+none of the three and met, and its check took 2 s. Copies of the routed
+netlist of ``wg_rule_counters`` were checked with ``pnr/netlist_check.py``
+alone. With a macro's ``ce_in`` and one of its ``rd_out`` bits left out, it
+found one unconnected pin and one undriven net, and with one ``addr_in``
+bit tied to a constant, one unconnected pin.
 
 Port timing
 -----------
