@@ -6,6 +6,7 @@ module hash_env #(
     parameter int unsigned    Buckets   = 128,
     parameter bit             Label     = 1'b1,                 // two lookups a slot instead of one
     parameter bit             KickCases = 1'b0,                 // kick-path cases instead of the table cases
+    parameter bit             FullCases = 1'b0,                 // full rated views instead of the other cases
     parameter int unsigned    RandomOps = 1000,
     parameter bit             DoFill    = 1'b1,
     parameter int unsigned    Rounds    = 6,                    // revisit case repeats
@@ -934,6 +935,7 @@ module hash_env #(
 
   `include "hash_env_table.svh"
   `include "hash_env_kick.svh"
+  `include "hash_env_full.svh"
 
   // SEQUENCE
 
@@ -1005,7 +1007,8 @@ module hash_env #(
     wait_cycles(3);
     rst_n = 1'b1;
     wait_init();
-    if (KickCases) kick_cases();
+    if (FullCases) full_cases();
+    else if (KickCases) kick_cases();
     else table_cases();
     if (pending.size() != 0) fail("lookups left without result");
     done = 1'b1;
