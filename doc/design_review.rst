@@ -172,8 +172,9 @@ planned name is the one used in ``verification.rst``.
      - high
      - Pools and buckets hold two disjoint full rated sets, one per view.
      - unit tests ``trie_large`` and ``trie``, whose capacity cases hold
-       two full spreads at once; both views of a full hashed table are
-       not tested yet
+       two full spreads at once, and ``hash_full``, whose hashed tables of
+       both builds hold two disjoint rated policies at once through two
+       policy changes
    * - L3
      - A repair let the host change the active policy. Repairing an
        uncorrectable trie entry with new content changed the active view's

@@ -164,6 +164,19 @@ Unit tests
        read in each state of a move (both copies stored between the
        write of the new place and the clear of the old one) and lookups
        of stash keys beside moves
+   * - ``hash_full``
+     - ``wg_hash_table`` full views
+     - three disjoint policies of 2B random keys each (B buckets a way) in
+       the five hashed tables of the small build and in the IPv6 label and
+       CAN route tables of the large build. Each policy is inserted into
+       the shadow view under lookups, the second beside the active first
+       and the third after a flip and the deletion of the first. Every
+       insert must answer ``ST_OK``, every key is looked up in both views
+       and must hit with its result exactly in its own policy's view, a
+       read of every slot must match the view model, and the shadow's
+       checksum walk is checked before each flip. At this load no insert
+       went to the stash or searched for a kick path (``make test``, seeds
+       1 to 3)
    * - ``acl_scan``, ``acl_scan_large``
      - ``wg_acl_scan``
      - lowest-index match, boot image, uncorrectable rows before, at and
