@@ -4,8 +4,8 @@ Design review
 The architecture was reviewed before any design work by reviewers who had
 only the requirements and the plan. Each finding below comes with a case
 that fails on the unfixed plan. All were fixed in the architecture before the
-RTL started. The last six rows were found later, while the interface was
-being specified, and got the same treatment.
+RTL started. Rows R1 to R10 come from that review. Rows L2 to L6 were found
+later, while the interface was being specified, and got the same treatment.
 
 The protocol models (``model/epoch.m`` and ``model/hash_move.m``) found
 rows E1 to E4 and H2 to H4 against the plan, each with one decision of the
@@ -64,8 +64,9 @@ planned name is the one used in ``verification.rst``.
        afterwards.
      - ``top_random_init`` (random initial state, every decision before the
        first activation checked), ``top_reset`` (trie and ACL words read
-       the boot image after resets in a walk and in a trie fill); the
-       netlist reset check from X is not run yet
+       the boot image after resets in a walk and in a trie fill),
+       ``make gate-sim-reset`` (the netlists leave a reset started from
+       unknown values with every control output known)
    * - R4
      - An orphan frame end shifted every later charge. The header of a
        1,518-byte frame arrived during initialization (ready low), and its
