@@ -55,7 +55,7 @@ Verification not run yet
    * - item
      - reason
    * - proofs outside CI
-     - ``make formal`` runs 22 proofs in CI, and nine more take longer than
+     - ``make formal`` runs 22 proofs in CI, and eight more take longer than
        a CI run of 45 minutes allows, so they run with ``make formal-slow``
        (``make build/formal/<name>.status``, each alone or beside other
        work): ``top_globals`` (537 s alone), ``policer_charge_rate``
@@ -69,11 +69,6 @@ Verification not run yet
        whole-top model of its own. Its checks are also made by
        ``top_e2e``, ``top_host`` and ``top_protect``. It runs under
        Verilator in ``make vtest-top``, which is outside CI
-   * - the arm scenarios against their planted bugs
-     - ``cex_arm_engine``, ``cex_rearm`` and ``cex_drain_hold`` moved into
-       the shared harness with the same sequence and checks after the
-       copies of the RTL with each decision undone were run against their
-       old benches, and were not run against those copies again
    * - proofs of the decision invariants
      - the invariants are proved in pieces on ``wg_top`` and its units
        (Top-level invariants in the verification plan). Every table view
