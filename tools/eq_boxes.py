@@ -6,6 +6,7 @@ that kept the units (a routed one) taken apart into glue and units again."""
 import argparse
 import os
 import re
+import shutil
 import sys
 
 BOX_NOTE = re.compile(r"^//\s*(\S+):\s*(\w+)\s*#\((.*)\)\s*$")
@@ -235,10 +236,27 @@ def command_split(args):
     # Unit output bits that the top module leaves unconnected
     unread = unread_outputs(texts[args.top], boxes, names)
 
+    # Unit input bits on nets that nothing drives
+    undriven = undriven_inputs(texts[args.top], boxes, names)
+    held = {}
+    for name, ports in sorted(undriven.items()):
+        for port, bits in sorted(ports.items()):
+            for bit in bits:
+                readers = readers_of(texts[name], port, boxes[name]["ports"][port][1], bit)
+                if readers:
+                    print("split: %s[%d] of %s has no driver in %s but is read by %s, so it stays in the glue proof"
+                          % (port, bit, name, args.top, ", ".join(readers)))
+                else:
+                    held.setdefault(name, {}).setdefault(port, []).append(bit)
+    for name, ports in sorted(held.items()):
+        print("split: %s ties %s low at the box in the glue proof, with no driver in %s and no reader in the unit"
+              % (name, ", ".join("%s[%s]" % (port, spans(sorted(bits))) for port, bits in sorted(ports.items())), args.top))
+
     # The glue alone, its boxes coming from the boxes file of the reference
     os.makedirs(os.path.join(args.out, "glue"), exist_ok=True)
     with open(os.path.join(args.out, "glue", args.top + ".v"), "w") as out:
         out.writelines(texts[args.top])
+    write_glue_reference(args.reference, boxes, held, os.path.join(args.out, "glue"))
 
     # Each unit under the name of its module, as its own synthesis wrote it
     for name in names:
@@ -290,6 +308,131 @@ def unread_outputs(lines, boxes, names):
                     unread.setdefault(current, {})[port] = sorted(bits)
             current = None
     return unread
+
+
+NET = re.compile(r"\\\S+|[A-Za-z_][\w$]*(?:\[\d+\])?")
+CONSTANT = re.compile(r"\d*'[bdhoBDHO][0-9a-fA-FxXzZ_]+")
+
+
+def net_words(expression):
+    return NET.findall(CONSTANT.sub(" ", expression))
+
+
+def statements_of(lines):
+    # The module's statements after its header, declarations apart
+    declared = []
+    others = []
+    for statement in "".join(lines).split(";")[1:]:
+        text = statement.strip()
+        if text.startswith("endmodule"):
+            text = text[len("endmodule"):].strip()
+        if not text:
+            continue
+        if re.match(r"(input|output|inout|wire)\b", text):
+            declared.append(text)
+        else:
+            others.append(text)
+    return declared, others
+
+
+def undriven_inputs(lines, boxes, names):
+    # An input bit of a box is undriven where its net shows up at box input
+    # pins and nowhere else in the top module: no cell, port, assign or box
+    # output drives it, and no cell of the glue reads it
+    declared, others = statements_of(lines)
+    elsewhere = set()
+    for text in declared:
+        if not text.startswith("wire"):
+            for word in net_words(re.sub(r"^\w+\s*(\[\d+:\d+\])?", "", text)):
+                elsewhere.add(word)
+    places = {}
+    counts = {}
+    for text in others:
+        found = INSTANCE.match(text)
+        if not found or found.group(1) not in names:
+            for word in net_words(re.sub(r"^\S+\s+\S+\s*\(|\.\w+\(", " ", text)):
+                elsewhere.add(word)
+            continue
+        box = found.group(1)
+        counts[box] = counts.get(box, 0) + 1
+        ports = boxes[box]["ports"]
+        for port, expression in CONNECTION.findall(text):
+            direction, width = ports.get(port, ("inout", 0))
+            items = [item.strip() for item in expression.strip().strip("{}").split(",")]
+            if direction != "input" or len(items) != width:
+                elsewhere.update(net_words(expression))
+                continue
+            for k, item in enumerate(items):
+                places.setdefault(item, []).append((box, found.group(2), port, width - 1 - k))
+    bases = {word.split("[")[0] for word in elsewhere}
+    undriven = {}
+    for item, pins in places.items():
+        if not NET.fullmatch(item) or item in elsewhere or item.split("[")[0] in bases:
+            continue
+        for box, instance, port, bit in pins:
+            undriven.setdefault(box, {}).setdefault(port, {}).setdefault(bit, set()).add(instance)
+
+    # A bit counts only where every instance of its box has it undriven
+    result = {}
+    for box, ports in undriven.items():
+        for port, bits in ports.items():
+            kept = [bit for bit, instances in bits.items() if len(instances) == counts[box]]
+            if kept:
+                result.setdefault(box, {})[port] = sorted(kept)
+    return result
+
+
+def readers_of(lines, port, width, bit):
+    # Statements of a unit module that name one of its port bits
+    wanted = {port} | ({"%s[%d]" % (port, bit)} if width > 1 else set())
+    readers = []
+    for text in statements_of(lines)[1]:
+        if wanted & set(net_words(re.sub(r"\.\w+\(", " ", text))):
+            found = INSTANCE.match(text)
+            readers.append("%s (%s)" % (found.group(2), found.group(1)) if found else text.split()[0])
+    return readers
+
+
+def held_connection(port, width, bits):
+    parts = []
+    bit = width - 1
+    while bit >= 0:
+        if bit in bits:
+            parts.append("1'b0")
+            bit -= 1
+            continue
+        low = bit
+        while low - 1 >= 0 and low - 1 not in bits:
+            low -= 1
+        parts.append("%s[%d]" % (port, bit) if low == bit else "%s[%d:%d]" % (port, bit, low))
+        bit = low - 1
+    return "{%s}" % ", ".join(parts)
+
+
+def write_glue_reference(reference, boxes, held, folder):
+    # The glue's reference with its boxes, where a box with held input bits
+    # becomes a module around the black box that ties those bits low. Both
+    # sides of the glue proof read it, so those pins are equal constants.
+    shutil.copyfile(reference, os.path.join(folder, "ref.v"))
+    if os.path.isfile(reference + ".findings"):
+        shutil.copyfile(reference + ".findings", os.path.join(folder, "ref.v.findings"))
+    lines = []
+    with open(reference + ".boxes") as text:
+        for line in text:
+            found = MODULE.match(line)
+            if found and found.group(1) in held:
+                line = line.replace(found.group(1), found.group(1) + "__box", 1)
+            lines.append(line)
+    for name in sorted(held):
+        ports = boxes[name]["ports"]
+        lines.append("module %s(%s);\n" % (name, ", ".join(ports)))
+        for port, (direction, width) in ports.items():
+            lines.append("  %s %s%s;\n" % (direction, "[%d:0] " % (width - 1) if width > 1 else "", port))
+        connections = [".%s(%s)" % (port, held_connection(port, ports[port][1], held[name][port])
+                                     if port in held[name] else port) for port in ports]
+        lines.append("  %s__box unit (\n    %s);\nendmodule\n" % (name, ",\n    ".join(connections)))
+    with open(os.path.join(folder, "ref.v.boxes"), "w") as out:
+        out.writelines(lines)
 
 
 def spans(bits):
@@ -381,6 +524,7 @@ def main():
 
     split = commands.add_parser("split", help="a netlist that kept the boxes, into glue and units")
     split.add_argument("--boxes", required=True)
+    split.add_argument("--reference", required=True, help="the glue's reference, with its boxes and findings")
     split.add_argument("--list", required=True)
     split.add_argument("--netlist", required=True)
     split.add_argument("--top", default="wg_top")

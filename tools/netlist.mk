@@ -244,12 +244,17 @@ eq-netlist:
 # its box's RTL, and the top module against the glue's RTL with the boxes.
 # Unit output bits that the top module leaves unconnected are left off both
 # sides of that unit's proof by a wrapper, because the router may drop their
-# drivers and nothing reads them.
+# drivers and nothing reads them. A unit input bit on a net that nothing
+# drives is tied low at the box on both sides of the glue proof, but only
+# where no statement of that unit's module names the bit; split lists both
+# kinds.
 # make eq-top-netlist EQ_BUILD=formal EQ_NETLIST=FILE
 
 EQ_BUILD ?= formal
 # Unit proofs that run at once, each with EQ_THREADS
 EQ_JOBS ?= 1
+# Boxes or instances whose proofs are not run; their rows stay missing
+EQ_SKIP ?=
 EQ_TOP_NAME ?= top_$(EQ_BUILD)_$(basename $(notdir $(EQ_NETLIST)))
 EQ_SPLIT_DIR = $(GATES_DIR)/netlists/$(EQ_TOP_NAME)
 
@@ -258,13 +263,16 @@ eq-top-netlist:
 	@command -v eqcheck >/dev/null || { echo "eq: eqcheck not found"; exit 1; }
 	@$(MAKE) -s --no-print-directory gates-$(EQ_BUILD)
 	@rm -rf $(EQ_SPLIT_DIR)
-	@$(EQ_BOXES) split --boxes $(GATES_DIR)/glue_$(EQ_BUILD)/ref.v.boxes --list $(GATES_DIR)/glue_$(EQ_BUILD)/boxes.txt \
-	  --netlist $(EQ_NETLIST) --out $(EQ_SPLIT_DIR)
-	@cut -f 1 $(GATES_DIR)/glue_$(EQ_BUILD)/boxes.txt | xargs -P $(EQ_JOBS) -n 1 sh -c ' \
+	@$(EQ_BOXES) split --boxes $(GATES_DIR)/glue_$(EQ_BUILD)/ref.v.boxes --reference $(GATES_DIR)/glue_$(EQ_BUILD)/ref.v \
+	  --list $(GATES_DIR)/glue_$(EQ_BUILD)/boxes.txt --netlist $(EQ_NETLIST) --out $(EQ_SPLIT_DIR)
+	@awk -F'\t' -v skip="$(EQ_SKIP)" 'BEGIN { n = split(skip, list, " "); for (i = 1; i <= n; i++) left[list[i]] = 1 } \
+	  { out = ($$1 in left); n = split($$3, places, ","); for (i = 1; i <= n; i++) if (places[i] in left) out = 1; \
+	    if (out) print "eq-top-netlist: " $$1 " left out, its row stays missing" > "/dev/stderr"; else print $$1 }' \
+	  $(GATES_DIR)/glue_$(EQ_BUILD)/boxes.txt | xargs -P $(EQ_JOBS) -n 1 sh -c ' \
 	  box=$$1; module=$$(head -n 1 $(BOX_DIR)/specs/$$box.spec); top=$$module; wrapper=; \
 	  if [ -f $(EQ_SPLIT_DIR)/$$box/wrap.v ]; then top=$${module}__read; wrapper="--wrapper $(EQ_SPLIT_DIR)/$$box/wrap.v"; fi; \
 	  $(call eq_run,$(EQ_SPLIT_DIR)/$$box/eq,$$box,$$top,$(BOX_DIR)/$$box/ref.v,$(EQ_SPLIT_DIR)/$$box/$$module.v,$(BOX_DIR)/$$box/stages,$(EQ_CLOCKS)) $$wrapper' sh || true
-	@$(call eq_run,$(EQ_SPLIT_DIR)/glue/eq,glue_$(EQ_BUILD),wg_top,$(GATES_DIR)/glue_$(EQ_BUILD)/ref.v,$(EQ_SPLIT_DIR)/glue/wg_top.v,$(GATES_DIR)/glue_$(EQ_BUILD)/stages,$(EQ_CLOCKS))
+	@$(call eq_run,$(EQ_SPLIT_DIR)/glue/eq,glue_$(EQ_BUILD),wg_top,$(EQ_SPLIT_DIR)/glue/ref.v,$(EQ_SPLIT_DIR)/glue/wg_top.v,$(GATES_DIR)/glue_$(EQ_BUILD)/stages,$(EQ_CLOCKS))
 	@$(EQ_BOXES) table --list $(GATES_DIR)/glue_$(EQ_BUILD)/boxes.txt --units $(EQ_SPLIT_DIR) --glue-name glue_$(EQ_BUILD) \
 	  --glue-result $(EQ_SPLIT_DIR)/glue/eq/result.tsv --output $(GATES_DIR)/netlists/$(EQ_TOP_NAME).txt || \
 	  { echo "eq-top-netlist $(EQ_TOP_NAME): FAILED"; exit 1; }

@@ -4,12 +4,10 @@
 # top feeding the units, say), and the units no longer match their boxes.
 set_opt_config -keep_module_ports 1
 
-# Dead logic is left in place. Its removal cuts a unit output whose loads are
-# all dead from the net that still reaches the other units' input pins, and
-# the glue then has undriven nets at the pins that its proof compares.
-if {[info commands eliminate_dead_logic] ne "" && [info commands flow_eliminate_dead_logic] eq ""} {
-  rename eliminate_dead_logic flow_eliminate_dead_logic
-  proc eliminate_dead_logic {args} {
-    puts "eliminate_dead_logic: skipped, the units are proved at their ports"
-  }
+# Dead logic stays. The floorplan script calls eliminate_dead_logic with no
+# variable to turn it off, so the command is replaced by a message. Its removal
+# cut unit outputs whose loads were all dead from nets that still reach other
+# units' input pins.
+proc eliminate_dead_logic {args} {
+  puts "eliminate_dead_logic: skipped, the units are proved at their ports"
 }
