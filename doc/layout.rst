@@ -165,7 +165,7 @@ they are several times those of an idle machine.
      - +21.6
      - 0
      - all 401,941
-     - 1936
+     - 2005
    * - ``wg_eth_parser``
      - 8,364
      - 9,197
@@ -600,15 +600,93 @@ turns them off:
   keeps the module ports as they are.
 - The removal of dead logic at floorplan took out 5,326 cells and left 912
   unit output bits without a connection to the nets that still reach other
-  units' input pins, so the glue had undriven nets at box pins. The step is
-  skipped in this job, and the 5,326 cells stay in the layout.
+  units' input pins, so the glue had undriven nets at box pins. The flow's
+  floorplan script calls ``eliminate_dead_logic`` with no condition, and
+  neither its scripts nor its list of variables has a setting for it. The
+  job's hook therefore replaces the command by one that only reports the
+  skip, and the 5,326 cells stay in the layout. On the database after
+  synthesis the command takes the leaf cells from 362,875 to 357,549, and
+  with the hook read it leaves all 362,875.
+
+A third step also cuts nets between units, and is left on. With
+timing-driven placement (``GPL_TIMING_DRIVEN``, on by default) the flow's
+global placement starts with ``remove_buffers``, which takes out every
+buffer of the netlist. Where a buffer drives a unit output whose net reaches
+only input pins of other units, and no cell inside those units uses the bit,
+the flat net has no load. The buffer then goes with nothing left to drive
+the output pin. The pin is left open in the top module, and the top net
+keeps its unit input pins with no driver.
+
+We found the step by writing a netlist from every database of the layout
+and reading the connections of each top net. These netlists, the counts
+below and the two runs of single commands in this section were made by
+hand on the databases of ``make build/pnr/top_formal_hier/verdict.txt``,
+and no make target repeats them. The output ``dec_o[206]`` of
+``u_resolve`` drives the net that reaches ``dec_i[206]`` of ``u_frame_end``,
+``u_log_rec`` and ``u_rule_counters`` up to ``3_2_place_iop.odb``, and is
+open from ``3_3_place_gp.odb`` on. ``remove_buffers`` alone on
+``3_2_place_iop.odb``, after the job's hook, removes the same 467 buffers as
+the flow's log reports and gives the same cut. No later step changes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - databases
+     - ``dec_o[206]`` of ``u_resolve``
+     - top nets with loads and no driver
+   * - ``1_synth`` to ``3_2_place_iop`` (8)
+     - drives the net
+     - 0
+   * - ``3_3_place_gp`` to ``6_final`` (12)
+     - open
+     - 106
+
+In the routed netlist (``6_final.v``) every one of the 106 nets is the net
+of an output that the buffer removal left open, and no top net has two
+drivers. None of the 108 unit input pins on these nets is named by a cell
+or an assignment in its unit's module, so no cell reads them. The units'
+netlists from synthesis do not use these bits either, which is why the
+buffers had no load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - open output
+     - unit input pins without a driver
+     - cells that read them
+   * - ``dec_o[206]`` of ``u_resolve``
+     - ``dec_i[206]`` of ``u_frame_end``, ``u_log_rec`` and
+       ``u_rule_counters``
+     - none
+   * - ``res_o[42:8]`` of ``u_mac_label``
+     - ``macl_res_i[42:8]`` of ``u_lookup_ctl``
+     - none
+   * - ``res_o[42:8]`` of ``u_ipv4_label``
+     - ``v4l_res_i[42:8]`` of ``u_lookup_ctl``
+     - none
+   * - ``res_o[42:8]`` of ``u_ipv6_label``
+     - ``v6l_res_i[42:8]`` of ``u_lookup_ctl``
+     - none
+
+We leave the buffer removal on, because the bits that it cuts are read by
+nothing, and turning off timing-driven placement would change the whole
+layout. The glue proof leaves these input bits out instead (see Equivalence
+of the formal-build top).
 
 The job met with every net routed, no design rule fault and no negative
-slack (the ``top_formal_hier`` row above), in 1,936 s on three cores. It
-ends with 24,191 cells more than the flat layout, 362,875 after synthesis
-against 341,949 for the flat netlist, because nothing is optimized across
-the unit borders, and its worst setup slack at WC is +438.8 ps against
-+568.6 ps.
+slack (the ``top_formal_hier`` row above). The last run, on the current
+sources (``make build/pnr/top_formal_hier/verdict.txt PNR_CORES=3``), gave
+the same figures to the last digit as the one before, in 2,005 s on three
+cores against 1,936 s. The routed netlist check (see Flow) then found no
+undriven load, no net with two drivers and no unconnected pin, in 111 s.
+The job ends with 24,191 cells more than the flat layout, 362,875 after
+synthesis against 341,949 for the flat netlist, because nothing is
+optimized across the unit borders, and its worst setup slack at WC is
++438.8 ps against +568.6 ps.
+
+The routed netlist also passes both netlist runs of the simulator, with
+``GATE_BUILD=formal`` and ``GATE_NETLIST`` set to its ``6_final.v``.
+``make gate-sim-smoke`` passed in 93 s and ``make gate-sim-reset`` in 14 s.
 
 Equivalence
 -----------
@@ -717,25 +795,57 @@ EQ_THREADS=1``. It ended without an answer after 3,056 s, when its 12 GB
 memory budget ran out (exit 2), which counts as a failure. The attempt
 before it, on the first layout, had run out of 6 GB after 722 s.
 
-The routed netlist of ``top_formal_hier`` was checked with ``make
-eq-top-netlist EQ_BUILD=formal EQ_JOBS=2 EQ_THREADS=1`` (745 s). It kept
-the 24 unit modules with the ports of their boxes. 23 of the 24 units were
-proved equal to their RTL, 1 s to 288 s each. Not closed:
+The routed netlist of ``top_formal_hier`` is checked with ``make
+eq-top-netlist EQ_BUILD=formal EQ_NETLIST=<6_final.v> EQ_JOBS=2
+EQ_THREADS=1``. It keeps the 24 unit modules with the ports of their boxes.
+Unit output bits that the top module leaves open are left off both sides of
+their unit's proof. A unit input bit whose net has no driver in the top
+module, and which no statement of the unit's module names, is tied low at
+the box on both sides of the glue proof. The chain still holds, because
+the routed unit reads nothing at that pin and its own proof holds for every
+value there.
 
-- ``u_ipv6_label`` (64,162 cells) ended without an answer after 471 s
-  (exit 2, no relation found between the registers). A second run of
+The last run, on the netlist of the last layout, left ``u_ipv6_label`` out
+(``EQ_SKIP=u_ipv6_label``) and took 601 s. The 108 input bits of the table
+in Formal-build top with its units kept were tied. 23 of the 24 units were
+proved equal to their RTL, 2 s to 294 s each, and the glue (3,373 cells) in
+1 s. The stages of synthesis that guide the glue proof do not name the
+tied boxes, so that proof ran without them. Not closed:
+
+- ``u_ipv6_label`` (64,162 cells) has had two attempts, on the layout
+  before, and was not run again. The first ended without an answer after
+  471 s (exit 2, no relation found between the registers). A second run of
   the same job with two threads ended the same way after 258 s and
   reported 428 registers without a partner. The same unit's synthesized
-  netlist was proved against the same reference in 337 s.
-- The glue was refused (exit 3). Bit 206 of the resolve unit's ``dec_o`` is
-  unconnected at the unit's pin in the routed top, but its net, which no
-  cell drives now, still reaches ``dec_i[206]`` of ``u_frame_end``,
-  ``u_log_rec`` and ``u_rule_counters``. The glue was proved equal on a
-  netlist written after the floorplan, so a later step cut the net. Which
-  step did was not found.
+  netlist was proved against the same reference in 337 s. Its row is
+  missing, so ``eq-top-netlist`` fails.
 
-The routed netlist of ``top_formal_hier`` is therefore not proved equal to
-its RTL either.
+We made sure that the tie hides nothing else. The glue of the routed
+netlist and copies of it were checked against the same references.
+
+.. list-table::
+   :header-rows: 1
+
+   * - glue
+     - reference
+     - result
+   * - as routed
+     - without ties
+     - refused for the undriven net at ``dec_i[206]`` (exit 3), as before
+   * - nets of ``dec_i[205]`` and ``dec_i[204]`` of ``u_frame_end`` swapped
+     - with ties
+     - not equivalent (exit 1, 4 s)
+   * - ``dec_i[205]`` of ``u_frame_end`` on the undriven net
+     - with ties
+     - refused (exit 3)
+
+In a copy of the netlist written from ``3_4_place_resized.odb`` with one
+cell of ``u_frame_end`` moved onto ``dec_i[206]``, that bit was kept in the
+glue proof and ``eq-top-netlist`` named the cell.
+
+The routed netlist of ``top_formal_hier`` is therefore still not proved
+equal to its RTL, because ``u_ipv6_label`` has no answer. The glue and the
+other 23 units are proved.
 
 Not run
 -------
