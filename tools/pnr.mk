@@ -15,15 +15,16 @@ PNR_UNITS ?= $(filter-out wg_secded_dec,$(SYNTH_UNITS))
 # constraints. It is laid out first, and is checked for equivalence by the
 # rules of the top's netlists rather than by pnr-eq.
 PNR_TOPS ?= $(SYNTH_TOPS)
-PNR_JOBS := $(PNR_TOPS) $(PNR_UNITS)
 
 # The formal build laid out with its units kept as modules. It takes the
 # composed netlist of gates-formal, and its routed netlist is proved unit by
-# unit and glue by eq-top-netlist. It is no part of pnr.
+# unit and glue by eq-top-netlist, which pnr does not run.
 PNR_HIER_TOPS := top_formal_hier
 PNR_TOP_top_formal_hier := wg_top
 PNR_NETLIST_top_formal_hier = $(GATES_DIR)/top_formal/wg_top.v
 PNR_BUILD_top_formal_hier := formal
+
+PNR_JOBS := $(PNR_TOPS) $(PNR_HIER_TOPS) $(PNR_UNITS)
 
 # Every step of such a job first tells laypnr to keep the module ports
 PNR_STEPS := FLOORPLAN MACRO_PLACE TAPCELL PDN GLOBAL_PLACE_SKIP_IO IO_PLACEMENT GLOBAL_PLACE \
