@@ -55,8 +55,9 @@ with one of three reasons:
 A result that is missing or cannot be read fails the verdict as well. The
 counts, with the first five names of each kind, are kept in
 ``build/pnr/<job>/netlist_check.txt`` and shown in the table of ``make pnr``.
-The check applies to every job, ``top_formal_hier`` included. The verdicts
-under Results predate the check.
+The check applies to every job, ``top_formal_hier`` included. Under
+Results, the verdicts of ``top_formal`` and of the 20 units predate the
+check.
 
 The SECDED decoder job has no clock and is laid out inside every RAM wrapper
 that uses it, so it has no layout of its own. The reset synchronizer
