@@ -1743,6 +1743,50 @@ Not proved yet:
   induction counterexamples in which a 64-bit increment also set bit 63,
   which boolector and z3 proved correct on the same model.
 
+Second solver, proofs outside CI
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Because yices 2.7.0 gave spurious induction counterexamples on the
+rule-counter harness, the three proofs of ``make formal-slow`` whose prove
+task runs on yices were proved once more with bitwuzla. ``make
+formal-solvers-slow`` copies each file with its ``smtbmc yices`` engines
+switched to bitwuzla and runs only the prove task of the copy. Both solvers
+proved all three, so no disagreement was left to explain.
+
+The yices times come from ``make build/formal/<name>.status``, which ran
+every task of the file, beside a run of the bitwuzla copies by hand. The
+bitwuzla times come from a later ``make formal-solvers-slow``, one proof at a
+time. The machine was shared with other work (load average about 14 on 8
+cores), so the times compare the solvers only roughly. Cover tasks and the
+abc pdr task ``wait`` keep their own engines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - task
+     - yices
+     - bitwuzla
+     - make target
+   * - ``frame_end_spill_small``
+     - ``free``
+     - proved, 401 s (1,238 s for the file with ``wait``)
+     - proved, 32 s
+     - ``build/formal/frame_end_spill_small.status``,
+       ``build/formal-solvers/bitwuzla/frame_end_spill_small.status``
+   * - ``policer_charge_rate``
+     - ``rate``
+     - proved, 832 s
+     - proved, 128 s
+     - ``build/formal/policer_charge_rate.status``,
+       ``build/formal-solvers/bitwuzla/policer_charge_rate.status``
+   * - ``top_globals``
+     - ``prove``
+     - proved, 467 s (523 s for the file with its cover)
+     - proved, 266 s
+     - ``build/formal/top_globals.status``,
+       ``build/formal-solvers/bitwuzla/top_globals.status``
+
 Top-level invariants
 ~~~~~~~~~~~~~~~~~~~~
 
