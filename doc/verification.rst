@@ -1687,19 +1687,57 @@ each proof of ``make formal`` in its log.
        start on slot boundaries or a whole lookup apart (lookup control),
        and no write, fill, repair or SYNC is in flight at a flip
        (``epoch_flip`` and the lock of the host command sequencer)
-     - smtbmc with yices, 1 (``hold`` 23 s, ``read`` 56 s). Three
-       cover tasks with yices start from the state that reset and the
-       clearing of the RAMs leave, with every word zero (set in the script,
-       because the clearing takes 256 cycles), and drive writes and repairs
-       of word 0 only. ``route`` reaches a one-level route of address 0 in
-       place in the active view after its words were written into the
-       shadow view and a flip (step 18), ``refuse_repair`` a refused repair
-       (step 10) and ``refuse_write`` a refused write (step 11) of an item
-       of the active view. A cover of the lookup hit itself, 63 steps deep,
-       gave no answer in 20 minutes, so the hit is shown by ``route``
-       together with ``read``. The file took 283 s with
-       ``make build/formal/trie_view.status``, its five tasks sharing two
-       cores, and the longest task (``refuse_write``) 282 s
+     - smtbmc with yices, 1 (``hold`` 54 s, ``read`` 113 s). Four
+       cover tasks with yices. ``route``, ``refuse_repair`` and
+       ``refuse_write`` start from the state that reset and the clearing of
+       the RAMs leave, with every word zero (set in the script, because the
+       clearing takes 256 cycles), and drive writes and repairs of word 0
+       only. ``route`` reaches a one-level route of address 0 in place in
+       the active view after its words were written into the shadow view
+       and a flip (step 18), ``refuse_repair`` a refused repair (step 10)
+       and ``refuse_write`` a refused write (step 11) of an item of the
+       active view. ``hit`` (depth 45, skip 44) starts from the route image
+       below and reaches a lookup of 10.1.2.3 in the active view that
+       answers with the route of 10.1.0.0/16 as a hit, after a host write
+       had put a word into the shadow view before the lookup read its
+       result (step 44). Its trace must also keep every assertion of
+       ``hold`` and ``read``. The file took 439 s with
+       ``make build/formal/trie_view.status``, its six tasks sharing two
+       cores. The solver of the longest task (``route``) ran 252 s and that
+       of ``hit`` 127 s
+
+The ``hit`` cover of ``trie_view`` starts from a route image instead of the
+cleared RAMs, because a hit after fills and a flip is 63 steps deep and gave
+no answer in 20 minutes. The image holds 10.0.0.0/8 and 10.1.0.0/16 in the
+IPv4 trie of view 0, with view 0 active:
+
+* the IPv4 root of view 0 points to node 1 (bitmap bits 0, 10 and 11, base
+  4), and every other root is invalid;
+* entry 5 holds the route of 10.0.0.0/8 (result 2) and child node 3 (bitmap
+  bits 0, 1 and 2, base 8);
+* entry 9 holds the route of 10.1.0.0/16 (result 7);
+* entries 4, 6, 8 and 10 hold neither a child nor a result.
+
+Each of these ten words has its view 0 bit set, its view 1 bit clear and no
+repair mark, and every other word is zero. This is the state that reset, a
+flip to view 1, writes of the ten words and of the root into the shadow view
+0 and a flip back to view 0 leave, because a write of a cleared word stores
+the content and the shadow bit and nothing else. ``route`` shows the same
+kind of sequence (writes into the shadow view, then a flip) from the cleared
+RAMs. The sequencer starts in IDLE with no command pending, as after any
+answered command. The registers that a command leaves behind (index, shadow
+view, new content, write data) are loaded again when the next command is
+taken, before they are read, and the counters of the clearing are not read
+once it has ended, so their start values stand for any others. The harness
+encodes the words with the design's SECDED encoder and assumes them and the
+root in the first cycle, so a root in the script that differs from the image
+leaves the cover unreachable. Nothing is cut in ``hit``, so the invariants
+of ``hold`` and ``read`` are checked on its trace from the first cycle on,
+with result 7 in view 0 as the watched word. Its environment drives lookups
+of 10.1.2.3 in the active view and writes of nodes, entries and results,
+with no flip, scrub or walk. The script maps the RAMs to flip-flops for this
+task only. With the RAMs as SMT arrays, yices found no trace in 5 minutes,
+even with the write and the lookup pinned to fixed cycles.
 
 The environment of each harness is assumed, not proved. 
 

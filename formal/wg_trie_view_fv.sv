@@ -780,22 +780,137 @@ module wg_trie_view_fv
 
   assign refuse_cover = rsp_valid && rsp.status == ST_PROTECT && taken_op_q == RefusedOp;
 
-  // Every word is zero where the covers start, as the clearing of the RAMs leaves it
-  logic [NumNodes-1:0] node_clear;
-  logic [NumEntries-1:0] entry_clear;
-  logic [NumResults-1:0] result_clear;
+  // ROUTE IMAGE
+  // The hit cover starts with 10.0.0.0/8 and 10.1.0.0/16 in the IPv4 trie of view 0, stored as
+  // writes into shadow view 0 leave them. The other covers start from zero words, as the
+  // clearing of the RAMs leaves them.
 
-  for (genvar index = 0; index < NumNodes; index++) begin : g_node_clear
-    assign node_clear[index] = u_dut.u_node_ram.u_ram.mem[index] == '0;
+  localparam logic [NodeIdxW-1:0] ImageRoot = NodeIdxW'(1);
+  localparam int unsigned ImageShortResult = 2;  // 10.0.0.0/8
+  localparam int unsigned ImageLongResult = 7;  // 10.1.0.0/16
+  localparam route_res_t ImageShortRoute = '{egress: 32'h0000_0104, tunnel: 8'd0, queue: 3'd1};
+  localparam route_res_t ImageLongRoute = '{egress: 32'h0000_0030, tunnel: 8'd5, queue: 3'd6};
+  localparam logic [127:0] ImageAddr = 128'h0a01_0203;  // under both prefixes
+
+  function automatic bit in_image(logic [1:0] pool, int unsigned index);
+`ifdef COVER_HIT
+    case (pool)
+      PoolNode: return index inside {1, 3};
+      PoolEntry: return index inside {[4 : 6], [8 : 10]};
+      default: return index inside {ImageShortResult, ImageLongResult};
+    endcase
+`else
+    return 1'b0;
+`endif
+  endfunction
+
+  function automatic node_word_t image_node(int unsigned index);
+    node_word_t word;
+    word = '0;
+    word.member = 2'b01;
+    word.bitmap[0] = 1'b1;
+    case (index)
+      1: begin
+        word.base = EntryIdxW'(4);
+        word.bitmap[10] = 1'b1;
+        word.bitmap[11] = 1'b1;
+      end
+      3: begin
+        word.base = EntryIdxW'(8);
+        word.bitmap[1] = 1'b1;
+        word.bitmap[2] = 1'b1;
+      end
+      default: ;
+    endcase
+    return word;
+  endfunction
+
+  function automatic entry_word_t image_entry(int unsigned index);
+    entry_word_t word;
+    word = '0;
+    word.member = 2'b01;
+    case (index)
+      5: begin
+        word.child_valid = 1'b1;
+        word.child = NodeIdxW'(3);
+        word.result_valid = 1'b1;
+        word.result = ResultIdxW'(ImageShortResult);
+      end
+      9: begin
+        word.result_valid = 1'b1;
+        word.result = ResultIdxW'(ImageLongResult);
+      end
+      default: ;
+    endcase
+    return word;
+  endfunction
+
+  function automatic result_word_t image_result(int unsigned index);
+    result_word_t word;
+    word = '0;
+    word.member = 2'b01;
+    word.route = (index == ImageLongResult) ? ImageLongRoute : ImageShortRoute;
+    return word;
+  endfunction
+
+  // Start words, encoded as the RAMs store them
+  logic [NumNodes-1:0] node_start;
+  logic [NumEntries-1:0] entry_start;
+  logic [NumResults-1:0] result_start;
+
+  for (genvar index = 0; index < NumNodes; index++) begin : g_node_start
+    if (!in_image(PoolNode, index)) begin : g_clear
+      assign node_start[index] = u_dut.u_node_ram.u_ram.mem[index] == '0;
+    end else begin : g_image
+      logic [NodeCodeW-1:0] code;
+      wg_secded_enc #(
+          .DataW(trie_words #(Build)::NodeWordW)
+      ) u_enc (
+          .data_i(image_node(index)),
+          .code_o(code)
+      );
+      assign node_start[index] = u_dut.u_node_ram.u_ram.mem[index] == code;
+    end
   end
 
-  for (genvar index = 0; index < NumEntries; index++) begin : g_entry_clear
-    assign entry_clear[index] = u_dut.u_entry_ram.u_ram.mem[index] == '0;
+  for (genvar index = 0; index < NumEntries; index++) begin : g_entry_start
+    if (!in_image(PoolEntry, index)) begin : g_clear
+      assign entry_start[index] = u_dut.u_entry_ram.u_ram.mem[index] == '0;
+    end else begin : g_image
+      logic [EntryCodeW-1:0] code;
+      wg_secded_enc #(
+          .DataW(trie_words #(Build)::EntryWordW)
+      ) u_enc (
+          .data_i(image_entry(index)),
+          .code_o(code)
+      );
+      assign entry_start[index] = u_dut.u_entry_ram.u_ram.mem[index] == code;
+    end
   end
 
-  for (genvar index = 0; index < NumResults; index++) begin : g_result_clear
-    assign result_clear[index] = u_dut.u_result_ram.u_ram.mem[index] == '0;
+  for (genvar index = 0; index < NumResults; index++) begin : g_result_start
+    if (!in_image(PoolResult, index)) begin : g_clear
+      assign result_start[index] = u_dut.u_result_ram.u_ram.mem[index] == '0;
+    end else begin : g_image
+      logic [ResultCodeW-1:0] code;
+      wg_secded_enc #(
+          .DataW(trie_words #(Build)::ResultWordW)
+      ) u_enc (
+          .data_i(image_result(index)),
+          .code_o(code)
+      );
+      assign result_start[index] = u_dut.u_result_ram.u_ram.mem[index] == code;
+    end
   end
+
+  // The IPv4 root of view 0 is set in the script for the hit cover, and reset leaves the others
+  logic roots_start;
+
+`ifdef COVER_HIT
+  assign roots_start = root_valid == 4'b0001 && root_node[0] == ImageRoot;
+`else
+  assign roots_start = root_valid == '0;
+`endif
 
   // The covers drive IPv4 lookups of address 0 and writes or repairs of word 0 only, with every
   // data bit clear but the valid flags and membership bits, and no scrub or walk. A repair of a
@@ -809,6 +924,61 @@ module wg_trie_view_fv
       (!cmd_valid_i || (cmd_i.op inside {TBL_WRITE, TBL_REPAIR} && cmd_i.index == '0 &&
                         (cmd_i.data & ~CoverBits) == '0));
 
+  // HIT READ
+  // The watched lookup answers from the active view with a hit, and a host write had put a word
+  // into the shadow view before the lookup read its result.
+
+  function automatic logic member_bit(logic [1:0] pool, logic [NodeWordW-1:0] word, logic view);
+    node_word_t node;
+    entry_word_t entry;
+    result_word_t result;
+    node = node_word_t'(word);
+    entry = entry_word_t'(word[EntryWordW-1:0]);
+    result = result_word_t'(word[ResultWordW-1:0]);
+    case (pool)
+      PoolNode: return node.member[view];
+      PoolEntry: return entry.member[view];
+      default: return result.member[view];
+    endcase
+  endfunction
+
+  logic shadow_write;
+  logic written_q;
+  logic read_after_write_q;
+  logic hit_read;
+  logic hit_cover;
+
+  assign shadow_write = taken_op_q == TBL_WRITE && seq_state == SeqWrite &&
+      ((u_dut.maint_node_req && u_dut.maint_node_we) ||
+       (u_dut.maint_entry_req && u_dut.maint_entry_we) ||
+       (u_dut.maint_result_req && u_dut.maint_result_we)) &&
+      member_bit(seq_sel, u_dut.u_maint.wdata_q, u_dut.u_maint.shadow_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= 1'b0;
+      read_after_write_q <= 1'b0;
+    end else begin
+      written_q <= written_q || shadow_write;
+      if (age_q == 6'(ResultAge)) begin
+        read_after_write_q <= written_q;
+      end
+    end
+  end
+
+  assign hit_read = read_after_write_q && age_q == 6'(TrieLat) && res_valid && res.hit &&
+      !res.fault && !res.ue && tag_q == epoch_i;
+  assign hit_cover = hit_read && res.route == ImageLongRoute;
+
+  // The hit cover drives lookups of the image address in the active view and host writes of
+  // nodes, entries and results, with no flip, scrub or walk. The watched word is the /16 result.
+  logic hit_env_ok;
+
+  assign hit_env_ok = !scrub_en_i && !walk_start_i && !flip &&
+      (!start_i || (watch_i && !family_i && addr_i == ImageAddr && start_epoch_i == epoch_i)) &&
+      (!cmd_valid_i || (cmd_i.op == TBL_WRITE && cmd_i.target < 4'd3)) &&
+      probe_pool_i == PoolResult && probe_index_i == EntryIdxW'(ImageLongResult) && !probe_view_i;
+
 `ifdef FORMAL
   logic init_q = 1'b1;
 
@@ -816,10 +986,11 @@ module wg_trie_view_fv
 
   always_comb begin
 `ifdef COVER
-    // The covers start where reset and the clearing of the RAMs leave the trie (see the script).
+    // The covers start where reset, the clearing of the RAMs and the image leave the trie (see
+    // the script).
     assume (rst_ni);
     if (init_q) begin
-      assume (&node_clear && &entry_clear && &result_clear);
+      assume (&node_start && &entry_start && &result_start && roots_start);
     end
 `else
     assume (init_q == !rst_ni);
@@ -836,11 +1007,24 @@ module wg_trie_view_fv
 `elsif COVER
       assume (lookup_env_ok);
       assume (host_env_ok);
+`ifdef COVER_HIT
+      // Nothing is cut, so the trace found must keep every invariant of both halves.
+      assume (hit_env_ok);
+      assert (word_ok);
+      assert (&root_ok);
+      assert (maint_yields);
+      assert (sequencer_ok);
+      assert (&read_ok);
+      assert (pipe_ok);
+      assert (watched_ok);
+      cover (hit_cover);
+`else
       assume (cover_env_ok);
 `ifdef COVER_ROUTE
       cover (route_cover);
 `else
       cover (refuse_cover);
+`endif
 `endif
 `else
       // The walk is cut, and its reads keep to the cycles it holds.
@@ -888,6 +1072,8 @@ module wg_trie_view_fv
     fails_q++;
     $error("%m failed");
   end
+  HitReadC :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hit_read);
 `endif
 
 endmodule
