@@ -820,7 +820,7 @@ few label entries need no case file.
        shadow) and not in view 1, and a walk of the new shadow view gives
        the label table's zlib checksum with the entry
    * - ``epoch_ctrl``, ``hash_cuckoo``, ``hash_table``, ``walk_top``
-     - E1, E4, H1, H2, H3, H4
+     - E1, E4, H2, H3, H4
      - HELD waits for busy engines and DRAIN length against the model; the
        revisit path and lookups during every move; inserts with scrub
        running; an insert refused while armed
@@ -1179,17 +1179,22 @@ Formal
 build (two 1G ports, two CAN ports, four slots, eight rules), and ``make
 formal-slow`` runs those under ``formal/slow``. Each proof covers one unit
 in a harness that holds a model of the unit's environment, apart from the
-two ``top_*`` proofs, which read the whole ``wg_top`` with the units outside
+proofs on ``wg_top`` (``top_epoch``, ``top_header``, ``top_cmd_path`` and
+``top_globals``), which read the whole ``wg_top`` with the units outside
 their path cut (see `Top-level invariants`_). Where the table
 names an induction depth or PDR, a pass holds for unbounded time.
 ``rule_counters_once`` is bounded, so it holds only for the number of cycles
 after reset that the table gives (``rule_counters_induct`` holds its
-properties for unbounded time). Each file also has a cover task
+properties for unbounded time). Most files also have a cover task
 that must reach every cover point of its harness (``frame_end_spill_free``
-has a scripted reach task instead, and ``frame_end_spill_small`` and
+has a scripted reach task instead, ``frame_end_spill_small`` and
 ``policer_charge_rate`` rely on the cover and reach tasks of the formal
-build's files on the same harness), and the same properties
-run in simulation in the ``fv_*`` tests. The times in the table were taken
+build's files on the same harness, and ``acl_view`` and ``policer_view``
+have none). The harnesses of ``acl_lowest``, ``calendar_wait``,
+``epoch_flip``, ``log_master_order``, ``log_rec_once``, ``release_once``
+and the rule-counter proofs also hold their properties as concurrent SVA,
+which run in the simulator in the ``fv_*`` tests. The other harnesses have
+no simulation bench. The times in the table were taken
 on a machine shared with other work, and ``make ci`` gives the time of
 each proof of ``make formal`` in its log.
 
@@ -1768,7 +1773,10 @@ Not proved yet:
   in a row, so the wait proof would need the take rate as its assumption,
   and a second send can complete while the first still waits, so the
   helper invariants would have to count two sources and their waits;
-* the policers as units;
+* the policers' token arithmetic, which the policer tests check against
+  the model (``policer_view``, ``policer_charge_stall``,
+  ``policer_charge_rate`` and ``policer_walk_drop`` prove the policer's
+  views, refusal bound, take rate and walk drop);
 * host writes of a counter racing its updates. The rule-counter proofs
   send only reads, so these are checked in simulation in
   ``rule_counters``. Before the helper invariants of ``rule_counters_induct``
