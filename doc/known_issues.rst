@@ -11,40 +11,55 @@ MACsec-aware classification) is outside this block so far.
 Failing tests
 -------------
 
-No test is known to fail. Two netlist checks fail:
-
-.. list-table::
-   :header-rows: 1
-
-   * - check
-     - what was seen
-   * - ``make eq-netlist EQ_UNIT=top_formal_flat`` on the routed netlist of
-       ``top_formal`` (``EQ_BUDGET=3600 EQ_RSS_GB=12``)
-     - the check of the flat routed formal-build top (375,574 cells) ended
-       without an answer after 3,056 s, when its 12 GB memory budget ran
-       out (exit 2). This is no proof and no counterexample. An earlier
-       attempt with 6 GB ended the same way after 722 s
-   * - ``make eq-top-netlist EQ_BUILD=formal`` on the routed netlist of
-       ``top_formal_hier``
-     - the formal-build top laid out with its units kept (399,765 cells) is
-       proved unit by unit and glue. 23 of its 24 unit modules are proved
-       equal to their RTL, but ``u_ipv6_label`` ended without an answer
-       (exit 2, after 471 s and again after 258 s), and the glue is refused
-       (exit 3) because ``dec_i[206]`` of the frame-end, log record and
-       rule-counter units hangs on a net that no cell drives. A layout step
-       after the floorplan cut that net at the resolve unit's pin, and
-       which one was not found. The routed formal-build top is therefore
-       proved in neither form
+No test is known to fail.
 
 Departures from the specification or the requirements
 -----------------------------------------------------
 
-None is known.
+.. list-table::
+   :header-rows: 1
+
+   * - item
+     - reason
+   * - most units have a testbench of their own
+     - the requirements give a testbench of its own only to the hardest
+       units. Every unit but the host port has one here (the unit-test
+       table of the verification plan). They were kept because each
+       found faults before the unit reached ``wg_top``, and every check
+       is made again through ``wg_top``
+   * - proof properties as concurrent SVA in the simulator
+     - every proof property is written as an immediate assertion for the
+       proofs. Seven harnesses (those of ``acl_lowest``, ``calendar_wait``,
+       ``epoch_flip``, ``log_master_order``, ``log_rec_once``,
+       ``release_once`` and the three rule-counter proofs) also hold their
+       properties as concurrent SVA and run them in the simulator in the
+       ``fv_*`` tests. The other harnesses, among them the four on
+       ``wg_top`` and the view proofs of the tables, have no simulation
+       bench, so their properties run only in the proofs. Many of the
+       rules they prove are also assertions of the RTL units and run in
+       every simulation
 
 Targets not met
 ---------------
 
-None are known.
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - best figure
+   * - the routed netlist of the formal-build top equal to its RTL
+     - not proved in either form after two attempts each. Flat
+       (``make eq-netlist EQ_UNIT=top_formal_flat EQ_BUDGET=3600
+       EQ_RSS_GB=12``, 375,574 cells), the check ended without an answer
+       after 3,056 s when its 12 GB budget ran out (6 GB and 722 s the time
+       before). With its units kept (``make eq-top-netlist
+       EQ_BUILD=formal``, 399,765 cells), the glue and 23 of the 24 unit
+       modules are proved equal, and ``u_ipv6_label`` (64,162 cells) ended
+       without an answer twice (471 s and 258 s), although the same unit's
+       synthesized netlist is proved in 337 s. Every routed unit of the
+       unit-by-unit layout is proved equal to its RTL (``make pnr-eq``),
+       and both routed tops pass the routed netlist check of ``make pnr``
+       and the two netlist runs of the simulator
 
 Verification not run yet
 ------------------------
@@ -114,23 +129,25 @@ Verification not run yet
        in ``make formal-slow`` ``frame_end_spill_small``,
        ``policer_charge_rate`` and ``top_globals``) have not been re-run
        with another solver
-   * - layouts after the failed-FCS change
-     - the flat synthesis of the small build and the one-job check of the
-       formal build's flat synthesized netlist (``make
-       eq-top-formal-flat``) were made on the RTL before a frame end with a
-       failed FCS became a close. The formal build's synthesized netlist is
-       proved on the current RTL in pieces (``make eq-top-formal``), but
-       the flat netlist that the layout ``top_formal`` takes is covered
-       only by the routed check above, which failed. The layouts of the
-       changed units and of the formal-build top, their routed equivalence,
-       the large build's synthesis, the hierarchical proofs of all three
-       builds and the netlist runs of the small and formal builds were
-       made again on the current RTL
+   * - the flat synthesized netlist of the formal build
+     - the one-job check of the formal build's flat synthesized netlist
+       (``make eq-top-formal-flat``) was made on the RTL before a frame end
+       with a failed FCS became a close. The formal build's synthesized
+       netlist is proved on the current RTL in pieces (``make
+       eq-top-formal``), but the flat netlist that the layout
+       ``top_formal`` takes is covered only by the routed check of Targets
+       not met, which gave no answer
    * - layout of the full-size builds
-     - the large build (520,395 cells) and the small build are laid out
-       unit by unit, and only the formal build's whole top is laid out
-       whole. The logic of ``wg_top`` between the units is therefore
-       routed only at the formal build's size
+     - the large build (520,395 cells) is laid out unit by unit, each unit
+       at its default parameters, which are those of the large build. The
+       hashed table is laid out at two parameter sets, a 128-bit key with
+       an 8-bit result (the IPv6 label table) and a 35-bit key with a 43-bit
+       result and 1,024 buckets (the CAN route table), so the MAC label,
+       IPv4 label and FDB tables are not laid out at their own parameters.
+       The small build is not
+       laid out, and only the formal build's whole top is laid out whole,
+       flat and with its units kept. The logic of ``wg_top`` between the
+       units is therefore routed only at the formal build's size
    * - netlist simulation of the large build and of other top-level tests
      - only ``top_smoke`` and the reset bench ran on a netlist: the small
        build's composed netlist and the formal build's composed, flat,
@@ -199,10 +216,12 @@ Weaknesses of the tests
        but the lookup before initialization rests on several proofs
        together, and which bit of ``wg_top``'s vectors carries each table's
        ready, response and walk outputs is read from the RTL. ``acl_view``
-       and ``policer_view`` have no cover task, and the trie's covers reach
-       no lookup hit (a cover of one after fills and a flip, 63 steps deep,
-       gave no answer in 20 minutes). A test lookup of the shadow view is
-       left free in the ACL proofs
+       and ``policer_view`` have no cover task. The trie's cover of a lookup
+       hit after a shadow write (task ``hit``) starts from an assumed route
+       image, argued in the verification plan to be reachable, because a
+       hit after fills and a flip from reset, 63 steps deep, gave no answer
+       in 20 minutes. A test lookup of the shadow view is left free in the
+       ACL proofs
    * - the deliberate move bug is caught by an induction step
      - ``make formal-bug`` runs task ``hold_copy`` of ``hash_view`` on a
        copy whose kick engine clears the old place first, and the
