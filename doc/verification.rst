@@ -2001,6 +2001,126 @@ view check per table issue (``MacLabelView_A`` to ``AclView_A``),
 ``ActiveGlobalsHeld_A``, ``OldGlobalsHeld_A``, and per port
 ``HeaderEntry_A``, ``KeyHandle_A`` and ``OverrunView_A``.
 
+Second solver
+~~~~~~~~~~~~~
+
+Yices 2.7.0 returned induction counterexamples on the rule-counter harness
+in which a 64-bit increment also set bit 63 (Known issues), so every proof
+whose prove task runs on yices has been run once more with bitwuzla.
+``make formal-solvers`` copies each proof file into
+``build/formal-solvers/bitwuzla``, switches its smtbmc engine from yices to
+bitwuzla, makes the paths of ``[files]`` absolute and runs the prove tasks
+that ran on yices, basecase and induction alike. Nothing else in the copy
+changes, and both solvers get the same SMT-LIB model of each task. The
+target writes one line per proof and fails on any of these:
+
+* a copy that is equal to its file, or in which a selected task still runs
+  yices or any solver but bitwuzla
+* a task log that does not show bitwuzla answering
+* a task that ends in a counterexample, an unknown result, an error or a
+  time-out, or that did not run
+
+``SOLVER_PROOFS`` holds the eleven proofs of ``make formal``, and
+``make formal-solvers-slow`` runs the three of ``formal/slow`` listed in
+``SOLVER_SLOW_PROOFS``. ``SOLVER_ENGINE=boolector`` runs boolector instead,
+and ``SOLVER_MODES="prove cover"`` adds the cover tasks that run on yices.
+We chose bitwuzla because it already runs the induction steps of
+``rule_counters_induct``, ``hash_view``, ``log_master_order`` and
+``log_rec_once`` on the same engine. It decided all eleven proofs of
+``make formal``, so boolector was not needed.
+
+Cover tasks only show that the assumptions leave the covered states
+reachable, so the comparison rests on the prove tasks. We also ran the
+cover tasks with bitwuzla once (``make formal-solvers SOLVER_MODES="prove
+cover"``). The covers of the seven files other than ``trie_view`` were
+reached at the same steps as with yices, but that of
+``policer_charge_stall`` took 1,023 s against 205 s, about half of it
+writing the traces. In ``trie_view``, bitwuzla reached ``route`` at step 18
+as yices does, but it was still writing the trace after 20 minutes, so the
+run was stopped and ``refuse_repair`` and ``refuse_write`` were not run
+with bitwuzla. The covers therefore stay out of the default.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - tasks
+     - yices
+     - bitwuzla
+   * - ``acl_view``
+     - its single task
+     - pass, 135 s (no cover task)
+     - pass, 77 s
+   * - ``calendar_wait``
+     - ``prove``
+     - pass, 13 s (247 s with the cover)
+     - pass, 15 s
+   * - ``epoch_flip``
+     - ``prove``
+     - pass, under 1 s (3 s with the cover)
+     - pass, 1 s
+   * - ``frame_end_spill_free``
+     - ``prove``
+     - pass, 107 s (153 s with the reach task)
+     - pass, 18 s
+   * - ``host_cmd``
+     - ``prove``
+     - pass, 16 s (18 s with the cover)
+     - pass, 10 s
+   * - ``policer_charge_stall``
+     - ``stall``, ``stall_small``
+     - pass, 5 s and 7 s (217 s with the cover)
+     - pass, 12 s and 12 s
+   * - ``policer_view``
+     - its single task
+     - pass, 8 s (no cover task)
+     - pass, 7 s
+   * - ``top_cmd_path``
+     - ``prove``
+     - pass, 44 s (85 s with the cover)
+     - pass, 32 s
+   * - ``top_epoch``
+     - ``prove``
+     - pass, 41 s (127 s with the cover)
+     - pass, 42 s
+   * - ``top_header``
+     - ``prove``
+     - pass, 32 s (69 s with the cover)
+     - pass, 30 s
+   * - ``trie_view``
+     - ``hold``, ``read``
+     - pass, 24 s and 99 s (787 s with the three covers)
+     - pass, 19 s and 45 s
+   * - ``frame_end_spill_small``
+     - ``free``
+     - not run yet
+     - not run yet
+   * - ``policer_charge_rate``
+     - ``rate``
+     - not run yet
+     - not run yet
+   * - ``top_globals``
+     - ``prove``
+     - not run yet
+     - not run yet
+
+The yices column comes from ``make build/formal/<name>.status`` and the
+bitwuzla column from ``make formal-solvers``, both on the same tree. Each
+ran with one solver process at a time (``make -j1`` at nice 5) on a machine
+shared with other work, with a load average of 12 to 21 on eight cores. A
+task's time is the sum of the steps in its log (model build, basecase and
+induction), so waits for a job slot are not counted, and the time in
+parentheses is the whole file as make measured it. The two solvers agree on
+all eleven proofs of ``make formal``. Most of the time of the three
+``top_*`` proofs goes into reading ``wg_top``, and their solver steps took
+1 to 3 s with either solver. ``make formal-solvers-slow`` has not been run
+for the three proofs of ``formal/slow``.
+
+Where both solvers prove a file, its proof in ``make formal`` keeps yices.
+A proof on which they disagree, one proving and the other finding a
+counterexample or giving no answer, counts as failed until its trace has
+been explained.
+
 Mutants
 -------
 
