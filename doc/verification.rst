@@ -1789,50 +1789,6 @@ Not proved yet:
   induction counterexamples in which a 64-bit increment also set bit 63,
   which boolector and z3 proved correct on the same model.
 
-Second solver, proofs outside CI
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Because yices 2.7.0 gave spurious induction counterexamples on the
-rule-counter harness, the three proofs of ``make formal-slow`` whose prove
-task runs on yices were proved once more with bitwuzla. ``make
-formal-solvers-slow`` copies each file with its ``smtbmc yices`` engines
-switched to bitwuzla and runs only the prove task of the copy. Both solvers
-proved all three, so no disagreement was left to explain.
-
-The yices times come from ``make build/formal/<name>.status``, which ran
-every task of the file, beside a run of the bitwuzla copies by hand. The
-bitwuzla times come from a later ``make formal-solvers-slow``, one proof at a
-time. The machine was shared with other work (load average about 14 on 8
-cores), so the times compare the solvers only roughly. Cover tasks and the
-abc pdr task ``wait`` keep their own engines.
-
-.. list-table::
-   :header-rows: 1
-
-   * - proof
-     - task
-     - yices
-     - bitwuzla
-     - make target
-   * - ``frame_end_spill_small``
-     - ``free``
-     - proved, 401 s (1,238 s for the file with ``wait``)
-     - proved, 32 s
-     - ``build/formal/frame_end_spill_small.status``,
-       ``build/formal-solvers/bitwuzla/frame_end_spill_small.status``
-   * - ``policer_charge_rate``
-     - ``rate``
-     - proved, 832 s
-     - proved, 128 s
-     - ``build/formal/policer_charge_rate.status``,
-       ``build/formal-solvers/bitwuzla/policer_charge_rate.status``
-   * - ``top_globals``
-     - ``prove``
-     - proved, 467 s (523 s for the file with its cover)
-     - proved, 266 s
-     - ``build/formal/top_globals.status``,
-       ``build/formal-solvers/bitwuzla/top_globals.status``
-
 Top-level invariants
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -2093,16 +2049,16 @@ with bitwuzla. The covers therefore stay out of the default.
      - pass, 19 s and 45 s
    * - ``frame_end_spill_small``
      - ``free``
-     - not run yet
-     - not run yet
+     - pass, 401 s (1,238 s with the abc pdr task ``wait``)
+     - pass, 32 s
    * - ``policer_charge_rate``
      - ``rate``
-     - not run yet
-     - not run yet
+     - pass, 832 s (833 s)
+     - pass, 128 s
    * - ``top_globals``
      - ``prove``
-     - not run yet
-     - not run yet
+     - pass, 467 s (523 s with the cover)
+     - pass, 266 s
 
 The yices column comes from ``make build/formal/<name>.status`` and the
 bitwuzla column from ``make formal-solvers``, both on the same tree. Each
@@ -2113,8 +2069,11 @@ induction), so waits for a job slot are not counted, and the time in
 parentheses is the whole file as make measured it. The two solvers agree on
 all eleven proofs of ``make formal``. Most of the time of the three
 ``top_*`` proofs goes into reading ``wg_top``, and their solver steps took
-1 to 3 s with either solver. ``make formal-solvers-slow`` has not been run
-for the three proofs of ``formal/slow``.
+1 to 3 s with either solver. The three proofs of ``formal/slow`` took their
+yices column from ``make build/formal/<name>.status``, two solver processes
+at a time beside hand-run copies on bitwuzla, and their bitwuzla column from
+``make formal-solvers-slow``, one proof at a time, at a load average of
+about 14. The two solvers agree on all fourteen proofs.
 
 Where both solvers prove a file, its proof in ``make formal`` keeps yices.
 A proof on which they disagree, one proving and the other finding a
