@@ -118,17 +118,15 @@ Verification not run yet
        counted while one read is outstanding. The proofs send only reads,
        so a host write racing an update is checked in ``rule_counters``
        only
-   * - yices 2.7.0 and 64-bit increments
-     - in induction runs on the rule-counter harness, yices 2.7.0 returned
-       counterexamples in which a 64-bit increment also set bit 63, and
-       boolector and z3 proved the same increment correct on the same
-       model. The proofs whose prove task runs on yices (``acl_view``,
-       ``calendar_wait``, ``epoch_flip``, ``frame_end_spill_free``,
-       ``host_cmd``, ``policer_charge_stall``, ``policer_view``,
-       ``top_cmd_path``, ``top_epoch``, ``top_header``, ``trie_view``, and
-       in ``make formal-slow`` ``frame_end_spill_small``,
-       ``policer_charge_rate`` and ``top_globals``) have not been re-run
-       with another solver
+   * - cover tasks on a second solver
+     - yices 2.7.0 returned spurious induction counterexamples on a 64-bit
+       increment of the rule-counter harness, so the fourteen proofs whose
+       prove task runs on yices were each proved once more with bitwuzla,
+       and both solvers agree on all of them (``make formal-solvers`` and
+       ``make formal-solvers-slow``, the Second solver table of the
+       verification plan). Their cover tasks ran on bitwuzla only once and
+       only in part (the three covers of ``trie_view`` did not finish
+       writing their traces), and CI keeps yices for every task
    * - the flat synthesized netlist of the formal build
      - the one-job check of the formal build's flat synthesized netlist
        (``make eq-top-formal-flat``) was made on the RTL before a frame end
