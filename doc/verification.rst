@@ -248,10 +248,11 @@ Unit tests
        if one of the harness's cover events never occurs (``fv_release``
        watches one Ethernet and one CAN port)
 
-``hash_table`` and ``hash_cuckoo`` share one environment,
+``hash_table``, ``hash_cuckoo`` and ``hash_full`` share one environment,
 ``dv/hash/hash_env.sv``, with one view model, host and lookup drivers and
-checker. Its ``KickCases`` parameter selects the kick-path cases
-(``hash_env_kick.svh``) or the table cases (``hash_env_table.svh``).
+checker. Its ``KickCases`` and ``FullCases`` parameters select the
+kick-path cases (``hash_env_kick.svh``), the two disjoint rated policies
+(``hash_env_full.svh``) or the table cases (``hash_env_table.svh``).
 
 Every unit bench that sends table commands does so through one driver,
 ``dv/common/wg_tbl_host.sv``, connected to the unit's command port. It
