@@ -110,8 +110,7 @@ test once, on the first seed of the test. A mutant is killed when the test
 fails by one of its checks, an assertion or its cycle watchdog. A mutant that
 does not build, or a run stopped by the wall-clock limit, is not a kill. A
 row is pending while its test does not exist or does not pass on the
-unmodified tree, and it joins the run in the landing where that test first
-passes.
+unmodified tree, and it joins the run once that test passes.
 
 Each row names the unit's own test in ``dv/unit``. Units that are only
 checked at the top level name the planned top-level test. A survivor gets
