@@ -57,6 +57,9 @@ PNR_FIGURE_NAMES := cells macros area_um2 die_um nets routed_nets wiring_faults 
 # The flow, the reading of its figures and the verdict are kept apart, so a
 # change to the report does not lay the unit out again.
 
+# A synthesis made on the way to a layout is kept, or make deletes it as an
+# intermediate file once the layout is done.
+.PRECIOUS: $(SYNTH_DIR)/units/%/summary.tsv
 .PRECIOUS: $(PNR_DIR)/%/flow.done $(PNR_DIR)/%/figures.txt $(PNR_DIR)/%/netlist_check.txt $(PNR_DIR)/%/verdict.txt
 
 define pnr_run
@@ -152,7 +155,7 @@ pnr_table = { \
 	printf '%-20s %8s %8s %6s %10s %12s %9s %9s %9s %9s %5s %15s %8s %11s %11s %6s  %s\n' unit synth cells macros area_um2 die_um setup_wc hold_bc setup_bc hold_wc drc routed undriven multidriven unconnected wall_s verdict; \
 	for unit in $1; do \
 	  figures=$(PNR_DIR)/$$unit/figures.txt; check=$(PNR_DIR)/$$unit/netlist_check.txt; verdict=$(PNR_DIR)/$$unit/verdict.txt; \
-	  synth=$$(tail -n 1 $(SYNTH_DIR)/units/$$unit/summary.tsv 2>/dev/null | cut -f 7); \
+	  synth=$$(tail -n 1 $(SYNTH_DIR)/units/$$unit/summary.tsv 2>/dev/null | cut -f 7 || true); \
 	  if [ -f $$verdict ]; then \
 	    { cat $$figures; cat $$check 2>/dev/null || true; } | awk -v unit=$$unit -v synth="$${synth:--}" -v verdict="$$(cat $$verdict)" '{ v[$$1] = $$2 } END { \
 	      printf "%-20s %8s %8s %6s %10s %12s %9s %9s %9s %9s %5s %15s %8s %11s %11s %6s  %s\n", unit, synth, v["cells"], v["macros"], v["area_um2"], v["die_um"], \
