@@ -55,9 +55,9 @@ with one of three reasons:
 A result that is missing or cannot be read fails the verdict as well. The
 counts, with the first five names of each kind, are kept in
 ``build/pnr/<job>/netlist_check.txt`` and shown in the table of ``make pnr``.
-The check applies to every job, ``top_formal_hier`` included. Under
-Results, the verdicts of ``top_formal`` and of the 20 units predate the
-check.
+The check applies to every job, ``top_formal_hier`` included, and every
+verdict under Results includes it. It found nothing in any of the 22
+routed netlists, and took 182 s and 3.5 GB on the flat top.
 
 The SECDED decoder job has no clock and is laid out inside every RAM wrapper
 that uses it, so it has no layout of its own. The reset synchronizer
@@ -112,18 +112,20 @@ The register that the rule picks has no other role. In the whole top it is
 Results
 -------
 
-The figures are those of ``make pnr``, each job run on its own as
-``make build/pnr/<job>/verdict.txt`` (which ``make pnr`` runs for every
-job but ``top_formal_hier``) and read from its ``figures.txt``. Cells after
+The figures are those of the release run of ``make pnr``, which lays out
+every job of the table, ``top_formal_hier`` included (``make -j3 pnr
+PNR_CORES=2``), and reads them from each job's ``figures.txt``. Every
+figure but the wall time equals that of the runs before it to the last
+digit. Cells after
 synthesis are those of the job's synthesis table (``make synth-units``),
 and for ``top_formal_hier`` those of the composed netlist of ``make
 gates-formal``.
 Cells after layout count every placed instance but fillers, taps and
 endcaps, macros, tie cells, port buffers and hold cells included, and the
 area is that of the same instances. Slacks are in ps, from the extracted
-final layout. Wall times are from floorplan to the final report, on a
-machine shared with other work and heavily loaded during these runs, so
-they are several times those of an idle machine.
+final layout. Wall times are from floorplan to the final report, three
+jobs at a time on a machine shared with other work, so they are longer than
+those of an idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -153,7 +155,7 @@ they are several times those of an idle machine.
      - +25.6
      - 0
      - all 377,923
-     - 1247
+     - 1091
    * - ``top_formal_hier``
      - 362,875
      - 399,765
@@ -166,7 +168,7 @@ they are several times those of an idle machine.
      - +21.6
      - 0
      - all 401,941
-     - 2005
+     - 1096
    * - ``wg_eth_parser``
      - 8,364
      - 9,197
@@ -179,7 +181,7 @@ they are several times those of an idle machine.
      - +31.2
      - 0
      - all 9,328
-     - 266
+     - 298
    * - ``wg_can_keygen``
      - 20,450
      - 27,724
@@ -192,7 +194,7 @@ they are several times those of an idle machine.
      - +17.6
      - 0
      - all 30,319
-     - 444
+     - 388
    * - ``wg_calendar``
      - 109,164
      - 145,395
@@ -205,7 +207,7 @@ they are several times those of an idle machine.
      - +5.1
      - 0
      - all 162,382
-     - 1138
+     - 1540
    * - ``wg_release``
      - 43,956
      - 50,115
@@ -218,7 +220,7 @@ they are several times those of an idle machine.
      - +51.5
      - 0
      - all 50,360
-     - 1164
+     - 516
    * - ``wg_hash_table_k128``
      - 43,907
      - 54,091
@@ -231,7 +233,7 @@ they are several times those of an idle machine.
      - +23.5
      - 0
      - all 56,719
-     - 734
+     - 1291
    * - ``wg_hash_table_k35``
      - 27,542
      - 32,721
@@ -244,7 +246,7 @@ they are several times those of an idle machine.
      - +13.9
      - 0
      - all 35,675
-     - 469
+     - 786
    * - ``wg_acl_scan``
      - 58,768
      - 67,517
@@ -257,7 +259,7 @@ they are several times those of an idle machine.
      - +19.8
      - 0
      - all 72,204
-     - 613
+     - 797
    * - ``wg_trie``
      - 17,331
      - 23,424
@@ -270,7 +272,7 @@ they are several times those of an idle machine.
      - +23.4
      - 0
      - all 26,221
-     - 650
+     - 630
    * - ``wg_timebase``
      - 1,311
      - 1,950
@@ -283,7 +285,7 @@ they are several times those of an idle machine.
      - +14.7
      - 0
      - all 2,292
-     - 204
+     - 139
    * - ``wg_lookup_ctl``
      - 7,683
      - 11,283
@@ -296,7 +298,7 @@ they are several times those of an idle machine.
      - +24.6
      - 0
      - all 12,214
-     - 264
+     - 180
    * - ``wg_resolve``
      - 1,448
      - 2,429
@@ -309,7 +311,7 @@ they are several times those of an idle machine.
      - +14.4
      - 0
      - all 3,053
-     - 169
+     - 129
    * - ``wg_epoch_ctrl``
      - 250
      - 407
@@ -322,7 +324,7 @@ they are several times those of an idle machine.
      - +20.6
      - 0
      - all 549
-     - 284
+     - 88
    * - ``wg_host_regs``
      - 40,901
      - 49,986
@@ -335,7 +337,7 @@ they are several times those of an idle machine.
      - +11.9
      - 0
      - all 53,716
-     - 161
+     - 332
    * - ``wg_rst_sync``
      - 5
      - 10
@@ -348,7 +350,7 @@ they are several times those of an idle machine.
      - +67.4
      - 0
      - all 12
-     - 268
+     - 117
    * - ``wg_irq``
      - 81
      - 159
@@ -361,7 +363,7 @@ they are several times those of an idle machine.
      - +12.9
      - 0
      - all 201
-     - 264
+     - 76
    * - ``wg_log_rec``
      - 20,517
      - 22,940
@@ -374,7 +376,7 @@ they are several times those of an idle machine.
      - +22.2
      - 0
      - all 23,520
-     - 559
+     - 208
    * - ``wg_log_master``
      - 19,600
      - 21,223
@@ -387,7 +389,7 @@ they are several times those of an idle machine.
      - +21.9
      - 0
      - all 21,599
-     - 438
+     - 190
    * - ``wg_frame_end``
      - 17,210
      - 19,466
@@ -400,7 +402,7 @@ they are several times those of an idle machine.
      - +29.4
      - 0
      - all 19,807
-     - 110
+     - 249
    * - ``wg_policer``
      - 15,982
      - 17,425
@@ -413,7 +415,7 @@ they are several times those of an idle machine.
      - +7.2
      - 0
      - all 18,525
-     - 612
+     - 229
    * - ``wg_rule_counters``
      - 4,400
      - 5,308
@@ -426,7 +428,7 @@ they are several times those of an idle machine.
      - +19.6
      - 0
      - all 5,670
-     - 321
+     - 174
 
 What met and what missed
 ------------------------
@@ -446,13 +448,8 @@ and +8.6 ps of hold slack at BC. Its routed netlist is
 ``build/pnr/top_formal/results/asap7/top_formal/base/6_final.v``. The
 formal build synthesizes to 341,949 cells with 81,151 flops.
 Its first layout took 4,094 s on two cores and 5.6 GB at its peak, in
-detailed routing, and the one in the table, on the current sources, 1,247 s
-on three. It was laid out once more on the current sources for the netlist
-checks (``make build/pnr/top_formal/verdict.txt``, two cores, on a machine
-loaded by a CI run), with the same figures to the last digit in 3,418 s.
-That run was stopped by its time limit in the final report, which was then
-run again alone (325 s) before the figures were read. The 20 units took
-10,289 s in all, one or two cores each.
+detailed routing, and the one in the table 1,091 s on two. The 20 units
+took 8,357 s in all, two cores each.
 
 With the ports timed from the tree, hold repair no longer pads every port
 bit by the insertion delay. The CAN key builder ended at 27,724 cells, where
@@ -675,11 +672,11 @@ layout. The glue proof leaves these input bits out instead (see Equivalence
 of the formal-build top).
 
 The job met with every net routed, no design rule fault and no negative
-slack (the ``top_formal_hier`` row above). The last run, on the current
-sources (``make build/pnr/top_formal_hier/verdict.txt PNR_CORES=3``), gave
-the same figures to the last digit as the one before, in 2,005 s on three
-cores against 1,936 s. The routed netlist check (see Flow) then found no
-undriven load, no net with two drivers and no unconnected pin, in 111 s.
+slack (the ``top_formal_hier`` row above). Its three last layouts, the
+one of the release run among them, gave the same figures to the last digit
+(1,936 s, 2,005 s and 1,096 s on three cores). The routed netlist check (see
+Flow) found no undriven load, no net with two drivers and no unconnected
+pin, in 217 s and 3.8 GB.
 The job ends with 24,191 cells more than the flat layout, 362,875 after
 synthesis against 341,949 for the flat netlist, because nothing is
 optimized across the unit borders, and its worst setup slack at WC is
@@ -851,12 +848,9 @@ other 23 units are proved.
 Not run
 -------
 
-The units were first laid out before a frame end with a failed FCS became
-a close. The frame-end unit, the host registers and the log record unit
-were then laid out again on the current sources, one at a time
-(``make build/pnr/<unit>/verdict.txt``), and their rows above and their
-equivalence (``make pnr-eq PNR_UNITS=...``) are from those runs. The log
-record unit's netlist did not change, and its layout gave the same figures.
-The whole top of the formal build was laid out again on the current
-sources too (``make build/pnr/top_formal/verdict.txt``), and its row is
-from that run.
+The small build is not laid out, and of the five hashed tables only the
+IPv6 label table (``wg_hash_table_k128``) and the CAN route table
+(``wg_hash_table_k35``) are laid out at their own parameters. The other
+units are laid out at their default parameters, which are those of the
+large build. The routed netlist of the formal-build top is proved in
+neither form (see Equivalence of the formal-build top).
