@@ -689,10 +689,9 @@ The routed netlist also passes both netlist runs of the simulator, with
 Equivalence
 -----------
 
-``make pnr-eq`` proves each routed unit netlist equal to its RTL. It was run
-in groups as the layouts finished (``make pnr-eq PNR_UNITS=...``), and a
-last ``make pnr-eq`` over all 20 units kept those rows and ran the rest.
-All 20 routed netlists are equivalent to their RTL.
+``make pnr-eq`` proves each routed unit netlist equal to its RTL. In the
+release run of ``make pnr`` all 20 routed netlists were proved equivalent
+to their RTL, in 1 to 80 s each.
 
 .. list-table::
    :header-rows: 1
@@ -704,27 +703,27 @@ All 20 routed netlists are equivalent to their RTL.
    * - ``wg_eth_parser``
      - 9,197
      - equivalent
-     - 22
+     - 6
    * - ``wg_can_keygen``
      - 27,724
      - equivalent
-     - 13
+     - 7
    * - ``wg_calendar``
      - 145,395
      - equivalent
-     - 99
+     - 55
    * - ``wg_release``
      - 50,115
      - equivalent
-     - 52
+     - 29
    * - ``wg_hash_table_k128``
      - 54,091
      - equivalent
-     - 79
+     - 80
    * - ``wg_hash_table_k35``
      - 32,721
      - equivalent
-     - 105
+     - 48
    * - ``wg_acl_scan``
      - 67,517
      - equivalent
@@ -732,55 +731,55 @@ All 20 routed netlists are equivalent to their RTL.
    * - ``wg_trie``
      - 23,424
      - equivalent
-     - 89
+     - 25
    * - ``wg_timebase``
      - 1,950
      - equivalent
-     - 6
+     - 2
    * - ``wg_lookup_ctl``
      - 11,283
      - equivalent
-     - 16
+     - 3
    * - ``wg_resolve``
      - 2,429
      - equivalent
-     - 14
+     - 2
    * - ``wg_epoch_ctrl``
      - 407
      - equivalent
-     - 9
+     - 1
    * - ``wg_host_regs``
      - 49,986
      - equivalent
-     - 35
+     - 53
    * - ``wg_rst_sync``
      - 10
      - equivalent
-     - 9
+     - 2
    * - ``wg_irq``
      - 159
      - equivalent
-     - 8
+     - 2
    * - ``wg_log_rec``
      - 22,940
      - equivalent
-     - 21
+     - 25
    * - ``wg_log_master``
      - 21,223
      - equivalent
-     - 28
+     - 19
    * - ``wg_frame_end``
      - 19,466
      - equivalent
-     - 15
+     - 28
    * - ``wg_policer``
      - 17,425
      - equivalent
-     - 45
+     - 27
    * - ``wg_rule_counters``
      - 5,308
      - equivalent
-     - 12
+     - 6
 
 
 Equivalence of the formal-build top
