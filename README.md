@@ -1,5 +1,7 @@
 # Wight-ACL
 
+Release 1.0.
+
 Wight-ACL classifies frames, looks up routes and applies access control for
 an automotive central gateway. Every frame of 26 ports (eight 1000BASE-T1,
 two 2.5 Gb/s uplinks, sixteen CAN XL/FD) gets its decision at a fixed delay
@@ -72,46 +74,58 @@ hand-written SystemVerilog, targeting ASAP7.
   Ethernet frame's end, or closed without charge by the next header, a
   timeout or a frame end with a failed FCS (counted in `FE_FCS`), and
   64-bit packet and byte counters per ACL rule.
-- Event log of deny-with-log, safe, overrun and lost-header records, written
-  as 32-byte records to a host ring by a 128-bit AXI4 master with up to four
-  writes outstanding, with overflow counting.
+- Event log of deny, policer-exceed, safe, overrun, lost-header and
+  uncorrectable-word records, written as 32-byte records to a host ring by a
+  128-bit AXI4 master with up to four writes outstanding, with overflow
+  counting.
+- Register header for software in `sw/wg_regs.h`.
 
-These and other open points are listed in
-[doc/known_issues.rst](doc/known_issues.rst).
+Release 1.0 holds every feature of the requirements' build order. The later
+work of the requirements (per-stream filtering and gating, SOME/IP
+matching, CAN XL tunnels, flow sampling and MACsec-aware classification) is
+not part of it. Open points, the checks not run and the one sign-off target
+not met are listed in [doc/known_issues.rst](doc/known_issues.rst). None of
+them is a known data corruption or hang.
 
 ## Measured results
 
-Figures were measured on the current tree, except where a row says that
-they come from the tree before a frame end with a failed FCS became a
-close. That change touches `wg_frame_end`, the host counters, `wg_log_rec`
-(no netlist change) and the wiring of `wg_top`.
+Every figure below was measured on the release tree, except where a row
+names an earlier run, and each names the make target that measured it.
+Cycles are of the 400 MHz clock.
 
 | result | figure | requirement | measured by |
 |---|---|---|---|
-| fixed delay, large build | 1G 320, 2.5G 160, CAN 4,160 cycles, zero variation | 320, 160, 4,800 cycles at most | `make test` (top_all_ports) |
-| fixed delay, small build | 1G 192, CAN 1,088 cycles, zero variation | 320, 4,800 cycles at most | `make test` (top_e2e) |
-| decisions under minimum-size frames on all 26 ports, policers active | 9,720 of 9,720 headers (5,560 1G, 3,480 2.5G, 680 CAN) | 100% | `make test` (top_all_ports, seed 1) |
-| policy flip | 16 activation times across a slot, and on a boundary, mid-slot and at phase 15 under full traffic, each at the first boundary at or after the time | never early, at most 16 cycles late | `make test` (top_flip_sweep, top_all_ports_act, top_step), `make formal` (epoch_flip, top_epoch) |
-| every decision under exactly one epoch, one decision per header, host writes never alter the active epoch | proved for unbounded time in pieces on `wg_top` and its units at the formal build, with a reset in any cycle, for every table at its own parameters, assuming no bit flip in a word read (doc/known_issues.rst) | every decision, every header | `make formal` (top_epoch, top_header, top_cmd_path, top_cmd_tables, host_cmd, release_once, calendar_wait, epoch_flip, acl_view, policer_view, hash_view, trie_view), `make formal-slow` (top_globals, hash_view_fdb, hash_view_can, hash_view_mac, hash_view_ipv6) |
+| fixed delay, large build | every decision exactly 320 cycles (1G), 160 (2.5G) and 4,160 (CAN) after its header completes, zero variation, under minimum-size frames on all 26 ports with shadow writes, and with scrub, host writes and three switchovers in flight, seeds 1 to 3 | at most 320, 160 and 4,800 cycles (800 ns, 400 ns, 12 us), zero variation | `make test` (top_all_ports, top_all_ports_act) |
+| fixed delay, small build | 1G 192 and CAN 1,088 cycles, zero variation, on one port pair and under minimum-size frames on all 12 ports with switchovers, seeds 1 to 3 | as above | `make test` (top_e2e, top_all_ports_act_small) |
+| decisions | every header of seeds 1 to 3 decided; seed 1 gave 9,701 of 9,701 (5,552 1G, 3,476 2.5G, 673 CAN) with policers active, and 20,256 of 20,256 (11,592, 7,256, 1,408) with scrub, host writes and three switchovers | 100% of frames | `make test` (top_all_ports, top_all_ports_act) |
+| one decision per header | the harness's queue-manager model matches every decision to exactly one header in every top-level test; proved on `wg_top` at the formal build for unbounded time (one release entry or one lost record per header) | exactly one decision per header | `make test`, `make formal` (top_header, release_once) |
+| policy flip | 16 activation times across a slot, and on a boundary, mid-slot and at phase 15 under full traffic, each at the first boundary at or after the time (0 to 15 cycles after it); timebase steps backward and forward across a pending activation | never early, at most 16 cycles late | `make test` (top_flip_sweep, top_all_ports_act, top_step), `make formal` (epoch_flip, top_epoch) |
+| every decision under exactly one epoch, host writes never alter the active epoch | proved for unbounded time in pieces on `wg_top` and its units at the formal build, with a reset in any cycle, for every table at its own parameters, assuming no bit flip in a word read; each prove task on yices also proved with bitwuzla | every decision, every host write | `make formal` (top_epoch, top_cmd_path, top_cmd_tables, host_cmd, epoch_flip, acl_view, policer_view, hash_view, trie_view), `make formal-slow` (top_globals, hash_view_fdb, hash_view_can, hash_view_mac, hash_view_ipv6), `make formal-solvers` |
+| lowest-index match of the scan | a lookup returns the lowest valid matching rule of its bank, exactly `AclLat` cycles after its start, for unbounded time at 8 rules | proved by SymbiYosys at 8 rules | `make formal` (acl_lowest) |
+| calendar wait bound | a head key leaves within one round (Ethernet) or one round per CAN port, dispatch only at a boundary, for unbounded time at the formal build | proved by SymbiYosys at 4 ports | `make formal` (calendar_wait) |
 | policer accuracy, 1 ms window, 1 to 1,000 Mb/s, increment trimmed by +100 and -100 ppm | worst 1,393 bytes over at 1 Mb/s with 1,518-byte frames, within one maximum frame; -36 bytes (-0.03%) at 1,000 Mb/s with 64-byte frames | within 0.1% of rate x time + burst, or one maximum frame | `make test` (policer_accuracy_plus, policer_accuracy_minus) |
 | policer accuracy through `wg_top`, 1 ms, +100 and -100 ppm | 1, 10, 100, 500 and 1,000 Mb/s at +100 ppm and 1, 10 and 1,000 Mb/s at -100 ppm, each within one frame of the traffic over seeds 1 to 3 (worst +382 bytes at 1 Mb/s; +67 bytes, +0.47%, at 100 Mb/s; -191 bytes, -0.15%, at 1,000 Mb/s at +100 ppm) | as above | `make test` (top_policer_accuracy) |
 | charge or close after the later of its frame end and decision | longest 13 cycles (small build) and 30 cycles (large) with every Ethernet frame end in one cycle, seeds 1 to 3 | less than 256 cycles | `make test` (top_charge_window, top_charge_window_large) |
-| arm walk under minimum-size frames, scrub and host writes | longest 45,018 cycles (large) and 10,938 cycles (small); the specified ACT_TIME lead is 250 us and 60 us | none | `make test` (top_all_ports_act, top_all_ports_act_small) |
+| arm walk under minimum-size frames, scrub and host writes | longest 44,706 cycles (large) and 10,872 cycles (small) over seeds 1 to 3; the specified ACT_TIME lead is 250 us and 60 us | none | `make test` (top_all_ports_act, top_all_ports_act_small) |
+| lint | Verilator `-Wall` and slang clean on every top of both builds, every waiver with its reason | clean | `make lint` |
+| elaboration | no unintended latch, combinational loop, undriven or multiply driven net in either build | none | `make elab` |
 | synthesis, large build, slow corner | 520,395 cells and 427 macros, estimated slack +497 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
-| synthesis, small build, slow corner (before the FCS change) | 367,895 cells and 137 macros, estimated slack +474 ps at 2.5 ns (synthesis aimed at 2.05 ns) | none | `make gates-small-flat` (estimate before placement) |
-| layout, unit by unit, WC and BC corners | all 20 clocked units routed with every net wired, no design rule fault and no negative slack (10 to 145,395 cells; worst setup +335.0 ps at WC in the trie, worst hold +2.0 ps at BC in the policer), ports timed from the first register of each unit's own tree | every net routed, no router design rule fault, no negative setup or hold slack at 400 MHz | `make pnr` (doc/layout.rst) |
-| layout of the whole top, formal build | flat: 375,574 cells and 17 macros, every one of 377,923 nets routed, no design rule fault, setup +568.6 ps at WC, hold +8.6 ps at BC; with its units kept: 399,765 cells, every one of 401,941 nets routed, no design rule fault, setup +438.8 ps at WC, hold +11.2 ps at BC | as above | `make build/pnr/top_formal/verdict.txt` (part of `make pnr`), `make build/pnr/top_formal_hier/verdict.txt` |
-| routed netlists equal to their RTL | all 20 routed units proved equal (6 to 105 s each; the frame-end unit, host registers and log builder again after the FCS change); the formal-build top is not proved: flat, no answer after 3,056 s (12 GB); with its units kept, 23 of 24 units proved, one table without an answer and the glue refused on one undriven net (failures, see doc/known_issues.rst) | every routed netlist equal to its RTL | `make pnr-eq`, `make eq-netlist EQ_UNIT=top_formal_flat`, `make eq-top-netlist EQ_BUILD=formal` |
-| whole netlist equal to its RTL | small, large and formal builds proved in pieces: every unit instance at `wg_top`'s parameters and the logic between the units (27, 33 and 25 proofs, 1 to 337 s each), with the netlist composed of them (413,976, 609,094 and 362,875 cells) | every routed netlist equal to its RTL | `make eq-top-small`, `make eq-top-large`, `make eq-top-formal` |
-| netlists run a top-level test | `top_smoke` passed on the small build's composed netlist (77 s) and on the formal build's composed, flat, routed and hierarchically routed netlists (237, 291, 198 and 51 s) | one top-level test passes | `make gate-sim-smoke` (`GATE_BUILD=formal`, and `GATE_NETLIST=` for another netlist) |
-| netlists leave reset from X | every control output known from the first cycle after release through the open cycle and 400 cycles more, on the small build's composed netlist (20 s) and on the formal build's composed, flat, routed and hierarchically routed netlists (21, 30, 54 and 9 s) | every control output known | `make gate-sim-reset` |
-| mutants | 50 rows: 45 killed, 3 proved equivalent, 2 waived | every row killed, equivalent or waived (at most two) | `make mutants` |
-| line and branch coverage of `rtl/*.sv`, every unit test and every top-level test of both builds but `top_smoke` (180 runs) | lines 98.7% (2,247 of 2,277), branches 98.5% (2,420 of 2,457); 137 of 137 cover points of the plan hit | 90% of lines and of branches | `make coverage` |
+| synthesis, small build, slow corner | 369,293 cells and 137 macros, estimated slack +501 ps at 2.5 ns (synthesis aimed at 2.05 ns) | none | `make gates-small-flat` (estimate before placement) |
+| layout, unit by unit, WC and BC corners | all 20 clocked units at the large build's parameters routed with every net wired, no design rule fault, no negative slack, and no undriven load, multiple driver or unconnected input pin in the routed netlist (10 to 145,395 cells; worst setup +335.0 ps at WC in the trie, worst hold +2.0 ps at BC in the policer), ports timed from the first register of each unit's own tree | every net routed, no router design rule fault, no negative setup or hold slack at 400 MHz at both corners | `make pnr` ([doc/layout.rst](doc/layout.rst)) |
+| layout of the whole top, formal build | flat: 375,574 cells and 17 macros, every one of 377,923 nets routed, no design rule fault, setup +568.6 ps at WC, hold +8.6 ps at BC; with its units kept: 399,765 cells, every one of 401,941 nets routed, no design rule fault, setup +438.8 ps at WC, hold +11.2 ps at BC; both routed netlists pass the same netlist check | as above | `make pnr` (top_formal, top_formal_hier) |
+| routed netlists equal to their RTL | all 20 routed units proved equal (1 to 105 s each); the routed formal-build top is not proved: flat, no answer after 3,056 s (12 GB); with its units kept, the glue and 23 of 24 units proved (in the release run `u_mac_label` only at its second attempt), `u_ipv6_label` without an answer twice (doc/known_issues.rst) | every routed netlist equal to its RTL (not met for the formal-build top) | `make pnr` (pnr-eq), `make eq-netlist EQ_UNIT=top_formal_flat`, `make eq-top-netlist EQ_BUILD=formal` |
+| synthesized netlists equal to their RTL | small, large and formal builds proved in pieces: every unit instance at `wg_top`'s parameters and the logic between the units (27, 33 and 25 proofs, 1 to 337 s each), with the netlist composed of them (413,976, 609,094 and 362,875 cells) | every netlist equal to its RTL | `make eq-top-small`, `make eq-top-large`, `make eq-top-formal` |
+| netlists run a top-level test | `top_smoke` passed on the small build's composed netlist (77 s) and on the formal build's composed, flat, routed and hierarchically routed netlists (237, 291, 198 and 93 s) | one top-level test passes | `make gate-sim-smoke` (`GATE_BUILD=formal`, and `GATE_NETLIST=` for another netlist) |
+| netlists leave reset from X | every control output known from the first cycle after release through the open cycle and 400 cycles more, on the small build's composed netlist (20 s) and on the formal build's composed, flat, routed and hierarchically routed netlists (21, 30, 54 and 14 s) | every control output known | `make gate-sim-reset` |
+| protocol models | epoch model 147,776 states and hash-move model 2,821,320 states without error, and each of their nine switched decisions gives a counterexample | every decision of the protocol needed | `make model` |
+| design review | 23 findings, each with its fix and covering test or run | every finding covered | [doc/design_review.rst](doc/design_review.rst) |
+| mutants | 50 rows of deliberate test bugs: 45 killed, 3 proved equivalent, 2 waived with their reasons | every row killed, equivalent or waived (at most two) | `make mutants` |
+| line and branch coverage of `rtl/*.sv` | lines 98.7% (2,247 of 2,277) and branches 98.5% (2,420 of 2,457) over 183 Verilator runs of every unit and top-level test of both builds but `top_smoke`, 167 points excluded with their reasons; 137 of 137 cover points of the plan hit | 90% of lines and of branches, every cover point of the plan | `make coverage` |
 
-The full-size builds are laid out unit by unit, because they are over ten
-times the 40,000 cells up to which a block is laid out whole, and only the
-formal build's top is laid out whole. That size times and routes the logic
-of `wg_top` between the units.
+The large build is laid out unit by unit, because it is over ten times the
+40,000 cells up to which a block is laid out whole, and only the formal
+build's top is laid out whole. That size times and routes the logic of
+`wg_top` between the units.
 
 ## Checks
 
@@ -128,18 +142,21 @@ cover point of the plan. A top-level test is one of two shared testbenches
 its folder. `vtest`, `vtest-top` and `coverage` share one Verilator model
 per file list, so each build has one top-level model. Coverage takes about
 two processor hours, so it fits a CI run on eight cores and not on two.
-`.ci/run` took 1,605 s (27 minutes) on eight cores in a fresh clone, with
-longer proofs running beside it at the lowest priority.
+`.ci/run` passed in 3,167 s (53 minutes) in a fresh clone of the release
+tree, on eight cores shared with layout and equivalence runs: 22 proofs,
+184 test runs, 50 mutant rows and 183 coverage runs.
 
 These run outside CI: `make model` runs the two protocol models,
-`make formal-slow` the proofs that take longer than a CI run allows
-(`doc/verification.rst`), `make formal-bug` the hashed-table proof on a
-copy of the RTL with a deliberate move bug, `make synth` synthesizes the
-large build, `make pnr` lays out and routes every unit and the formal
-build's top and proves the routed netlists equal to their RTL
-([doc/layout.rst](doc/layout.rst)), and `make eq-top-small`,
-`make eq-top-large` and `make eq-top-formal` prove the whole netlists in
-pieces.
+`make formal-slow` the proofs that take longer than a CI run allows,
+`make formal-solvers` and `make formal-solvers-slow` the prove tasks that
+run on yices once more with bitwuzla, `make formal-bug` the hashed-table
+proof on a copy of the RTL with a deliberate move bug, `make synth`
+synthesizes the large build, `make pnr` lays out and routes every unit and
+the formal build's top (flat and with its units kept), checks every routed
+netlist for undriven and multiply driven nets, and proves the routed units
+equal to their RTL ([doc/layout.rst](doc/layout.rst)), and
+`make eq-top-small`, `make eq-top-large` and `make eq-top-formal` prove the
+whole netlists in pieces.
 
 The specification is [doc/interface.rst](doc/interface.rst), and the tools behind each step and
 their versions are listed in [tools/README.rst](tools/README.rst).
