@@ -56,7 +56,11 @@ Targets not met
        EQ_BUILD=formal``, 399,765 cells), the glue and 23 of the 24 unit
        modules are proved equal, and ``u_ipv6_label`` (64,162 cells) ended
        without an answer twice (471 s and 258 s), although the same unit's
-       synthesized netlist is proved in 337 s. Every routed unit of the
+       synthesized netlist is proved in 337 s. The checker does not always
+       decide these tables: in the release run ``u_mac_label`` ended
+       without an answer after 1,194 s, two proofs at a time on a loaded
+       machine, and was proved in 252 s when run again alone, on the same
+       netlist that an earlier run had proved. Every routed unit of the
        unit-by-unit layout is proved equal to its RTL (``make pnr-eq``),
        and both routed tops pass the routed netlist check of ``make pnr``
        and the two netlist runs of the simulator

@@ -844,6 +844,14 @@ The routed netlist of ``top_formal_hier`` is therefore still not proved
 equal to its RTL, because ``u_ipv6_label`` has no answer. The glue and the
 other 23 units are proved.
 
+In the release run the same target ran on the routed netlist of the
+release layout of ``top_formal_hier``, which is identical to the one above
+(``EQ_SKIP=u_ipv6_label EQ_JOBS=2``). The same 108 input bits were tied,
+and the glue (8 s) and 22 units were proved equal, but ``u_mac_label``
+ended without an answer after 1,194 s, with no relation found between 364
+of its registers. Run again alone (``EQ_JOBS=1``, every other unit left
+out) it was proved equal in 252 s.
+
 Not run
 -------
 
