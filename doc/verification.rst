@@ -957,11 +957,12 @@ CI.
 Exclusions are listed in ``dv/cover/exclusions.txt`` by file and the text of
 their first and last line, each with a reason. Three kinds are excluded:
 checker logic under ``ifndef SYNTHESIS`` (in ``wg_calendar``,
-``wg_host_read`` and ``wg_top``), constant functions that run only at
-elaboration for a ``localparam``, which Verilator counts but never executes,
-and the ``default`` of four state machines whose ``case`` lists every state
-of the enum. They remove 128 points, eight of them hit (the calendar's
-wait-bound checker). ``wg_fakeram_tile`` is built only with ``WG_FAKERAM``
+``wg_host_read``, ``wg_top``, ``wg_policer``, ``wg_rule_counters`` and
+``wg_rr_arbiter``), constant functions that run only at elaboration for a
+``localparam``, which Verilator counts but never executes, and the
+``default`` of state machines whose ``case`` lists every state of the
+enum. The 21 exclusions remove 167 points, and the coverage report lists
+each with its reason and how many of its points were hit. ``wg_fakeram_tile`` is built only with ``WG_FAKERAM``
 for synthesis and has no point in simulation.
 
 Model builds
@@ -1023,13 +1024,12 @@ Verilator did not apply, and ``fv_calendar`` left a port at a light load for
 the whole run on one seed. A fifth, ``eth_parser_hint``, wrote the lanes of
 a snoop beat one by one in the same way, and writes each beat whole now.
 
-``make coverage`` runs every test of ``dv/unit`` but ``top_smoke`` (71
-tests, 170 runs): the unit tests, the top-level tests of both builds and the
-arm scenarios. The figures below were measured with ``make coverage
-COVERAGE_JOBS=3`` on a machine shared with other work, at a load of 25 to
-40 on eight cores. All 170 runs passed. Because ``TEST_TIMEOUT`` counts
-wall time, the limit of the runs not yet started was raised to 3,000 s by
-hand during that run, and no run came near 600 s of processor time.
+``make coverage`` runs every test of ``dv/unit`` but ``top_smoke`` (76
+tests, 183 runs): the unit tests, the top-level tests of both builds and the
+arm scenarios. The figures below are those of the release run of ``.ci/run``
+in a fresh clone, on eight cores shared with layout and equivalence runs.
+All 183 runs passed, and their step took 1,611 s. ``TEST_TIMEOUT`` limits
+each run in processor seconds, with four times as much wall time.
 
 .. list-table::
    :header-rows: 1
@@ -1051,23 +1051,20 @@ Both figures meet the required 90%, and they equal those of the unit tests
 and the small build's top-level tests alone, so the large build's tests
 and the arm scenarios reach no further line or branch. The lowest files are
 ``wg_crc_walk`` (85.4% of lines) and ``wg_host_write_channel`` (88.9%).
-The 21 exclusions remove 167 points. The cover point last missed, a shadow
+The cover point last missed, a shadow
 table command held in DRAIN (``CmdHeldInDrain_C``), was bound to ``go_i``
 of ``wg_host_cmd`` in IDLE with a shadow command and DRAIN's hold, which
 ``GoOnlyWhenFree_A`` rules out, because a held ``CMD_GO`` never raises
 ``go_i``. It now watches the ``CMD_GO`` write request, and
 ``top_drain_command`` hits it.
 
-The run took 3,225 s, 6,570 s of processor time, with part of the two
-top-level models compiled by an earlier attempt. The Verilator runs report
-their own processor time: 4,193 s for the 85 top-level runs (141 s at most,
-``cex_rearm``) and 726 s for the 85 unit runs (185 s at most,
-``hash_cuckoo``). A whole build from a clean folder adds an estimated
-600 s for each top-level model, so ``make coverage`` needs about two
-processor hours, about 17 minutes on eight free cores, and ``make ci``
-about 35 minutes with it. This is an estimate from these figures, not a
-timed CI run. On two cores the coverage step alone would take about an
-hour, so there it would have to leave CI.
+An earlier run with ``make coverage COVERAGE_JOBS=3`` (170 runs) took
+3,225 s, 6,570 s of processor time: 4,193 s for the 85 top-level runs (141 s
+at most, ``cex_rearm``) and 726 s for the 85 unit runs (185 s at most,
+``hash_cuckoo``), with part of the two top-level models compiled before.
+``make coverage`` therefore needs about two processor hours. On two cores
+the coverage step alone would take about an hour, so there it would have
+to leave CI.
 
 Cover points
 ------------
@@ -2225,26 +2222,52 @@ What was run
 
    * - make target
      - result
-   * - ``ci`` in a fresh clone (through ``.ci/run``)
+   * - ``ci`` in a fresh clone of the release tree (through ``.ci/run``)
      - lint clean on 45 top and build pairs with Verilator and slang, the
        elaboration check clean on the same 45, the 22 proofs passed
-       (``hash_view`` 331 s, ``trie_view`` 185 s, ``calendar_wait`` 183 s,
-       ``acl_view`` 109 s, ``top_cmd_tables`` 102 s,
-       ``policer_charge_stall`` 99 s, ``acl_lowest`` 97 s,
-       ``frame_end_spill_free`` 88 s, ``top_epoch`` 84 s,
-       ``log_master_order`` 57 s, ``release_once`` 55 s, ``top_cmd_path``
-       49 s, ``rule_counters_once`` 45 s, ``top_header`` 33 s,
-       ``frame_end_spill_wait`` 26 s, ``log_rec_once`` 16 s, ``host_cmd``
-       9 s, ``policer_walk_drop`` 6 s, ``policer_view`` 4 s,
-       ``rr_arbiter_bound`` and ``epoch_flip`` 3 s and
-       ``rule_counters_stall`` 2 s, each with its cover task where it has
-       one, all 22 within the first 10 minutes beside lint), 181 test runs
-       passed and none failed, the 50 mutant rows passed (45 killed, 3
-       equivalent, 2 waived, in 78 s), and coverage passed over 180
-       Verilator runs (lines 98.7%, 2,247 of 2,277, branches 98.5%, 2,420
-       of 2,457, 137 of 137 cover points; its runs took 830 s). The whole
-       run took 1,605 s on eight cores, with the proofs of ``formal-slow``
-       running beside it at the lowest priority
+       (``hash_view`` 722 s, ``trie_view`` 401 s with its new ``hit``
+       cover, ``calendar_wait`` 370 s, ``policer_charge_stall`` 262 s,
+       ``frame_end_spill_free`` and ``acl_lowest`` 221 s, ``acl_view``
+       211 s, ``top_cmd_tables`` 205 s, ``log_master_order`` 163 s,
+       ``release_once`` 144 s, ``top_epoch`` 124 s, ``top_header`` 83 s,
+       ``rule_counters_once`` 80 s, ``frame_end_spill_wait`` 67 s,
+       ``top_cmd_path`` 63 s, ``log_rec_once`` 45 s, ``host_cmd`` 25 s,
+       ``policer_walk_drop`` 15 s, ``policer_view`` 12 s,
+       ``rr_arbiter_bound`` 8 s, ``epoch_flip`` and ``rule_counters_stall``
+       6 s, each with its cover task where it has one), 184 test runs
+       passed and none failed (672 s), the 50 mutant rows passed (45
+       killed, 3 equivalent, 2 waived, in 143 s), and coverage passed over
+       183 Verilator runs (lines 98.7%, 2,247 of 2,277, branches 98.5%,
+       2,420 of 2,457, 137 of 137 cover points; its runs took 1,611 s).
+       The whole run took 3,167 s on eight cores shared with layout and
+       equivalence runs
+   * - ``pnr`` on the release tree (``make -j3 pnr PNR_CORES=2``)
+     - the 20 units, ``top_formal`` and ``top_formal_hier`` met, with every
+       figure equal to the runs before to the last digit and the routed
+       netlist check clean on all 22, and the 20 routed units proved equal
+       to their RTL (see the layout notes)
+   * - ``eq-top-netlist EQ_BUILD=formal EQ_SKIP=u_ipv6_label`` on the
+       release layout of ``top_formal_hier``
+     - the glue and 22 units proved equal, ``u_mac_label`` without an
+       answer after 1,194 s, then proved in 252 s when run again alone
+   * - ``synth`` on the release tree
+     - large build, 520,395 cells and 427 macros, estimated slack +497 ps
+       at 2.5 ns with synthesis aimed at 2.05 ns (before placement), in
+       91 s
+   * - ``gates-small-flat`` on the release tree
+     - small build, 369,293 cells and 137 macros, estimated slack +501 ps
+       at 2.5 ns, in 158 s
+   * - ``model`` on the release tree
+     - the epoch model (147,776 states, 7 s) and the hash-move model
+       (2,821,320 states, 99 s) found no error, and each of the nine
+       switched decisions gave its counterexample
+   * - ``formal-solvers`` and ``formal-solvers-slow``
+     - all fourteen proofs passed on bitwuzla as on yices (the Second
+       solver table)
+   * - ``test`` for ``hash_full`` (seeds 1 to 3)
+     - passed in the simulator (23 to 28 s) and under Verilator with
+       coverage (27 to 33 s); each seed checks every key of three disjoint
+       rated policies in both views of seven tables
    * - ``build/formal/<name>.status`` for ``top_globals``,
        ``frame_end_spill_small`` and ``policer_charge_rate``
      - all three passed, each with its cover or reach task where it has
@@ -2264,14 +2287,6 @@ What was run
        ``FdbView_A``, and on copies with that tag taken from the dispatch
        cycle, a lost header's key kept, or shadow writes let through DRAIN,
        ``top_epoch``, ``top_header`` and ``top_globals`` failed
-   * - ``synth``
-     - large build, 520,395 cells and 427 macros, estimated slack +497 ps
-       at 2.5 ns with synthesis aimed at 2.05 ns (before placement), in
-       146 s, on the tree with the failed-FCS close
-   * - ``model``
-     - hash-move model 2,821,320 states with each switch giving its
-       counterexample, run after the two-step moves; the epoch model was
-       last run before them (147,776 states)
    * - ``vtest-top``
      - all 85 runs passed. The models were built one at a time with two
        compile jobs: the small build's shared model in 721 s (31 s to
