@@ -100,7 +100,7 @@ Cycles are of the 400 MHz clock.
 | decisions | every header of seeds 1 to 3 decided; seed 1 gave 9,701 of 9,701 (5,552 1G, 3,476 2.5G, 673 CAN) with policers active, and 20,256 of 20,256 (11,592, 7,256, 1,408) with scrub, host writes and three switchovers | 100% of frames | `make test` (top_all_ports, top_all_ports_act) |
 | one decision per header | the harness's queue-manager model matches every decision to exactly one header in every top-level test; proved on `wg_top` at the formal build for unbounded time (one release entry or one lost record per header) | exactly one decision per header | `make test`, `make formal` (top_header, release_once) |
 | policy flip | 16 activation times across a slot, and on a boundary, mid-slot and at phase 15 under full traffic, each at the first boundary at or after the time (0 to 15 cycles after it); timebase steps backward and forward across a pending activation | never early, at most 16 cycles late | `make test` (top_flip_sweep, top_all_ports_act, top_step), `make formal` (epoch_flip, top_epoch) |
-| every decision under exactly one epoch, host writes never alter the active epoch | proved for unbounded time in pieces on `wg_top` and its units at the formal build, with a reset in any cycle, for every table at its own parameters, assuming no bit flip in a word read; each prove task on yices also proved with bitwuzla | every decision, every host write | `make formal` (top_epoch, top_cmd_path, top_cmd_tables, host_cmd, epoch_flip, acl_view, policer_view, hash_view, trie_view), `make formal-slow` (top_globals, hash_view_fdb, hash_view_can, hash_view_mac, hash_view_ipv6), `make formal-solvers` |
+| every decision under exactly one epoch, host writes never alter the active epoch | proved for unbounded time in pieces on `wg_top` and its units at the formal build, with a reset in any cycle, for every table at its own parameters, assuming no bit flip in a word read; each prove task on yices also proved with bitwuzla; the four hashed-table proofs of `make formal-slow` from an earlier run on the same RTL and harness | every decision, every host write | `make formal` (top_epoch, top_cmd_path, top_cmd_tables, host_cmd, epoch_flip, acl_view, policer_view, hash_view, trie_view), `make formal-slow` (top_globals, hash_view_fdb, hash_view_can, hash_view_mac, hash_view_ipv6), `make formal-solvers` |
 | lowest-index match of the scan | a lookup returns the lowest valid matching rule of its bank, exactly `AclLat` cycles after its start, for unbounded time at 8 rules | proved by SymbiYosys at 8 rules | `make formal` (acl_lowest) |
 | calendar wait bound | a head key leaves within one round (Ethernet) or one round per CAN port, dispatch only at a boundary, for unbounded time at the formal build | proved by SymbiYosys at 4 ports | `make formal` (calendar_wait) |
 | policer accuracy, 1 ms window, 1 to 1,000 Mb/s, increment trimmed by +100 and -100 ppm | worst 1,393 bytes over at 1 Mb/s with 1,518-byte frames, within one maximum frame; -36 bytes (-0.03%) at 1,000 Mb/s with 64-byte frames | within 0.1% of rate x time + burst, or one maximum frame | `make test` (policer_accuracy_plus, policer_accuracy_minus) |
@@ -114,9 +114,9 @@ Cycles are of the 400 MHz clock.
 | layout, unit by unit, WC and BC corners | all 20 clocked units at the large build's parameters routed with every net wired, no design rule fault, no negative slack, and no undriven load, multiple driver or unconnected input pin in the routed netlist (10 to 145,395 cells; worst setup +335.0 ps at WC in the trie, worst hold +2.0 ps at BC in the policer), ports timed from the first register of each unit's own tree | every net routed, no router design rule fault, no negative setup or hold slack at 400 MHz at both corners | `make pnr` ([doc/layout.rst](doc/layout.rst)) |
 | layout of the whole top, formal build | flat: 375,574 cells and 17 macros, every one of 377,923 nets routed, no design rule fault, setup +568.6 ps at WC, hold +8.6 ps at BC; with its units kept: 399,765 cells, every one of 401,941 nets routed, no design rule fault, setup +438.8 ps at WC, hold +11.2 ps at BC; both routed netlists pass the same netlist check | as above | `make pnr` (top_formal, top_formal_hier) |
 | routed netlists equal to their RTL | all 20 routed units proved equal (1 to 105 s each); the routed formal-build top is not proved: flat, no answer after 3,056 s (12 GB); with its units kept, the glue and 23 of 24 units proved (in the release run `u_mac_label` only at its second attempt), `u_ipv6_label` without an answer twice (doc/known_issues.rst) | every routed netlist equal to its RTL (not met for the formal-build top) | `make pnr` (pnr-eq), `make eq-netlist EQ_UNIT=top_formal_flat`, `make eq-top-netlist EQ_BUILD=formal` |
-| synthesized netlists equal to their RTL | small, large and formal builds proved in pieces: every unit instance at `wg_top`'s parameters and the logic between the units (27, 33 and 25 proofs, 1 to 337 s each), with the netlist composed of them (413,976, 609,094 and 362,875 cells) | every netlist equal to its RTL | `make eq-top-small`, `make eq-top-large`, `make eq-top-formal` |
-| netlists run a top-level test | `top_smoke` passed on the small build's composed netlist (77 s) and on the formal build's composed, flat, routed and hierarchically routed netlists (237, 291, 198 and 93 s) | one top-level test passes | `make gate-sim-smoke` (`GATE_BUILD=formal`, and `GATE_NETLIST=` for another netlist) |
-| netlists leave reset from X | every control output known from the first cycle after release through the open cycle and 400 cycles more, on the small build's composed netlist (20 s) and on the formal build's composed, flat, routed and hierarchically routed netlists (21, 30, 54 and 14 s) | every control output known | `make gate-sim-reset` |
+| synthesized netlists equal to their RTL | small, large and formal builds proved in pieces: every unit instance at `wg_top`'s parameters and the logic between the units (27, 33 and 25 proofs, 1 to 337 s each), with the netlist composed of them (413,976, 609,094 and 362,875 cells), in an earlier run on the same RTL | every netlist equal to its RTL | `make eq-top-small`, `make eq-top-large`, `make eq-top-formal` |
+| netlists run a top-level test | `top_smoke` passed on the small build's composed netlist (77 s) and on the formal build's composed, flat, routed and hierarchically routed netlists (237, 291, 198 and 93 s), the last on this release's layout and the others in earlier runs on the same RTL | one top-level test passes | `make gate-sim-smoke` (`GATE_BUILD=formal`, and `GATE_NETLIST=` for another netlist) |
+| netlists leave reset from X | every control output known from the first cycle after release through the open cycle and 400 cycles more, on the small build's composed netlist (20 s) and on the formal build's composed, flat, routed and hierarchically routed netlists (21, 30, 54 and 14 s), the last on this release's layout and the others in earlier runs on the same RTL | every control output known | `make gate-sim-reset` |
 | protocol models | epoch model 147,776 states and hash-move model 2,821,320 states without error, and each of their nine switched decisions gives a counterexample | every decision of the protocol needed | `make model` |
 | design review | 23 findings, each with its fix and covering test or run | every finding covered | [doc/design_review.rst](doc/design_review.rst) |
 | mutants | 50 rows of deliberate test bugs: 45 killed, 3 proved equivalent, 2 waived with their reasons | every row killed, equivalent or waived (at most two) | `make mutants` |
