@@ -113,7 +113,7 @@ Cycles are of the 400 MHz clock.
 | synthesis, small build, slow corner | 369,293 cells and 137 macros, estimated slack +501 ps at 2.5 ns (synthesis aimed at 2.05 ns) | none | `make gates-small-flat` (estimate before placement) |
 | layout, unit by unit, WC and BC corners | all 20 clocked units at the large build's parameters routed with every net wired, no design rule fault, no negative slack, and no undriven load, multiple driver or unconnected input pin in the routed netlist (10 to 145,395 cells; worst setup +335.0 ps at WC in the trie, worst hold +2.0 ps at BC in the policer), ports timed from the first register of each unit's own tree | every net routed, no router design rule fault, no negative setup or hold slack at 400 MHz at both corners | `make pnr` ([doc/layout.rst](doc/layout.rst)) |
 | layout of the whole top, formal build | flat: 375,574 cells and 17 macros, every one of 377,923 nets routed, no design rule fault, setup +568.6 ps at WC, hold +8.6 ps at BC; with its units kept: 399,765 cells, every one of 401,941 nets routed, no design rule fault, setup +438.8 ps at WC, hold +11.2 ps at BC; both routed netlists pass the same netlist check | as above | `make pnr` (top_formal, top_formal_hier) |
-| routed netlists equal to their RTL | all 20 routed units proved equal (1 to 105 s each); the routed formal-build top is not proved: flat, no answer after 3,056 s (12 GB); with its units kept, the glue and 23 of 24 units proved (in the release run `u_mac_label` only at its second attempt), `u_ipv6_label` without an answer twice (doc/known_issues.rst) | every routed netlist equal to its RTL (not met for the formal-build top) | `make pnr` (pnr-eq), `make eq-netlist EQ_UNIT=top_formal_flat`, `make eq-top-netlist EQ_BUILD=formal` |
+| routed netlists equal to their RTL | all 20 routed units proved equal (1 to 80 s each); the routed formal-build top is not proved: flat, no answer after 3,056 s (12 GB); with its units kept, the glue and 23 of 24 units proved (in the release run `u_mac_label` only at its second attempt), `u_ipv6_label` without an answer twice (doc/known_issues.rst) | every routed netlist equal to its RTL (not met for the formal-build top) | `make pnr` (pnr-eq), `make eq-netlist EQ_UNIT=top_formal_flat`, `make eq-top-netlist EQ_BUILD=formal` |
 | synthesized netlists equal to their RTL | small, large and formal builds proved in pieces: every unit instance at `wg_top`'s parameters and the logic between the units (27, 33 and 25 proofs, 1 to 337 s each), with the netlist composed of them (413,976, 609,094 and 362,875 cells), in an earlier run on the same RTL | every netlist equal to its RTL | `make eq-top-small`, `make eq-top-large`, `make eq-top-formal` |
 | netlists run a top-level test | `top_smoke` passed on the small build's composed netlist (77 s) and on the formal build's composed, flat, routed and hierarchically routed netlists (237, 291, 198 and 93 s), the last on this release's layout and the others in earlier runs on the same RTL | one top-level test passes | `make gate-sim-smoke` (`GATE_BUILD=formal`, and `GATE_NETLIST=` for another netlist) |
 | netlists leave reset from X | every control output known from the first cycle after release through the open cycle and 400 cycles more, on the small build's composed netlist (20 s) and on the formal build's composed, flat, routed and hierarchically routed netlists (21, 30, 54 and 14 s), the last on this release's layout and the others in earlier runs on the same RTL | every control output known | `make gate-sim-reset` |
