@@ -24,9 +24,10 @@ Departures from the specification or the requirements
    * - most units have a testbench of their own
      - the requirements give a testbench of its own only to the hardest
        units. Every unit but the host port has one here (the unit-test
-       table of the verification plan). They were kept because each
-       found faults before the unit reached ``wg_top``, and every check
-       is made again through ``wg_top``
+       table of the verification plan). They are kept because they drive
+       cases that the ports of ``wg_top`` reach rarely or not at all, and
+       the top-level tests check the same behaviour again through
+       ``wg_top``
    * - proof properties as concurrent SVA in the simulator
      - every proof property is written as an immediate assertion for the
        proofs. Seven harnesses (those of ``acl_lowest``, ``calendar_wait``,
