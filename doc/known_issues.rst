@@ -48,6 +48,12 @@ Targets not met
 
    * - target
      - best figure
+   * - ``.ci/run`` within half an hour
+     - 2,827 s (47 minutes) on eight otherwise idle cores in a fresh clone
+       of the release tree, 1,477 s of it in the coverage runs of
+       Verilator, which take about two processor hours. An earlier run of
+       the same checks, before ``hash_full`` and the ``hit`` cover of
+       ``trie_view``, took 1,605 s
    * - the routed netlist of the formal-build top equal to its RTL
      - not proved in either form after two attempts each. Flat
        (``make eq-netlist EQ_UNIT=top_formal_flat EQ_BUDGET=3600
@@ -76,7 +82,7 @@ Verification not run yet
      - reason
    * - proofs outside CI
      - ``make formal`` runs 22 proofs in CI, and eight more take longer than
-       a CI run of 45 minutes allows, so they run with ``make formal-slow``
+       a CI run allows, so they run with ``make formal-slow``
        (``make build/formal/<name>.status``, each alone or beside other
        work): ``top_globals`` (537 s alone), ``policer_charge_rate``
        (605 s), ``frame_end_spill_small`` (581 s), ``rule_counters_induct``

@@ -2240,7 +2240,9 @@ What was run
        183 Verilator runs (lines 98.7%, 2,247 of 2,277, branches 98.5%,
        2,420 of 2,457, 137 of 137 cover points; its runs took 1,611 s).
        The whole run took 3,167 s on eight cores shared with layout and
-       equivalence runs
+       equivalence runs. A second run after the last document changes
+       passed the same checks in 2,827 s on eight otherwise idle cores
+       (coverage runs 1,477 s)
    * - ``pnr`` on the release tree (``make -j3 pnr PNR_CORES=2``)
      - the 20 units, ``top_formal`` and ``top_formal_hier`` met, with every
        figure equal to the runs before to the last digit and the routed

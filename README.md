@@ -83,8 +83,9 @@ hand-written SystemVerilog, targeting ASAP7.
 Release 1.0 holds every feature of the requirements' build order. The later
 work of the requirements (per-stream filtering and gating, SOME/IP
 matching, CAN XL tunnels, flow sampling and MACsec-aware classification) is
-not part of it. Open points, the checks not run and the one sign-off target
-not met are listed in [doc/known_issues.rst](doc/known_issues.rst). None of
+not part of it. Open points, the checks not run and the targets not met
+(equivalence of the routed formal-build top, and a CI run within half an
+hour) are listed in [doc/known_issues.rst](doc/known_issues.rst). None of
 them is a known data corruption or hang.
 
 ## Measured results
@@ -142,9 +143,12 @@ cover point of the plan. A top-level test is one of two shared testbenches
 its folder. `vtest`, `vtest-top` and `coverage` share one Verilator model
 per file list, so each build has one top-level model. Coverage takes about
 two processor hours, so it fits a CI run on eight cores and not on two.
-`.ci/run` passed in 3,167 s (53 minutes) in a fresh clone of the release
-tree, on eight cores shared with layout and equivalence runs: 22 proofs,
-184 test runs, 50 mutant rows and 183 coverage runs.
+`.ci/run` passed in a fresh clone of the release tree with 22 proofs, 184
+test runs, 50 mutant rows and 183 coverage runs, in 3,167 s (53 minutes)
+on eight cores shared with layout and equivalence runs, and again, after
+the last document changes, in 2,827 s (47 minutes) on eight otherwise idle
+cores, of which the coverage runs took 1,477 s. That is over the half hour
+that CI aims at (doc/known_issues.rst).
 
 These run outside CI: `make model` runs the two protocol models,
 `make formal-slow` the proofs that take longer than a CI run allows,
