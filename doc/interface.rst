@@ -147,9 +147,17 @@ Top-level ports
      - out
      - decision pulse, no handshake
    * - ``desc_o[NumPorts]``
-     - 72
+     - 76
      - out
      - decision descriptor (``desc_t``)
+   * - ``end_valid_o[NumEth]``
+     - 1
+     - out
+     - end verdict pulse, no handshake (see `End verdict`_)
+   * - ``end_discard_o[NumEth]``
+     - 1
+     - out
+     - the queue manager must drop the frame; valid with ``end_valid_o``
    * - ``s_axil_*``
      - 16-bit address, 32-bit data
      - in, out
@@ -321,7 +329,7 @@ discarded.
 Decision descriptor
 -------------------
 
-``desc_t``, 72 bits:
+``desc_t``, 76 bits:
 
 .. list-table::
    :header-rows: 1
@@ -329,6 +337,18 @@ Decision descriptor
    * - bits
      - field
      - meaning
+   * - [75]
+     - ``stream.drop_eligible``
+     - passed its flow meter as yellow
+   * - [74]
+     - ``stream.filter_blocked``
+     - dropped by a blocked stream filter
+   * - [73]
+     - ``stream.gate_closed``
+     - dropped by a closed stream gate
+   * - [72]
+     - ``stream.meter_drop``
+     - dropped by a flow meter (red, or yellow with ``drop_yellow``)
    * - [71]
      - ``permit``
      - forward the frame
@@ -393,7 +413,7 @@ Decision descriptor
 Lookup request
 --------------
 
-``lookup_req_t`` is 628 bits. The same image is written into the
+``lookup_req_t`` is 669 bits. The same image is written into the
 ``TEST_REQ`` registers for a host test lookup (word ``k`` holds bits
 ``[32k+31:32k]``).
 
@@ -403,6 +423,16 @@ Lookup request
    * - bits
      - field
      - meaning
+   * - [668:661]
+     - ``jump_gen``
+     - ``JUMP_GEN`` in the header's completion cycle (Ethernet; 0 for CAN)
+   * - [660:629]
+     - ``time_lo``
+     - ``time`` [31:0] in the header's completion cycle (Ethernet; 0 for
+       CAN)
+   * - [628]
+     - ``dei``
+     - DEI of the outer tag, 0 when untagged
    * - [627:623]
      - ``port``
      - source port
@@ -508,7 +538,8 @@ Lookup request
      - data byte 0 in bits [63:56]
 
 An Ethernet request has every ``can`` field zero, and a CAN request has every
-``eth`` field and flag zero. The CAN record is copied as given. Its kind is
+``eth`` field, flag, ``dei``, ``time_lo`` and ``jump_gen`` zero. A test
+lookup's ``time_lo`` and ``jump_gen`` are taken as written. The CAN record is copied as given. Its kind is
 CAN XL when ``xlf`` is set, else CAN FD when ``fdf`` is set, else CAN CC.
 
 Ethernet parsing
@@ -757,6 +788,9 @@ Let ``G`` be the globals of the lookup's epoch tag.
    ``remark_dscp``, ``mirror`` and ``log`` are the action's. ``epoch`` is the
    epoch tag. ``reason.parse`` is the request's flags. ``lookup_fault`` is
    set whenever the walk faulted.
+#. The stream stages run on an Ethernet frame with a stream whose action
+   permits (see `Per-stream filtering and gating`_). A stream drop sets
+   ``permit`` and ``egress`` to 0.
 #. If ``permit`` is 1, the action's ``police`` bit is set and the lookup is
    not a test lookup, policer ``policer`` checks the frame. An exceed sets
    ``permit`` and ``egress`` to 0 and sets ``reason.policer_exceed``.
@@ -979,7 +1013,7 @@ Epoch control
      - 0
      - [2:0] last outcome (0 none, 1 activated, 2 rejected, 3 disarmed,
        4 synced), [6:4] reject reason (0 none, 1 late, 2 checksum, 3
-       uncorrectable word), [24:16] checksum mismatch mask
+       uncorrectable word), [28:16] checksum mismatch mask
    * - 0x0114
      - ``FLIP_TIME_LO``
      - RO
@@ -991,18 +1025,18 @@ Epoch control
      - 0
      - latched [63:32]
    * - 0x0140 + 4k
-     - ``EXP_CRC[k]``, k = 0-8
+     - ``EXP_CRC[k]``, k = 0-12
      - RW
      - 0
      - expected checksum ``k``
    * - 0x0180 + 4k
-     - ``WALK_CRC[k]``, k = 0-8
+     - ``WALK_CRC[k]``, k = 0-12
      - RO
      - 0
      - checksum ``k`` computed by the last walk
 
-Checksum ``k`` is that of table id ``k`` for ``k`` = 0-7, and checksum 8
-covers the globals. Rule counters have none. ``ACT_TIME`` and ``EXP_CRC``
+Checksum ``k`` is that of table id ``k`` for ``k`` = 0-7 and 9-12, and
+checksum 8 covers the globals. Rule counters have none. ``ACT_TIME`` and ``EXP_CRC``
 follow the lock rule of the shadow (see `Locking`_).
 
 Timebase
@@ -1136,6 +1170,11 @@ the lock rule of the shadow.
      - RW
      - 0
      - [15:0] router MAC bits [47:32]; commits
+   * - 0x0320
+     - ``STREAM_METHOD``
+     - RW
+     - 0
+     - [2p+1:2p] stream identification method of Ethernet port ``p``
 
 Table commands
 ~~~~~~~~~~~~~~
@@ -1225,10 +1264,10 @@ Host test lookup
      - reset
      - fields
    * - 0x0500 + 4k
-     - ``TEST_REQ[k]``, k = 0-19
+     - ``TEST_REQ[k]``, k = 0-20
      - RW
      - 0
-     - ``lookup_req_t`` bits [32k+31:32k] (bits above 627 are 0)
+     - ``lookup_req_t`` bits [32k+31:32k] (bits above 668 are 0)
    * - 0x0580
      - ``TEST_VIEW``
      - RW
@@ -1248,13 +1287,14 @@ Host test lookup
      - ``TEST_RESULT[k]``, k = 0-2
      - RO
      - 0
-     - ``desc_t`` bits [32k+31:32k] (bits above 71 are 0)
+     - ``desc_t`` bits [32k+31:32k] (bits above 75 are 0)
 
 ``TEST_GO`` copies the request and view, sets ``BUSY`` and clears ``DONE``.
 The lookup is dispatched at the next boundary of a spare slot and runs the
 whole pipeline in the named view, whatever the epoch register holds. Its
 ``epoch`` field is that view. It skips the policer check and changes no
-policer, rule counter, log or traffic counter (``KEYQ_OVF``, ``OVERRUN``,
+policer, rule counter, stream counter, sticky flag, meter reservation, log
+or traffic counter (``KEYQ_OVF``, ``OVERRUN``,
 ``LOST``). ECC events that its reads meet are counted like those of any
 lookup, because they describe the memory, not the traffic. ``BUSY`` clears and ``DONE`` sets
 when ``TEST_RESULT`` is written, and ``IRQ_CMD_DONE`` is raised. A
@@ -1275,17 +1315,17 @@ Interrupts
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - [9:0] one bit per cause
+     - [10:0] one bit per cause
    * - 0x0604
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - [9:0]
+     - [10:0]
    * - 0x0608
      - ``IRQ_PENDING``
      - RO
      - 0
-     - [9:0] status and enable
+     - [10:0] status and enable
 
 ``irq_o[i]`` equals ``IRQ_STATUS[i] & IRQ_ENABLE[i]``. A status bit is set
 in every cycle in which its condition holds. When the condition and a write
@@ -1327,6 +1367,9 @@ of 1 meet in one cycle, the bit stays set.
    * - 9
      - ``IRQ_TIMER``
      - ``time >= TIMER_CMP`` (level)
+   * - 10
+     - ``IRQ_STREAM``
+     - a stream filter or gate became blocked (see `Sticky flags`_)
 
 Log ring
 ~~~~~~~~
@@ -1419,10 +1462,10 @@ all Ethernet ports, so it adds the number of them in each cycle.
      - ``FE_MISSING[p]``, p < ``NumEth``
      - open headers closed without a frame end
    * - 0x1280 + 4t
-     - ``ECC_CORR[t]``, t = 0-8
+     - ``ECC_CORR[t]``, t = 0-12
      - corrected single-bit errors of table ``t``
    * - 0x12C0 + 4t
-     - ``ECC_UNCORR[t]``, t = 0-8
+     - ``ECC_UNCORR[t]``, t = 0-12
      - uncorrectable words of table ``t``
    * - 0x1300
      - ``FE_FCS``
@@ -1508,6 +1551,22 @@ Tables
      - rule counters
      - shared
      - 0
+   * - 9
+     - stream identity
+     - hashed, 67-bit key, 8-bit filter index
+     - 0
+   * - 10
+     - stream filters
+     - configuration banked, counters shared
+     - 0 configuration, 1 and 2 counters
+   * - 11
+     - stream gates
+     - banked
+     - 0 configuration, 1 list entries
+   * - 12
+     - flow meters
+     - configuration banked, state shared
+     - 0 configuration, 1 state
 
 Banked state has one copy per view (ACL rows and actions, policer
 configuration, trie roots, globals). Versioned state has one copy with one
@@ -1561,11 +1620,35 @@ the shadow view's bit is taken and the active bit is kept by hardware.
    * - rule counters, 0
      - [63:0] packets, [127:64] bytes, [128] invalid
      -
+   * - stream filters, 0 configuration
+     - [37:0] ``filter_cfg_t``
+     - 5
+   * - stream filters, 1 counters
+     - [63:0] matching, [127:64] passing, [191:128] not passing, [192]
+       invalid
+     -
+   * - stream filters, 2 counters
+     - [63:0] passing SDU, [127:64] not passing SDU, [191:128] red, [192]
+       invalid
+     -
+   * - stream gates, 0 configuration
+     - [72:0] ``gate_cfg_t``
+     - 10
+   * - stream gates, 1 list entry
+     - [36:0] ``gate_entry_t``
+     - 5
+   * - flow meters, 0 configuration
+     - [132:0] ``meter_cfg_t``
+     - 17
+   * - flow meters, 1 state
+     - [255:0] ``meter_state_t``
+     -
 
 Hashed keys are ``{vid, mac}`` (vid in [59:48]) for tables 1 and 4, the
-address for tables 2 and 3, and ``{port, ide, id}`` (port in [34:30]) for
-table 5. Their key is 8, 4, 16, 8 and 5 bytes long and their result 1, 1, 1,
-6 and 6 bytes (a label table's result is [135:128]). Key and result bits
+address for tables 2 and 3, ``{port, ide, id}`` (port in [34:30]) for
+table 5 and ``{port, method, vid, mac}`` (port in [66:62]) for table 9.
+Their key is 8, 4, 16, 8, 5 and 9 bytes long and their result 1, 1, 1, 6, 6
+and 1 bytes (a label table's result is [135:128]). Key and result bits
 above a table's widths are ignored in a command and read as 0.
 
 Commands
@@ -1585,23 +1668,24 @@ Commands
      - returns the item at ``INDEX``; for banked state the copy of
        ``CMD_VIEW``; for versioned state the stored item with both bits
    * - ``TBL_WRITE``
-     - 0, 6, 7 (target 0), 8
-     - writes the item at ``INDEX`` (shadow bank or shadow membership)
+     - 0, 6, 7 (target 0), 8, 10, 11, 12 (target 0)
+     - writes the item at ``INDEX`` (shadow bank or shadow membership); on
+       table 10 targets 1 and 2 it clears all six counters of the filter
    * - ``TBL_FILL``
-     - 0, 6, 7 (target 0), 8
+     - 0, 6, 7 (target 0), 8, 10, 11, 12 (target 0)
      - writes the same image to ``COUNT`` items from ``INDEX``
    * - ``TBL_INSERT``
-     - 1-5
+     - 1-5, 9
      - inserts the key and result into the shadow view
    * - ``TBL_DELETE``
-     - 1-5
+     - 1-5, 9
      - removes the key from the shadow view
    * - ``TBL_FIND``
-     - 1-5
+     - 1-5, 9
      - searches the key in ``CMD_VIEW``; returns its key and result with
        both membership bits 0, or ``ST_NOT_FOUND``
    * - ``TBL_REPAIR``
-     - 0-8
+     - 0-12
      - rewrites an uncorrectable word (below)
 
 Every table answers ``TBL_NOP`` with ``ST_OK`` and an op that it does not
@@ -1704,8 +1788,14 @@ on. After every change of the epoch register the ACL starts no command and
 no scrub access for ``AclLat`` = 28 cycles, because lookups of the old
 epoch still read the bank that has just become the shadow.
 
-Policer state can only be read and repaired. Rule counters can be read,
-written and filled in every state, and a write clears ``invalid``.
+Policer and meter state can only be read and repaired. Rule counters and
+filter counters (table 10, targets 1 and 2) can be read, written and filled
+in every state, and a write clears ``invalid``. A filter counter write or
+fill clears all six counters of each filter it names, whatever the image.
+A meter state repair sets empty buckets (all four values 0, last update
+now) whatever the image. The stream identity table is a hashed table in
+every rule of this note, and tables 10-12 are banked like the policer
+configuration.
 
 ``TBL_REPAIR`` takes the same image as a write. For banked state and
 counters it is a write. For versioned state, a repair of an uncorrectable
@@ -1816,7 +1906,7 @@ The epoch register names the active view. The other view is the shadow.
    all its writes before the walk starts. It does not wait for scrub, which
    runs in every table while ``CTRL.SCRUB_EN`` is 1.
 #. WALK. Every table computes the checksum of its shadow view in its free
-   cycles. When all are done, all nine checksums are compared with
+   cycles. When all are done, all thirteen checksums are compared with
    ``EXP_CRC``. A match enters ARMED. A mismatch, or an uncorrectable word
    read by the walk, rejects the arm. A walk reads one word in each free
    maintenance cycle of its table. The trie is the longest, with about
@@ -1879,7 +1969,8 @@ Locking
 
 Shadow state is every table command that changes the shadow
 (``TBL_WRITE``, ``TBL_FILL``, ``TBL_INSERT``, ``TBL_DELETE``,
-``TBL_REPAIR`` on tables 0-7), the globals, ``ACT_TIME`` and ``EXP_CRC``.
+``TBL_REPAIR`` on tables 0-7 and 9-12, except the filter counters and the
+meter state), the globals, ``ACT_TIME`` and ``EXP_CRC``.
 
 .. list-table::
    :header-rows: 1
@@ -1937,7 +2028,21 @@ order, without the membership bits.
    * - 8
      - globals, shadow bank
      - router MAC (6 bytes), ``DEFAULT_ACTION`` (4 bytes), default route (6 bytes of the packed
-       ``route_res_t``), ``SAFE_ACTION`` (4), safe route (6)
+       ``route_res_t``), ``SAFE_ACTION`` (4), safe route (6),
+       ``STREAM_METHOD`` (4)
+   * - 9
+     - stream identity
+     - as tables 1-5, over 9 key bytes and 1 result byte
+   * - 10
+     - stream filter configuration, shadow bank
+     - for every filter in index order, 5 bytes
+   * - 11
+     - stream gates, shadow bank
+     - for every gate in index order, 10 configuration bytes; then for every
+       list entry in index order, 5 bytes
+   * - 12
+     - flow meter configuration, shadow bank
+     - for every meter in index order, 17 bytes
 
 The membership byte is 1 when the item's shadow bit is set and 0 otherwise.
 Membership bits inside the content bytes (trie entries) read as zero. An
@@ -1947,7 +2052,8 @@ Each hashed table is summed over its own entries, so the checksum does not
 depend on placement. Every field is little-endian, the router MAC included,
 and the two roots follow the results (IPv4 first).
 
-When all walks are done the nine checksums are compared with ``EXP_CRC``.
+When all walks are done the thirteen checksums are compared with
+``EXP_CRC``.
 The mismatch mask holds the result of that compare for a checksum or an
 uncorrectable-word reject (an uncorrectable word may also set its table's
 bit) and is 0 for every other outcome. An uncorrectable word read by a walk
@@ -2030,7 +2136,8 @@ Log
 Deny-with-log decisions (``permit`` 0 and ``log`` 1), policer exceeds, safe
 decisions, overruns, lost headers and uncorrectable words found outside
 lookups each make one 32-byte record. A traffic decision makes at most one
-record, with the first of safe, policer exceed and deny as its cause. An
+record, with the first of safe, stream, policer exceed and deny as its
+cause. An
 overrun makes an overrun record only, although its descriptor is safe as
 well. A lookup whose result comes too late and is discarded (see `Key
 queues and the calendar`_) makes no record of its own, because its frame's
@@ -2054,7 +2161,7 @@ record only when ``LOG_CTRL.ENABLE`` is 1 in the event's cycle.
      - the decision's rule index; 0 for the other causes
    * - 26
      - cause: 1 deny, 2 policer exceed, 3 safe, 4 overrun, 5 lost, 6
-       uncorrectable word
+       uncorrectable word, 7 stream (see `Stream log records`_)
    * - 27
      - [0] epoch, [1] permit, [2] rule_hit, [3] safe, [4] policer_exceed,
        [5] no_match, all of the descriptor; 0 for a lost header and an
@@ -2070,7 +2177,7 @@ record only when ``LOG_CTRL.ENABLE`` is 1 in the event's cycle.
 
    * - cause
      - event cycle
-   * - deny, policer exceed, safe
+   * - deny, policer exceed, safe, stream
      - t0 + 52 of the lookup
    * - overrun
      - the due cycle, in which the overrun descriptor leaves
@@ -2147,6 +2254,456 @@ every pending event, FIFO record and outstanding write without counting
 them. The master drives no ``valid`` from the cycle the reset is asserted,
 so the slave must be reset together with the block.
 
+Per-stream filtering and gating
+-------------------------------
+
+Ethernet frames can be identified as streams and then filtered, gated and
+metered as in IEEE 802.1Qci (Per-Stream Filtering and Policing). CAN frames
+never enter these stages. The stages sit inside the lookup, so no fixed
+delay ``D`` and no lookup latency changes. Each Ethernet port also gets an
+end verdict, which carries the one check that needs the frame's length.
+
+.. list-table:: Sizes
+   :header-rows: 1
+
+   * - item
+     - large
+     - small
+     - formal
+   * - stream identity entries (rated), buckets per way
+     - 1,024, 256
+     - 256, 64
+     - 8, 4
+   * - stream filters
+     - 256
+     - 64
+     - 4
+   * - stream gates, list entries per gate
+     - 32, 16
+     - 8, 16
+     - 2, 4
+   * - flow meters
+     - 128
+     - 32
+     - 4
+
+We depart from IEEE 802.1Qci in these points:
+
+* Streams are identified only by the null stream and source stream methods
+  of IEEE 802.1CB (MAC address and VID), not by IP fields.
+* Gates have no ``IntervalOctetMax`` and no gate-closed-due-to-octets-exceeded
+  option.
+* The cycle time of a gate is always the sum of its list's intervals, and
+  the list is never cut short by a shorter configured cycle time.
+* A flow meter reserves bytes at the lookup and charges the frame's length at
+  its frame end, as the policers do, instead of charging a known length at
+  once. A bucket can therefore go below zero.
+* The stages run only on frames that the ACL permits, so a frame dropped by
+  the ACL is counted by no filter.
+
+Stream identification
+~~~~~~~~~~~~~~~~~~~~~
+
+Each Ethernet port has a method per epoch in ``STREAM_METHOD`` (a per-epoch
+global whose bits for ports at or above ``NumEth`` read 0): 0 none, 1
+null stream (destination MAC and outer VID), 2 source stream (source MAC and
+outer VID), 3 acts as none. The method is taken from the view of the
+lookup's epoch tag when the lookup is dispatched, so a request queued
+across a flip is identified by the method of the epoch that judges it. An
+untagged frame has VID 0.
+
+The stream identity table (table 9) is a hashed table like tables 1-5. Its
+67-bit key is ``{port, method, vid, mac}`` with port in [66:62], method in
+[61:60], vid in [59:48] and the MAC in [47:0]. Its result is the 8-bit
+filter index. A lookup of a port whose method is none, a CAN frame, a miss,
+a filter index at or beyond the build's number of filters, or a filter whose
+priority spec does not match has no stream. A filter matches any PCP when
+``pcp_any`` is set and otherwise only its ``pcp`` (an untagged frame has
+PCP 0).
+
+Stages
+~~~~~~
+
+The stages run for a lookup that has a stream and whose entry condition
+holds: the action chosen by resolution steps 1-3 (the winner's or
+``G.default_action``) permits, and no uncorrectable word was read by the
+label, FDB, CAN route and stream identity tables, the scan or the filter
+configuration. In this order, each stage seeing only what the earlier
+stages passed:
+
+#. The filter counts a matching frame.
+#. A blocked filter (its flag in ``FILTER_BLOCKED``) drops the frame with
+   ``stream.filter_blocked`` and counts it as not passing.
+#. A filter with ``gate_en`` names a gate. A gate index at or beyond the
+   build's number of gates acts as no gate. A gate whose sticky flag in
+   ``GATE_CLOSED`` is set is closed. Otherwise its state is that of the
+   gate's schedule in the view of the lookup's tag at the header's
+   completion time (see `Stream gates`_). A closed gate drops the frame with
+   ``stream.gate_closed`` and counts it as not passing. If the close came
+   from the schedule (not from the flag or the restart state) and the
+   gate's configuration in that view has ``closed_on_invalid``, the gate's
+   sticky flag is set. An open gate, or no gate, counts a passing frame. An
+   open list entry with ``ipv_en`` gives its internal priority value, which
+   replaces ``queue`` in the descriptor.
+#. A filter with ``meter_en`` names a meter. A meter index at or beyond the
+   build's number of meters acts as no meter. The meter gives a color (see
+   `Flow meters`_). Red drops the frame with ``stream.meter_drop`` and
+   counts it as red. Yellow drops the frame with ``stream.meter_drop`` if
+   the meter's ``drop_yellow`` is set, and otherwise sets
+   ``stream.drop_eligible``.
+#. The policer of resolution step 4 checks only a frame that the stages
+   passed. A stream drop is never policed.
+
+A stream drop sets ``permit`` and ``egress`` to 0. The descriptor's other
+fields are those of resolution steps 1-3, with the internal priority value
+in ``queue`` whenever the gate gave one. A decision that turns safe after
+the stages ran (an uncorrectable trie word, policer or meter configuration
+word) is the safe decision of step 1 and carries no stream flag, but the
+counts, flags and meter reservation of its stages stand. An uncorrectable
+stream identity entry or filter configuration word makes the decision safe
+as in step 1, and the stages do not run.
+
+The counts of a traffic lookup are applied in ``t0 + 41``, whether or not
+its result is later taken by the release line. A host test lookup runs the
+stages in its named view and gives the same descriptor, but it counts
+nothing, sets no flag and reserves nothing in a meter. Its meter check may
+refill the meter, which changes no color.
+
+Sticky flags
+~~~~~~~~~~~~
+
+Each filter has a blocked flag, each gate a closed flag and each meter a
+mark-all-red flag. They are runtime state shared by both views, read in
+``FILTER_BLOCKED``, ``GATE_CLOSED`` and ``METER_RED`` and never written by
+the host (a write to those registers gets SLVERR). Reset clears them. They
+are set by traffic only:
+
+.. list-table::
+   :header-rows: 1
+
+   * - flag
+     - set when
+     - set in cycle
+   * - filter blocked
+     - an oversize frame ends and the filter's ``block_oversize`` is set
+     - ``f + D`` of the frame end ``f`` (its end verdict)
+   * - gate closed
+     - a traffic lookup is closed by the schedule and ``closed_on_invalid``
+       is set
+     - ``t0 + 35`` of that lookup
+   * - meter mark-all-red
+     - a traffic lookup's meter gives red and ``mark_all_red`` is set
+     - ``t0 + 40`` of that lookup
+
+A lookup reads every flag in ``t0 + 35`` and sees a flag set in an earlier
+cycle. Flags therefore act in dispatch order: a lookup dispatched after
+another sees the flags that the other set, whatever the completion order of
+their headers. ``IRQ_STREAM`` is raised in every cycle in which a filter's
+blocked flag or a gate's closed flag goes from 0 to 1.
+
+A flip at boundary ``b`` clears, in cycle ``b + 34``, the flag of every
+filter, gate and meter whose configuration in the newly active view has
+``clear_at_act`` set. That cycle follows every flag set by a lookup of the
+old epoch and precedes every read by a lookup of the new epoch. A flag set
+in ``b + 34`` itself is set after the clear. A flip is the only way to clear
+a flag, so a host that unblocks a stream, or gives an index to another
+stream, sets ``clear_at_act`` in the shadow and activates it.
+
+Stream filters
+~~~~~~~~~~~~~~
+
+Filter configuration is banked (one word per filter and view), image
+``filter_cfg_t``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - [2:0]
+     - ``pcp``
+     - priority spec
+   * - [3]
+     - ``pcp_any``
+     - wildcard priority spec
+   * - [8:4]
+     - ``gate``
+     - gate index
+   * - [9]
+     - ``gate_en``
+     - the filter has a gate
+   * - [16:10]
+     - ``meter``
+     - meter index
+   * - [17]
+     - ``meter_en``
+     - the filter has a meter
+   * - [33:18]
+     - ``max_sdu``
+     - maximum frame length in bytes, FCS included
+   * - [34]
+     - ``max_sdu_en``
+     - the filter checks the maximum length
+   * - [35]
+     - ``block_oversize``
+     - an oversize frame blocks the filter
+   * - [36]
+     - ``log``
+     - a stream drop writes a log record
+   * - [37]
+     - ``clear_at_act``
+     - a flip into this configuration clears the filter's flag
+
+Each filter has six 64-bit counters, shared by both views: matching,
+passing, not passing, passing SDU, not passing SDU and red. They are held in
+one word per filter with an ``invalid`` bit. An uncorrectable counter word
+is zeroed, flagged ``invalid`` and then updated, as a rule counter is. The
+counters wrap modulo 2^64.
+
+End verdict
+~~~~~~~~~~~
+
+Every frame end in cycle ``f`` on Ethernet port ``p`` that pairs with a
+header (see `Frame ends`_) gets one pulse of ``end_valid_o[p]`` in cycle
+``f + D``, with ``D`` the port's fixed delay. ``end_discard_o[p]`` is 1 in
+that cycle when the header's decision was taken by the release line, its
+stages ran (the filter counted it as matching), the filter's ``max_sdu_en``
+is set in the view of the lookup's tag and the frame end's byte count is
+above ``max_sdu``. Every other verdict keeps the frame (lost headers,
+overruns, frames without a stream). A frame end with a failed FCS gets its
+verdict as any other. The queue manager drops a frame with a discard
+verdict. The header's decision is due at ``c + D``, no later than
+``f + D``, so the verdict never waits.
+
+A frame whose stages ran counts as passing SDU or, with a discard verdict,
+as not passing SDU. These counts are applied under the timing rule of a
+charge (see `Policers`_). A discard verdict with ``block_oversize`` set
+blocks the filter in cycle ``f + D``.
+
+Stream gates
+~~~~~~~~~~~~
+
+Gate configuration and lists are banked (table 11). Target 0 is the
+configuration of gate ``g`` at index ``g``, image ``gate_cfg_t``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - [63:0]
+     - ``base``
+     - base time in ns
+   * - [64]
+     - ``initial_open``
+     - state before the base time
+   * - [65]
+     - ``restart_open``
+     - state while a record restarts
+   * - [66]
+     - ``closed_on_invalid``
+     - a close by the schedule sets the sticky flag
+   * - [67]
+     - ``clear_at_act``
+     - a flip into this configuration clears the gate's flag
+   * - [72:68]
+     - ``length``
+     - list entries in use, 0 to the build's list size
+
+Target 1 is list entry ``i`` of gate ``g`` at index ``g * L + i``, with
+``L`` the build's list size (16, 16 and 4), image ``gate_entry_t``:
+``[31:0]`` interval in ns, ``[32]`` open, ``[35:33]`` internal priority
+value, ``[36]`` ``ipv_en``.
+
+The schedule of gate ``g`` in view ``v`` at time ``T`` (integer ns) is:
+
+* with ``length`` 0, or ``T < base``: ``initial_open``, no internal priority
+  value;
+* otherwise, with ``C`` the sum of the first ``length`` intervals (the
+  cycle time) and ``x = (T - base) mod C``: the entry ``i`` with
+  ``S(i) <= x < S(i) + interval(i)``, where ``S(i)`` is the sum of the
+  intervals before entry ``i``.
+
+A lookup is judged at ``time(c)`` of its header's completion cycle ``c``.
+The request carries ``time(c)`` [31:0] (``time_lo``) and the jump
+generation of cycle ``c`` (``jump_gen``), and the lookup rebuilds the full
+time from the timebase when it reads the gate. The judgement is exact to the
+nanosecond while every interval is at least ``GateMinNs`` = 1,024 ns and
+``INCR`` is at most 3 ns per cycle.
+
+The hardware keeps a record per gate and view, which holds the previous,
+current and next intervals of the schedule and advances as time passes.
+A record restarts when one of these events touches it:
+
+* a command that writes the gate's configuration or list (write, fill,
+  repair) restarts the gate's record of the shadow view;
+* SYNC restarts every record of the shadow view;
+* a timebase ``STEP`` or ``ADJUST`` restarts every record of both views;
+* the end of initialization starts every record.
+
+A lookup gets its gate's ``restart_open`` state, with no internal priority
+value and never setting the sticky flag, when its record is restarting, when
+its request's ``jump_gen`` differs from the record's, or when the rebuilt
+time falls outside the record's three intervals. ``JUMP_GEN`` (8 bits,
+0 after reset) is incremented in the cycle in which a ``STEP`` or
+``ADJUST`` changes the timebase (``w + 5``), so a header that completes in
+that cycle carries the new value. A request completed before a jump is
+therefore always judged by the restart state. Every record that an event
+touches has restarted within ``2 * NumGates * GateRestartCycles`` cycles of
+the event (16,384, 4,096 and 1,024 cycles in the three builds) unless a
+later event touches it again. ``STREAM_STATUS.GATE_RESTART`` reads 1 while
+any record is restarting. A record whose list holds an entry below
+``length`` with an interval under ``GateMinNs`` (only possible for entries
+never written since reset) stays in the restart state. Both views' records
+run all the time, so a flip changes the schedule in force at the boundary
+with no restart. The host should wait for ``GATE_RESTART`` to read 0 before
+it arms an activation that changes a gate.
+
+A command that writes a list entry with an interval under ``GateMinNs``, or
+a configuration with ``length`` above the build's list size, is answered
+``ST_BAD_VALUE`` and writes nothing (a fill checks its data before its first
+write). The ``CMD_GO`` write then gets SLVERR.
+
+Flow meters
+~~~~~~~~~~~
+
+Each meter has a configuration per view (table 12, target 0), image
+``meter_cfg_t``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - [31:0]
+     - ``cir``
+     - committed rate, 2^-32 bytes per ns
+   * - [63:32]
+     - ``cbs``
+     - committed burst, bytes
+   * - [95:64]
+     - ``eir``
+     - excess rate
+   * - [127:96]
+     - ``ebs``
+     - excess burst
+   * - [128]
+     - ``coupling``
+     - committed overflow refills the excess bucket
+   * - [129]
+     - ``color_aware``
+     - a frame with DEI 1 enters as yellow
+   * - [130]
+     - ``drop_yellow``
+     - yellow frames are dropped
+   * - [131]
+     - ``mark_all_red``
+     - a red frame sets the meter's flag
+   * - [132]
+     - ``clear_at_act``
+     - a flip into this configuration clears the meter's flag
+
+and one shared state (target 1, read only, image ``meter_state_t``):
+committed tokens ``Tc`` [63:0] and excess tokens ``Te`` [127:64] (signed,
+2^-32 bytes), committed and excess reserved bytes ``Vc`` [159:128] and
+``Ve`` [191:160], last update ``U`` [255:192].
+
+* Refill at time ``t``: ``e = t - U`` if ``t >= U``, else 0, capped at
+  2^24. ``Tc' = Tc + cir * e``. If ``Tc'`` is above ``cbs * 2^32``, ``Tc``
+  becomes ``cbs * 2^32`` and the overflow ``O = Tc' - cbs * 2^32``,
+  otherwise ``Tc = Tc'`` and ``O = 0``. ``Te = min(Te + eir * e + (coupling
+  ? O : 0), ebs * 2^32)``, except that a ``Te`` already above the cap is not
+  raised. ``U = t``. The configuration of the lookup's view is used by a
+  check, the active view's by every other operation. A sweep refills every
+  meter at least every 2^20 ns.
+* Check: refill with ``time(t0 + 26)``. A meter whose mark-all-red flag is
+  set gives red. Otherwise the frame is green if it enters green (not
+  ``color_aware``, or DEI 0) and ``Tc > Vc * 2^32``, else yellow if
+  ``Te > Ve * 2^32``, else red. A committed check of a frame that the
+  stages pass (green, or yellow without ``drop_yellow``) adds the frame's
+  reservation to ``Vc`` (green) or ``Ve`` (yellow). The reservation is the
+  frame's ``length_hint``, or the ``MAX_FRAME`` of cycle ``t0 + 26`` when
+  the hint is 0.
+* Charge at the frame end of a frame that reserved: refill, subtract the
+  byte count from the bucket that admitted the frame, and its reservation
+  from that bucket's reserved bytes, which saturate at 0. A frame closed
+  without a frame end, or with a failed FCS, releases its reservation only.
+  Charges follow the timing rule of policer charges (see `Policers`_) and
+  reach the meter through their own path, so a frame that a meter and a
+  policer both admitted is charged to both.
+* An uncorrectable state word is repaired to empty buckets (all four values
+  0, ``U = t``) before use, so that check gives red. An uncorrectable
+  configuration word read by a check makes the decision safe, and the check
+  changes nothing. A charge, close or sweep step whose configuration word is
+  uncorrectable skips the refill and the caps, sets ``U = t`` and applies
+  the rest.
+* A burst of 2^31 bytes or more acts as 2^31 - 1 bytes.
+
+A meter reservation stands when a later stage drops the frame (the
+policer, or a decision that turns safe), and its frame end charges or
+releases it like any other. Each bucket admits within 0.1% of rate times
+time plus burst, or within one maximum frame, whichever is larger, for rates
+from 1 Mb/s to 1 Gb/s.
+
+Stream log records
+~~~~~~~~~~~~~~~~~~
+
+A traffic decision with a stream drop whose filter has ``log`` set makes a
+record with cause 7 (stream). The cause order of a decision is safe,
+stream, policer exceed, deny, so a stream drop of a filter without ``log``
+can still make a deny record when the action asks for a log. In a stream
+record, bytes 8-25 and 27 are as for a deny record, and bytes 28-31 hold the
+filter index in [7:0] and the descriptor's ``stream`` bits
+(``meter_drop`` [8], ``gate_closed`` [9], ``filter_blocked`` [10]).
+
+Stream registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0028
+     - ``STREAM_SIZE``
+     - RO
+     - build
+     - [15:0] stream identity buckets per way, [31:16] filters
+   * - 0x002C
+     - ``GATE_SIZE``
+     - RO
+     - build
+     - [7:0] gates, [15:8] list entries per gate, [31:16] meters
+   * - 0x0800 + 4k
+     - ``FILTER_BLOCKED[k]``, k = 0-7
+     - RO
+     - 0
+     - bit ``i``: filter ``32k + i`` blocked
+   * - 0x0820
+     - ``GATE_CLOSED``
+     - RO
+     - 0
+     - bit ``g``: gate ``g`` sticky closed
+   * - 0x0830 + 4k
+     - ``METER_RED[k]``, k = 0-3
+     - RO
+     - 0
+     - bit ``i``: meter ``32k + i`` marks all frames red
+   * - 0x0840
+     - ``STREAM_STATUS``
+     - RO
+     - 0
+     - [0] ``GATE_RESTART``, [15:8] ``JUMP_GEN``
+
+Flag registers are mapped for the build's counts only (``FILTER_BLOCKED[k]``
+for ``32k`` below the number of filters, ``METER_RED[k]`` likewise).
+
 Reset and initialization
 ------------------------
 
@@ -2163,7 +2720,11 @@ The boot image is:
   0;
 * every hashed entry, trie node, entry and result with both bits clear and
   zero content, and no poison marks;
-* trie roots invalid, epoch 0, timebase 0.
+* trie roots invalid, epoch 0, timebase 0;
+* stream identity entries as the other hashed entries; filter, gate, list
+  and meter configuration of both banks 0 (no gate, no meter, lists of
+  length 0); filter counters 0; meter state empty; every sticky flag 0;
+  ``JUMP_GEN`` 0.
 
 Every frame after the open cycle, until the host loads a policy, is dropped
 with ``no_match`` and ``default_route``.
@@ -2228,3 +2789,19 @@ Where requests meet
        sets ``BUSERR``
    * - a log event and a write that clears ``ENABLE`` in one cycle
      - the event makes a record
+   * - a filter counter update and a host write or read of that filter's
+       counters
+     - applied in either order; a read returns all three counters of its
+       target from one update state
+   * - a meter check and a charge of one meter less than 256 cycles apart
+     - applied in either order, as for policers
+   * - two lookups that set and read one sticky flag
+     - dispatch order: the later dispatch sees the earlier one's set
+   * - a flag set and the flip clear of that flag in one cycle
+     - the clear first, so the flag ends set
+   * - a lookup and the restart of its gate record
+     - the restart state, as long as the record restarts
+   * - a request in flight across a ``STEP`` or ``ADJUST``
+     - its ``jump_gen`` is stale, so its gate gives the restart state
+   * - a gate write in the shadow and a lookup of the active view
+     - unaffected, because only the shadow record restarts

@@ -25,6 +25,11 @@ package wg_pkg;
     int unsigned delay_1g;          // fixed delay D in cycles
     int unsigned delay_25g;
     int unsigned delay_can;
+    int unsigned stream_buckets;    // buckets per way, stream identity table
+    int unsigned num_filters;
+    int unsigned num_gates;
+    int unsigned gate_list;         // list entries per gate
+    int unsigned num_meters;
   } build_cfg_t;
 
   // Pools and buckets hold two disjoint full rated sets, one per view.
@@ -43,7 +48,12 @@ package wg_pkg;
     num_policers: 256,
     delay_1g: 320,
     delay_25g: 160,
-    delay_can: 4160
+    delay_can: 4160,
+    stream_buckets: 256,
+    num_filters: 256,
+    num_gates: 32,
+    gate_list: 16,
+    num_meters: 128
   };
 
   localparam build_cfg_t CfgSmall = '{
@@ -61,7 +71,12 @@ package wg_pkg;
     num_policers: 64,
     delay_1g: 192,
     delay_25g: 160,
-    delay_can: 1088
+    delay_can: 1088,
+    stream_buckets: 64,
+    num_filters: 64,
+    num_gates: 8,
+    gate_list: 16,
+    num_meters: 32
   };
 
   localparam build_cfg_t CfgFormal = '{
@@ -79,7 +94,12 @@ package wg_pkg;
     num_policers: 4,
     delay_1g: 128,
     delay_25g: 160,
-    delay_can: 192
+    delay_can: 192,
+    stream_buckets: 4,
+    num_filters: 4,
+    num_gates: 2,
+    gate_list: 4,
+    num_meters: 4
   };
 
   function automatic build_cfg_t build_cfg(build_e build);
@@ -126,12 +146,22 @@ package wg_pkg;
   localparam int unsigned CrcW = 32;
   localparam int unsigned CmdDataW = 320;
   localparam int unsigned CmdIndexW = 16;
+  localparam int unsigned MaxEth = 10;
+  localparam int unsigned FilterW = 8;
+  localparam int unsigned GateW = 5;
+  localparam int unsigned MeterW = 7;
+  localparam int unsigned GateEntryW = 4;  // list entry of a gate
+  localparam int unsigned IpvW = 3;
+  localparam int unsigned IntervalW = 32;
+  localparam int unsigned JumpGenW = 8;
+  localparam int unsigned MaxSduW = 16;
 
   // Hashed table keys
   localparam int unsigned MacVlanKeyW = 60;  // {vid, mac}
   localparam int unsigned Ipv4KeyW = 32;
   localparam int unsigned Ipv6KeyW = 128;
   localparam int unsigned CanRouteKeyW = 35; // {port, ide, id}
+  localparam int unsigned StreamKeyW = 67;   // {port, method, vid, mac}
 
   // PORT CLASSES AND DELAYS
 
@@ -315,6 +345,9 @@ package wg_pkg;
   } can_fields_t;
 
   typedef struct packed {
+    logic [JumpGenW-1:0] jump_gen;    // timebase jump generation at completion
+    logic [31:0] time_lo;             // timebase [31:0] at completion
+    logic dei;                        // outer tag, zero when untagged
     logic [PortW-1:0] port;
     logic [HandleW-1:0] handle;       // release entry and its generation
     frame_kind_e kind;
@@ -392,7 +425,15 @@ package wg_pkg;
   localparam int unsigned RouteResW = $bits(route_res_t);
 
   // Banked per epoch: router MAC, no-match action, route-miss route, safe action and its route
+  typedef enum logic [1:0] {
+    METHOD_NONE   = 2'd0,
+    METHOD_NULL   = 2'd1,   // destination MAC and VID
+    METHOD_SOURCE = 2'd2,   // source MAC and VID
+    METHOD_OFF    = 2'd3    // acts as none
+  } stream_method_e;
+
   typedef struct packed {
+    logic [2*MaxEth-1:0] stream_method;  // port p in [2p+1:2p]
     logic [47:0] router_mac;
     action_t default_action;
     route_res_t default_route;
@@ -411,6 +452,14 @@ package wg_pkg;
   } reason_t;
 
   typedef struct packed {
+    logic drop_eligible;              // passed its meter as yellow
+    logic filter_blocked;
+    logic gate_closed;
+    logic meter_drop;                 // red, or yellow with drop-on-yellow
+  } stream_flags_t;
+
+  typedef struct packed {
+    stream_flags_t stream;
     logic permit;
     logic [MaskW-1:0] egress;
     logic [TunnelW-1:0] tunnel;
@@ -519,7 +568,8 @@ package wg_pkg;
     ST_NOT_FOUND = 3'd3,
     ST_UE        = 3'd4,
     ST_BAD_INDEX = 3'd5,
-    ST_LOCKED    = 3'd6
+    ST_LOCKED    = 3'd6,
+    ST_BAD_VALUE = 3'd7   // gate interval under GateMinNs
   } tbl_status_e;
 
   typedef struct packed {
@@ -554,7 +604,8 @@ package wg_pkg;
   localparam int unsigned ElapsedCapW = 24;     // refill interval capped at 2^24 ns
   localparam int unsigned SweepNs = 2 ** 20;    // every policer refilled at least this often
   localparam int unsigned CounterW = 64;
-  localparam int unsigned NumTableIds = 9;      // ids 0-8, rule counters last
+  localparam int unsigned NumTableIds = 13;     // ids 0-12
+  localparam int unsigned NumChecksums = 13;    // 0-7 tables, 8 globals, 9-12 stream tables
 
   localparam int unsigned TableAcl = 0;
   localparam int unsigned TableMacLabel = 1;
@@ -565,6 +616,10 @@ package wg_pkg;
   localparam int unsigned TableTrie = 6;
   localparam int unsigned TablePolicer = 7;
   localparam int unsigned TableCounter = 8;
+  localparam int unsigned TableStreamId = 9;
+  localparam int unsigned TableFilter = 10;
+  localparam int unsigned TableGate = 11;
+  localparam int unsigned TableMeter = 12;
 
   // Check of one lookup, from lookup control in t0 + OfsPolCheck
   typedef struct packed {
@@ -616,6 +671,148 @@ package wg_pkg;
     endcase
   endfunction
 
+  // STREAM FILTERING AND GATING
+  // Offsets from the dispatch cycle t0, like the lookup offsets above.
+
+  localparam int unsigned OfsStreamKey = 1;     // stream identity key presented, result in t0+6
+  localparam int unsigned OfsFilterRead = 6;    // filter configuration read, data in t0+8
+  localparam int unsigned OfsGateRead = 9;      // gate record read
+  localparam int unsigned GateLat = 3;          // gate read in t, verdict registered in t+GateLat
+  localparam int unsigned OfsMeterCheck = 26;   // meter check presented; refill time of this cycle
+  localparam int unsigned OfsStreamCommit = 35; // flags read and set, meter commit presented
+  localparam int unsigned OfsMeterResult = 40;  // meter color registered
+  localparam int unsigned OfsStreamCount = 41;  // filter counter update
+  localparam int unsigned FlipClearDelay = OfsStreamCommit - 1;  // flags cleared in b + 34
+  localparam int unsigned GateMinNs = 1024;     // shortest list interval a write accepts
+  localparam int unsigned GateRestartCycles = 256;  // longest restart of one gate record
+  localparam int unsigned MeterSweepNs = 2 ** 20;
+
+  // Banked filter configuration, image [37:0]
+  typedef struct packed {
+    logic clear_at_act;
+    logic log;
+    logic block_oversize;
+    logic max_sdu_en;
+    logic [MaxSduW-1:0] max_sdu;
+    logic meter_en;
+    logic [MeterW-1:0] meter;
+    logic gate_en;
+    logic [GateW-1:0] gate;
+    logic pcp_any;
+    logic [2:0] pcp;
+  } filter_cfg_t;
+
+  // Banked gate configuration, image [72:0]
+  typedef struct packed {
+    logic [4:0] length;               // list entries in use, 0 to 16
+    logic clear_at_act;
+    logic closed_on_invalid;          // a schedule close sets the sticky flag
+    logic restart_open;
+    logic initial_open;
+    logic [TimeW-1:0] base;
+  } gate_cfg_t;
+
+  // Banked gate list entry, image [36:0]
+  typedef struct packed {
+    logic ipv_en;
+    logic [IpvW-1:0] ipv;
+    logic open;
+    logic [IntervalW-1:0] interval;   // ns
+  } gate_entry_t;
+
+  // Banked meter configuration, image [132:0]
+  typedef struct packed {
+    logic clear_at_act;
+    logic mark_all_red;
+    logic drop_yellow;
+    logic color_aware;
+    logic coupling;
+    logic [BurstW-1:0] ebs;
+    logic [RateW-1:0] eir;
+    logic [BurstW-1:0] cbs;
+    logic [RateW-1:0] cir;
+  } meter_cfg_t;
+
+  // Shared meter state, image [255:0]
+  typedef struct packed {
+    logic [TimeW-1:0] last;
+    logic [31:0] excess_reserved;
+    logic [31:0] committed_reserved;
+    logic [TokenW-1:0] excess_tokens;     // signed, 2^-32 bytes
+    logic [TokenW-1:0] committed_tokens;
+  } meter_state_t;
+
+  typedef enum logic [1:0] {
+    COLOR_GREEN  = 2'd0,
+    COLOR_YELLOW = 2'd1,
+    COLOR_RED    = 2'd2
+  } color_e;
+
+  // Gate verdict of one lookup
+  typedef struct packed {
+    logic open;
+    logic ipv_en;
+    logic [IpvW-1:0] ipv;
+    logic schedule;                   // from the schedule, not the restart state
+  } gate_res_t;
+
+  // Meter check of one lookup, from the stream stage in t0 + OfsMeterCheck
+  typedef struct packed {
+    logic [MeterW-1:0] meter;
+    logic view;
+    logic test;                       // refill only, no reservation and no flag
+    logic yellow_in;                  // DEI of a color-aware check
+    logic [BytesW-1:0] bytes;         // reservation
+  } meter_check_t;
+
+  typedef struct packed {
+    color_e color;
+    logic reserved;                   // committed and passed, reservation made
+    logic cfg_ue;
+  } meter_result_t;
+
+  // Frame-end charge or close of a metered frame
+  typedef struct packed {
+    logic [MeterW-1:0] meter;
+    logic excess;                     // the yellow bucket holds the reservation
+    logic with_bytes;
+    logic [BytesW-1:0] bytes;
+    logic [BytesW-1:0] reserve;
+  } meter_charge_t;
+
+  // Filter counter update, one or more counts of one filter
+  typedef struct packed {
+    logic [FilterW-1:0] filter;
+    logic matching;
+    logic passing;
+    logic not_passing;
+    logic red;
+    logic passing_sdu;
+    logic not_passing_sdu;
+  } filter_count_t;
+
+  // Stream outcome of one lookup, to resolve in t0 + OfsStreamCount
+  typedef struct packed {
+    logic matched;                    // stages ran and counted a matching frame
+    logic [FilterW-1:0] filter;
+    logic log;                        // the filter's log bit
+    stream_flags_t flags;             // drop_eligible and the three drop reasons
+    logic ipv_en;
+    logic [IpvW-1:0] ipv;
+    logic ue;                         // stream identity, filter or meter configuration uncorrectable
+    logic meter_reserved;
+    logic [MeterW-1:0] meter;
+    logic excess;
+    logic [BytesW-1:0] meter_reserve;
+    logic max_sdu_en;
+    logic [MaxSduW-1:0] max_sdu;
+    logic block_oversize;
+  } stream_res_t;
+
+  function automatic logic stream_drop(stream_flags_t flags);
+    return flags.filter_blocked || flags.gate_closed || flags.meter_drop;
+  endfunction
+
   // Outcome of one traffic lookup, beside its release write in t0 + LookupLat
   typedef struct packed {
     logic [PortW-1:0] port;
@@ -627,6 +824,7 @@ package wg_pkg;
     logic [PolicerW-1:0] policer;
     logic [BytesW-1:0] reserve;
     logic [BytesW-1:0] can_bytes;     // payload of a CAN frame
+    stream_res_t stream;
   } decision_t;
 
   // LOG
@@ -637,7 +835,8 @@ package wg_pkg;
     LOG_SAFE    = 8'd3,
     LOG_OVERRUN = 8'd4,
     LOG_LOST    = 8'd5,
-    LOG_UE      = 8'd6
+    LOG_UE      = 8'd6,
+    LOG_STREAM  = 8'd7
   } log_cause_e;
 
   // 32-byte record, byte 0 in [7:0]
@@ -669,9 +868,10 @@ package wg_pkg;
     IRQ_LOG_BUSERR = 6,
     IRQ_DEC_FAULT  = 7,
     IRQ_CMD_DONE   = 8,
-    IRQ_TIMER      = 9
+    IRQ_TIMER      = 9,
+    IRQ_STREAM     = 10
   } irq_cause_e;
 
-  localparam int unsigned NumIrq = 10;
+  localparam int unsigned NumIrq = 11;
 
 endpackage
