@@ -2,17 +2,19 @@
 module wg_timebase
   import wg_pkg::*;
 (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  logic [TimeW-1:0] incr_i,
-    input  logic             adjust_valid_i,
-    input  logic [     31:0] adjust_i,
-    input  logic             step_valid_i,
-    input  logic [TimeW-1:0] step_i,
-    output logic [TimeW-1:0] time_o,
-    output logic [TimeW-1:0] time_next_o,
-    input  logic [TimeW-1:0] timer_cmp_i,
-    output logic             timer_irq_o
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic [   TimeW-1:0] incr_i,
+    input  logic                adjust_valid_i,
+    input  logic [        31:0] adjust_i,
+    input  logic                step_valid_i,
+    input  logic [   TimeW-1:0] step_i,
+    output logic [   TimeW-1:0] time_o,
+    output logic [   TimeW-1:0] time_next_o,
+    output logic                jump_o,          // first cycle of a stepped or adjusted time
+    output logic [JumpGenW-1:0] jump_gen_o,
+    input  logic [   TimeW-1:0] timer_cmp_i,
+    output logic                timer_irq_o
 );
 
   `include "wg_assert.svh"
@@ -142,9 +144,33 @@ module wg_timebase
   assign time_o = time_q;
   assign timer_irq_o = timer_irq_q;
 
+  // JUMP GENERATION
+  // The high slice takes a step or adjust in the cycle before time_next_o shows it, so two more
+  // stages put the pulse and the new generation beside the first time_o of the jump.
+
+  logic jump_next_q;
+  logic jump_q;
+  logic [JumpGenW-1:0] jump_gen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jump_next_q <= 1'b0;
+      jump_q      <= 1'b0;
+      jump_gen_q  <= '0;
+    end else begin
+      jump_next_q <= request_high_q.step || request_high_q.adjust;
+      jump_q      <= jump_next_q;
+      jump_gen_q  <= jump_gen_q + JumpGenW'(jump_next_q);
+    end
+  end
+
+  assign jump_o = jump_q;
+  assign jump_gen_o = jump_gen_q;
+
   // ASSERTIONS
 
   `WG_ASSERT(NextExact_A, 1'b1 |=> (time_o == $past(time_next_o)))
   `WG_ASSERT(RequestOneKind_A, !(request_frac_q.step && request_frac_q.adjust))
+  `WG_ASSERT(JumpCounts_A, 1'b1 |=> jump_gen_o == $past(jump_gen_o) + JumpGenW'(jump_o))
 
 endmodule

@@ -1,8 +1,8 @@
 // Unit test of the timebase against a plain 96-bit model.
 module tb_timebase;
 
-  localparam int unsigned NumCycles = 6000;
-  localparam int unsigned WatchdogCycles = 10000;
+  localparam int unsigned NumCycles = 8000;
+  localparam int unsigned WatchdogCycles = 12000;
   localparam int unsigned ReqLat = 5;  // request in c shows in time_o of c+5
   localparam logic [63:0] Incr400 = 64'h0000_0002_8000_0000;
   localparam logic [63:0] TrimStep = Incr400 / 10000;  // 100 ppm
@@ -18,6 +18,8 @@ module tb_timebase;
   logic [63:0] time_next;
   logic [63:0] timer_cmp;
   logic timer_irq;
+  logic jump;
+  logic [7:0] jump_gen;
 
   wg_timebase u_dut (
       .clk_i         (clk),
@@ -29,6 +31,8 @@ module tb_timebase;
       .step_i        (step_value),
       .time_o        (time_now),
       .time_next_o   (time_next),
+      .jump_o        (jump),
+      .jump_gen_o    (jump_gen),
       .timer_cmp_i   (timer_cmp),
       .timer_irq_o   (timer_irq)
   );
@@ -115,6 +119,9 @@ module tb_timebase;
     int cycle;
     int adjusts;
     int steps;
+    int jumps;
+    logic [7:0] gen_expected;
+    logic jump_expected;
     logic [63:0] expected;
     inputs_t now;
     // The simulator seeds $urandom itself; +seed= overrides it.
@@ -124,6 +131,8 @@ module tb_timebase;
     errors = 0;
     adjusts = 0;
     steps = 0;
+    jumps = 0;
+    gen_expected = '0;
     rst_n = 1'b0;
     incr = '0;
     adjust_valid = 1'b0;
@@ -148,6 +157,22 @@ module tb_timebase;
       end
       if (cycle > 0 && timer_irq !== (time_now >= inputs_of(cycle - 1).timer_cmp)) begin
         fail($sformatf("cycle %0d: timer_irq %b", cycle, timer_irq));
+      end
+
+      // A step or adjust of cycle c counts in the first cycle of its time, c + ReqLat
+      jump_expected = inputs_of(cycle - ReqLat).step_valid ||
+          inputs_of(cycle - ReqLat).adjust_valid;
+      gen_expected += 8'(jump_expected);
+      jumps += int'(jump_expected);
+      if (jump !== jump_expected || jump_gen !== gen_expected) begin
+        fail($sformatf(
+             "cycle %0d: jump %b generation %0d, expected %b %0d",
+             cycle,
+             jump,
+             jump_gen,
+             jump_expected,
+             gen_expected
+             ));
       end
 
       // Inputs of this cycle
@@ -205,9 +230,12 @@ module tb_timebase;
       cycle++;
     end
 
-    $display("%0d cycles, %0d adjusts, %0d steps", cycle, adjusts, steps);
+    $display("%0d cycles, %0d adjusts, %0d steps, %0d jumps", cycle, adjusts, steps, jumps);
     if (adjusts < 50 || steps < 20) begin
       fail("too few adjusts or steps");
+    end
+    if (jumps <= 256) begin
+      fail("the jump generation never wrapped");
     end
     if (errors == 0) begin
       $display("TEST PASSED");
