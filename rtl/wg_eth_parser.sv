@@ -10,22 +10,24 @@ module wg_eth_parser
     // verilator lint_on UNUSEDPARAM
     parameter int unsigned Port = 0
 ) (
-    input  logic                      clk_i,
+    input  logic                       clk_i,
     // Assertions sample the reset as their disable condition
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                      rst_ni,
+    input  logic                       rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                      open_i,
-    input  logic        [       63:0] s_tdata_i,
-    input  logic        [        7:0] s_tkeep_i,
-    input  logic                      s_tlast_i,
-    input  logic                      s_tvalid_i,
-    output logic                      s_tready_o,
-    output logic                      hdr_done_o,
-    input  logic                      alloc_ok_i,
-    input  logic        [HandleW-1:0] alloc_handle_i,
-    output logic                      req_valid_o,
-    output lookup_req_t               req_o
+    input  logic                       open_i,
+    input  logic        [        63:0] s_tdata_i,
+    input  logic        [         7:0] s_tkeep_i,
+    input  logic                       s_tlast_i,
+    input  logic                       s_tvalid_i,
+    output logic                       s_tready_o,
+    output logic                       hdr_done_o,
+    input  logic                       alloc_ok_i,
+    input  logic        [ HandleW-1:0] alloc_handle_i,
+    input  logic        [        31:0] time_lo_i = '0,   // timebase [31:0]
+    input  logic        [JumpGenW-1:0] jump_gen_i = '0,
+    output logic                       req_valid_o,
+    output lookup_req_t                req_o
 );
 
   // CONSTANTS
@@ -243,6 +245,8 @@ module wg_eth_parser
 
   logic done_q;
   logic [HandleW-1:0] handle_q;
+  logic [31:0] time_lo_q;
+  logic [JumpGenW-1:0] jump_gen_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -254,7 +258,9 @@ module wg_eth_parser
 
   always_ff @(posedge clk_i) begin
     if (hdr_done_o) begin
-      handle_q <= alloc_handle_i;
+      handle_q   <= alloc_handle_i;
+      time_lo_q  <= time_lo_i;
+      jump_gen_q <= jump_gen_i;
     end
   end
 
@@ -273,6 +279,8 @@ module wg_eth_parser
       .rst_ni     (rst_ni),
       .valid_i    (done_q),
       .handle_i   (handle_q),
+      .time_lo_i  (time_lo_q),
+      .jump_gen_i (jump_gen_q),
       .count_i    (count_q),
       .head_i     (head_flat),
       .ext1_i     (cap_q[CapExt1]),

@@ -6,18 +6,20 @@ module wg_eth_parser_finish
 #(
     parameter int unsigned Port = 0
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      valid_i,
-    input  logic        [HandleW-1:0] handle_i,
-    input  logic        [        7:0] count_i,
-    input  logic        [   62*8-1:0] head_i,
-    input  logic        [       31:0] ext1_i,
-    input  logic        [       31:0] ext2_i,
-    input  logic        [       31:0] l4_i,
-    input  logic        [        7:0] tcp_flags_i,
-    output logic                      req_valid_o,
-    output lookup_req_t               req_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       valid_i,
+    input  logic        [ HandleW-1:0] handle_i,
+    input  logic        [        31:0] time_lo_i,
+    input  logic        [JumpGenW-1:0] jump_gen_i,
+    input  logic        [         7:0] count_i,
+    input  logic        [    62*8-1:0] head_i,
+    input  logic        [        31:0] ext1_i,
+    input  logic        [        31:0] ext2_i,
+    input  logic        [        31:0] l4_i,
+    input  logic        [         7:0] tcp_flags_i,
+    output logic                       req_valid_o,
+    output lookup_req_t                req_o
 );
 
   // CONSTANTS
@@ -448,12 +450,29 @@ module wg_eth_parser_finish
     s4_d.flags.beyond_window = s4_d.flags.beyond_window || (cut && !exact);
   end
 
+  // COMPLETION STAMP
+  // Time and jump generation of the completion cycle ride beside the stage registers.
+
+  typedef struct packed {
+    logic [31:0] time_lo;
+    logic [JumpGenW-1:0] jump_gen;
+  } stamp_t;
+
+  stamp_t [Stages-2:0] stamp_q;
+
+  always_ff @(posedge clk_i) begin
+    stamp_q <= {stamp_q[Stages-3:0], stamp_t'{time_lo: time_lo_i, jump_gen: jump_gen_i}};
+  end
+
   // STAGE 5: REQUEST
 
   lookup_req_t req_d;
 
   always_comb begin
     req_d = '0;
+    req_d.jump_gen = stamp_q[Stages-2].jump_gen;
+    req_d.time_lo = stamp_q[Stages-2].time_lo;
+    req_d.dei = s4_q.tci[12];
     req_d.port = PortW'(Port);
     req_d.handle = s4_q.handle;
     req_d.kind = s4_q.kind;

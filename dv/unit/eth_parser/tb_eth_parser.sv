@@ -5,7 +5,7 @@ module tb_eth_parser;
   localparam int unsigned Port = 3;
   localparam int unsigned WatchdogCycles = 400000;
   localparam int unsigned ClosedCycles = 24;
-  localparam int unsigned FieldCount = 23;
+  localparam int unsigned FieldCount = 24;
   localparam string CasesFile = "dv/tests/cases/parser_frames.txt";
 
   // FRAMES
@@ -39,6 +39,8 @@ module tb_eth_parser;
   logic hdr_done;
   logic alloc_ok;
   logic [HandleW-1:0] alloc_handle;
+  logic [31:0] time_lo;
+  logic [JumpGenW-1:0] jump_gen;
   logic req_valid;
   lookup_req_t req;
 
@@ -57,6 +59,8 @@ module tb_eth_parser;
       .hdr_done_o    (hdr_done),
       .alloc_ok_i    (alloc_ok),
       .alloc_handle_i(alloc_handle),
+      .time_lo_i     (time_lo),
+      .jump_gen_i    (jump_gen),
       .req_valid_o   (req_valid),
       .req_o         (req)
   );
@@ -91,9 +95,10 @@ module tb_eth_parser;
       logic [3:0] kind;
       logic [2:0] flags;
       logic [47:0] dst_mac, src_mac;
-      logic [ 1:0] vlan_count;
+      logic [1:0] vlan_count;
       logic [11:0] vid;
-      logic [ 2:0] pcp;
+      logic [2:0] pcp;
+      logic dei;
       logic [15:0] ethertype;
       logic [127:0] src_ip, dst_ip;
       logic [7:0] ip_proto;
@@ -110,7 +115,7 @@ module tb_eth_parser;
       end
       fields = $sscanf(
           line,
-          "%d %s %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %s",
+          "%d %s %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %s",
           length,
           hex,
           kind,
@@ -120,6 +125,7 @@ module tb_eth_parser;
           vlan_count,
           vid,
           pcp,
+          dei,
           ethertype,
           src_ip,
           dst_ip,
@@ -154,6 +160,7 @@ module tb_eth_parser;
       frame.expected.eth.vlan_count = vlan_count;
       frame.expected.eth.vid = vid;
       frame.expected.eth.pcp = pcp;
+      frame.expected.dei = dei;
       frame.expected.eth.ethertype = ethertype;
       frame.expected.eth.src_ip = src_ip;
       frame.expected.eth.dst_ip = dst_ip;
@@ -242,6 +249,10 @@ module tb_eth_parser;
     end
     alloc_ok <= $urandom_range(7) != 0;
     alloc_handle <= HandleW'($urandom);
+    time_lo <= time_lo + 32'($urandom_range(3, 2));
+    if ($urandom_range(15) == 0) begin
+      jump_gen <= jump_gen + 1'b1;
+    end
   end
 
   // SCOREBOARD
@@ -279,6 +290,8 @@ module tb_eth_parser;
         item.index = done_index;
         item.expected = frame_of(done_index).expected;
         item.expected.handle = alloc_handle;
+        item.expected.time_lo = time_lo;
+        item.expected.jump_gen = jump_gen;
         pending.push_back(item);
       end else begin
         dropped++;
@@ -311,6 +324,8 @@ module tb_eth_parser;
     tlast = 1'b0;
     alloc_ok = 1'b0;
     alloc_handle = '0;
+    time_lo = 32'hFFFF_F000;
+    jump_gen = '0;
     driving = 1'b0;
     frame_index = 0;
     beat_index = 0;
