@@ -18,6 +18,7 @@ module wg_epoch_ctrl_fv
 
   localparam int unsigned LateW = 5;
   localparam int unsigned FlipW = $clog2(DrainCycles + 1);
+  localparam int unsigned ClearDelay = 34;  // sticky stream flags cleared in b + 34
 
   // SLOT PHASE
 
@@ -40,6 +41,8 @@ module wg_epoch_ctrl_fv
   logic lock;
   logic hold;
   logic flip;
+  logic flip_clear;
+  logic flip_view;
   logic activated;
   logic disarmed;
   logic synced;
@@ -68,6 +71,8 @@ module wg_epoch_ctrl_fv
       .lock_o         (lock),
       .hold_o         (hold),
       .flip_o         (flip),
+      .flip_clear_o   (flip_clear),
+      .flip_view_o    (flip_view),
       .activated_o    (activated),
       .disarmed_o     (disarmed),
       .synced_o       (synced),
@@ -140,6 +145,7 @@ module wg_epoch_ctrl_fv
   logic armed_entry_ok;
   logic spacing_ok;
   logic drain_ok;
+  logic clear_ok;
   logic [FlipW-1:0] flip_age;
 
   assign changed = started_q && epoch != epoch_q;
@@ -158,6 +164,10 @@ module wg_epoch_ctrl_fv
   assign drain_ok = (state == EPOCH_DRAIN) ?
       32'(flip_age) + 32'(u_dut.drain_q) == DrainCycles - 1 :
       (!changed && since_flip_q == FlipW'(DrainCycles));
+
+  // The flag clear comes exactly ClearDelay cycles after each flip and names the new view
+  assign clear_ok = flip_clear == (flip_age == FlipW'(ClearDelay)) &&
+      (!flip_clear || flip_view == epoch);
 
   assign state_ok = state inside {EPOCH_IDLE, EPOCH_HELD, EPOCH_WALK, EPOCH_ARMED, EPOCH_DRAIN,
       EPOCH_SYNC} && flip == changed && (!started_q || late_q == '0 || state_q == EPOCH_ARMED);
@@ -189,6 +199,7 @@ module wg_epoch_ctrl_fv
       assert (armed_entry_ok);
       assert (spacing_ok);
       assert (drain_ok);
+      assert (clear_ok);
       cover (changed);
       cover (changed && late_q == LateW'(SlotCycles));
       cover (state == EPOCH_ARMED && disarm_i);
@@ -256,6 +267,12 @@ module wg_epoch_ctrl_fv
   end
   SpacingP :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spacing_ok && drain_ok)
+  else begin
+    fails_q++;
+    $error("%m failed");
+  end
+  ClearP :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_ok)
   else begin
     fails_q++;
     $error("%m failed");

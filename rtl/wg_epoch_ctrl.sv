@@ -31,13 +31,15 @@ module wg_epoch_ctrl
     output logic walk_start_o,
     input  logic walk_done_i,
     input  logic walk_ok_i,
-    input  logic walk_ue_i = 1'b0,  // uncorrectable word read by the walk
+    input  logic walk_ue_i = 1'b0, // uncorrectable word read by the walk
 
     output logic         epoch_o,
     output epoch_state_e state_o,
     output logic         lock_o,          // shadow writes refused
     output logic         hold_o,          // shadow writes wait
     output logic         flip_o,          // first cycle of the new epoch
+    output logic         flip_clear_o,    // sticky stream flags cleared, FlipClearDelay after it
+    output logic         flip_view_o,     // newly active view, with flip_clear_o
     output logic         activated_o,
     output logic         disarmed_o,
     output logic         synced_o,
@@ -49,6 +51,12 @@ module wg_epoch_ctrl
 
   localparam logic [PhaseW-1:0] PhaseBeforeBoundary = PhaseW'(SlotCycles - 1);
   localparam int unsigned DrainW = $clog2(DrainCycles);
+  // drain_q counts down from the flip, so the cycle before the clear has this count
+  localparam logic [DrainW-1:0] DrainBeforeClear = DrainW'(DrainCycles - FlipClearDelay);
+
+  if (FlipClearDelay < 1 || FlipClearDelay >= DrainCycles) begin : gen_bad_clear
+    $error("wg_epoch_ctrl: the flag clear must fall inside DRAIN");
+  end
 
   epoch_state_e state_q;
   epoch_state_e state_d;
@@ -72,6 +80,7 @@ module wg_epoch_ctrl
   logic synced_q;
   logic sync_start_d;
   logic sync_start_q;
+  logic flip_clear_q;
 
   // The look-ahead holds the value the timebase has in the next cycle, so a compare in the
   // cycle before a boundary decides for the boundary itself.
@@ -178,6 +187,7 @@ module wg_epoch_ctrl
       disarmed_q <= 1'b0;
       synced_q <= 1'b0;
       sync_start_q <= 1'b0;
+      flip_clear_q <= 1'b0;
     end else begin
       state_q <= state_d;
       epoch_q <= epoch_d;
@@ -190,6 +200,7 @@ module wg_epoch_ctrl
       disarmed_q <= disarmed_d;
       synced_q <= synced_d;
       sync_start_q <= sync_start_d;
+      flip_clear_q <= state_q == EPOCH_DRAIN && drain_q == DrainBeforeClear;
     end
   end
 
@@ -198,6 +209,8 @@ module wg_epoch_ctrl
   assign lock_o = state_q inside {EPOCH_HELD, EPOCH_WALK, EPOCH_ARMED, EPOCH_SYNC};
   assign hold_o = state_q == EPOCH_DRAIN;
   assign flip_o = flip_q;
+  assign flip_clear_o = flip_clear_q;
+  assign flip_view_o = epoch_q;
   assign activated_o = activated_q;
   assign disarmed_o = disarmed_q;
   assign synced_o = synced_q;
@@ -216,7 +229,10 @@ module wg_epoch_ctrl
   `WG_ASSERT(CommandsOneHot_A, $onehot0({arm_i, disarm_i, sync_i}))
   `WG_ASSERT(WalkOnlyEnginesIdle_A,
              state_q == EPOCH_HELD && state_d == EPOCH_WALK |-> engines_idle_i)
-  `WG_ASSERT(ArmedOnlyAfterWalk_A, state_d == EPOCH_ARMED && state_q != EPOCH_ARMED |->
-                                   state_q == EPOCH_WALK && walk_done_i && walk_ok_i)
+  `WG_ASSERT(ClearAfterFlip_A, flip_clear_o |-> $past(flip_o, FlipClearDelay))
+  `WG_ASSERT(ClearEveryFlip_A, flip_o |-> ##FlipClearDelay flip_clear_o)
+  `WG_ASSERT(
+      ArmedOnlyAfterWalk_A,
+      state_d == EPOCH_ARMED && state_q != EPOCH_ARMED |-> state_q == EPOCH_WALK && walk_done_i && walk_ok_i)
 
 endmodule

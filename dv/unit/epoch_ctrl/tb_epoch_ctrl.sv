@@ -8,6 +8,7 @@ module tb_epoch_ctrl;
   localparam logic [63:0] Incr = 64'h0000_0002_8000_0000;  // 2.5 ns in 32.32
   localparam logic [63:0] Trim = Incr / 10000;  // 100 ppm
   localparam logic [PhaseW-1:0] LastPhase = PhaseW'(SlotCycles - 1);
+  localparam int unsigned ClearDelay = 34;  // sticky stream flags cleared in b + 34
 
   // DUT
 
@@ -31,6 +32,8 @@ module tb_epoch_ctrl;
   logic lock;
   logic hold;
   logic flip;
+  logic flip_clear;
+  logic flip_view;
   logic activated;
   logic disarmed;
   logic synced;
@@ -60,6 +63,8 @@ module tb_epoch_ctrl;
       .lock_o         (lock),
       .hold_o         (hold),
       .flip_o         (flip),
+      .flip_clear_o   (flip_clear),
+      .flip_view_o    (flip_view),
       .activated_o    (activated),
       .disarmed_o     (disarmed),
       .synced_o       (synced),
@@ -101,6 +106,8 @@ module tb_epoch_ctrl;
   logic m_epoch;
   int unsigned m_drain;
   bit m_flip;
+  bit m_clear;
+  int unsigned m_clear_left;
   bit m_activated;
   bit m_disarmed;
   bit m_synced;
@@ -148,6 +155,7 @@ module tb_epoch_ctrl;
   int unsigned seen_checksum;
   int unsigned seen_walk_ue;
   int unsigned seen_flips;
+  int unsigned seen_clears;
   int unsigned seen_decision_disarm;
   int unsigned seen_step_forward;
   int unsigned seen_step_back;
@@ -158,6 +166,11 @@ module tb_epoch_ctrl;
     bit late;
     late = ns_of(next_acc) >= act_t;
     m_flip = 0;
+    m_clear = 0;
+    if (m_clear_left > 0) begin
+      m_clear_left--;
+      m_clear = m_clear_left == 0;
+    end
     m_activated = 0;
     m_disarmed = 0;
     m_synced = 0;
@@ -211,8 +224,9 @@ module tb_epoch_ctrl;
           if (in_disarm) seen_decision_disarm++;
           m_state = EPOCH_DRAIN;
           m_epoch = !m_epoch;
-          m_flip  = 1;
+          m_flip = 1;
           m_drain = 1;
+          m_clear_left = ClearDelay;
         end else if (in_disarm) begin
           m_state = EPOCH_IDLE;
           m_disarmed = 1;
@@ -247,6 +261,11 @@ module tb_epoch_ctrl;
     end
     if (hold !== (m_state == EPOCH_DRAIN)) fail($sformatf("hold %b in %s", hold, m_state.name()));
     if (flip !== m_flip) fail($sformatf("flip %b, model %b", flip, m_flip));
+    if (flip_clear !== m_clear) fail($sformatf("flip clear %b, model %b", flip_clear, m_clear));
+    if (m_clear) begin
+      if (flip_view !== m_epoch) fail($sformatf("flip view %b, model %b", flip_view, m_epoch));
+      seen_clears++;
+    end
     if (activated !== m_activated)
       fail($sformatf("activated %b, model %b", activated, m_activated));
     if (disarmed !== m_disarmed) fail($sformatf("disarmed %b, model %b", disarmed, m_disarmed));
@@ -567,6 +586,8 @@ module tb_epoch_ctrl;
     m_epoch = 0;
     m_drain = 0;
     m_flip = 0;
+    m_clear = 0;
+    m_clear_left = 0;
     m_activated = 0;
     m_disarmed = 0;
     m_synced = 0;
@@ -596,6 +617,7 @@ module tb_epoch_ctrl;
     seen_checksum = 0;
     seen_walk_ue = 0;
     seen_flips = 0;
+    seen_clears = 0;
     seen_decision_disarm = 0;
     seen_step_forward = 0;
     seen_step_back = 0;
@@ -624,7 +646,7 @@ module tb_epoch_ctrl;
     end
     if (seen_late_held == 0 || seen_late_walk == 0 || seen_late_with_done == 0 ||
         seen_checksum == 0 || seen_walk_ue == 0 || seen_decision_disarm == 0 || seen_step_forward == 0 ||
-        seen_step_back == 0 || seen_synced == 0 || !stepped_back) begin
+        seen_step_back == 0 || seen_synced == 0 || !stepped_back || seen_clears != seen_flips) begin
       fail($sformatf(
            "a case was never reached: %0d %0d %0d %0d %0d %0d %0d %0d %0d",
            seen_late_held,
@@ -638,8 +660,9 @@ module tb_epoch_ctrl;
            stepped_back
            ));
     end
-    $display("%0d sweep activations, %0d flips in all, %0d late in HELD, %0d late in WALK",
-             sweep_cases, seen_flips, seen_late_held, seen_late_walk);
+    $display(
+        "%0d sweep activations, %0d flips and %0d flag clears in all, %0d late in HELD, %0d late in WALK",
+        sweep_cases, seen_flips, seen_clears, seen_late_held, seen_late_walk);
     $display("TEST PASSED");
     $finish;
   end

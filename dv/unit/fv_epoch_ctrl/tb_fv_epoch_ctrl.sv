@@ -68,12 +68,14 @@ module tb_fv_epoch_ctrl;
   int unsigned flips;
   int unsigned latest_flips;
   int unsigned late_rejects;
+  int unsigned clears;
 
   always @(posedge clk) begin
     if (rst_n) begin
       flips += 32'(u_fv.changed);
       latest_flips += 32'(u_fv.changed && u_fv.late_q == 5'(SlotCycles));
       late_rejects += 32'(u_fv.reject && u_fv.reject_reason == REJECT_LATE);
+      clears += 32'(u_fv.flip_clear);
     end
   end
 
@@ -86,11 +88,13 @@ module tb_fv_epoch_ctrl;
     flips = 0;
     latest_flips = 0;
     late_rejects = 0;
+    clears = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (Cycles) @(negedge clk);
-    $display("%0d flips, %0d at the bound, %0d late rejects", flips, latest_flips, late_rejects);
-    if (flips == 0 || latest_flips == 0 || late_rejects == 0) begin
+    $display("%0d flips, %0d at the bound, %0d late rejects, %0d flag clears", flips, latest_flips,
+             late_rejects, clears);
+    if (flips == 0 || latest_flips == 0 || late_rejects == 0 || clears == 0) begin
       $display("TEST FAILED: a property left untriggered");
     end else if (fail_count != 0) begin
       $display("TEST FAILED: %0d property failures", fail_count);
