@@ -28,6 +28,7 @@ LINT_TOPS := \
   wg_acl_scan \
   wg_trie \
   wg_policer \
+  wg_stream_stage \
   wg_resolve \
   wg_release \
   wg_rr_arbiter \

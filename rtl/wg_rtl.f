@@ -43,6 +43,7 @@ rtl/wg_trie.sv
 rtl/wg_policer_pipe.sv
 rtl/wg_policer_maint.sv
 rtl/wg_policer.sv
+rtl/wg_stream_stage.sv
 rtl/wg_resolve.sv
 rtl/wg_release_queue.sv
 rtl/wg_release.sv
