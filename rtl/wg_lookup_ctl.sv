@@ -67,6 +67,9 @@ module wg_lookup_ctl
     output logic [127:0] trie_addr_o,
     output logic trie_epoch_o,
 
+    // Uncorrectable label, FDB and CAN route words, for the stream stages in t0 + OfsStreamCommit
+    output logic early_ue_o,
+
     // Policer check, in t0 + OfsPolCheck
     output logic pol_chk_valid_o,
     output pol_check_t pol_chk_o,
@@ -95,6 +98,14 @@ module wg_lookup_ctl
   // The capture offsets above must land inside the first slot, away from the boundary.
   if (OfsHashDst + HashLat >= SlotCycles || OfsAclKey >= SlotCycles) begin : gen_bad_offsets
     $error("lookup offsets leave the first slot");
+  end
+
+  localparam int unsigned SlotsBeforeCommit = OfsStreamCommit / SlotCycles;
+
+  // The stream entry condition reads the ue flags of a context that holds every hashed result.
+  if (OfsStreamCommit <= OfsHashDst + HashLat ||
+      SlotsBeforeCommit > SlotsBeforeTrie) begin : gen_bad_commit_offset
+    $error("stream commit offset does not follow the hashed results");
   end
 
   // The check reads the ACL result from the context entry that captured it.
@@ -327,6 +338,10 @@ module wg_lookup_ctl
   assign acl_key_o   = acl_key_q;
   assign acl_epoch_o = acl_epoch_q;
 
+  // STREAM ENTRY
+
+  assign early_ue_o  = ctx_q[SlotsBeforeCommit].ue;
+
   // POLICER CHECK
   // An action that names a policer beyond the build's pool is not policed.
 
@@ -362,7 +377,7 @@ module wg_lookup_ctl
 
   `WG_ASSERT(DispatchAtBoundary_A, disp_valid_i |-> phase_i == '0)
   `WG_ASSERT(SrcResultOnTime_A, (phase_i == PhaseSrcRes && ctx_q[0].valid && !is_can(dst_req.kind
-                                 )) |-> macl_res_valid_i)
+                                )) |-> macl_res_valid_i)
   `WG_ASSERT(
       DstRouteOnTime_A,
       (phase_i == PhaseDstRes && ctx_q[0].valid && ctx_q[0].route_sel == ROUTE_FDB) |-> fdb_res_valid_i)

@@ -68,6 +68,7 @@ module lookup_ctl_bench
   logic trie_family;
   logic [127:0] trie_addr;
   logic trie_epoch;
+  logic early_ue;
   logic pol_chk_valid;
   pol_check_t pol_chk;
   logic ctx_valid;
@@ -120,6 +121,7 @@ module lookup_ctl_bench
       .trie_family_o    (trie_family),
       .trie_addr_o      (trie_addr),
       .trie_epoch_o     (trie_epoch),
+      .early_ue_o       (early_ue),
       .pol_chk_valid_o  (pol_chk_valid),
       .pol_chk_o        (pol_chk),
       .ctx_valid_o      (ctx_valid),
@@ -168,6 +170,7 @@ module lookup_ctl_bench
   int unsigned seen_check_max_frame;
   int unsigned seen_check_can;
   int unsigned seen_check_refused;
+  int unsigned seen_early_ue;
 
   function automatic void fail(string reason);
     $display("TEST FAILED: %s build, cycle %0d: %s", Build.name(), cycle, reason);
@@ -280,8 +283,8 @@ module lookup_ctl_bench
     // Half of the actions police through a policer of the pool, so that every seed draws
     // each case of the policer check
     if ($urandom_range(1) == 0) begin
-      res.action.permit = 1'b1;
-      res.action.police = 1'b1;
+      res.action.permit  = 1'b1;
+      res.action.police  = 1'b1;
       res.action.policer = PolicerW'($urandom_range(build_cfg(Build).num_policers - 1));
     end
     return res;
@@ -512,12 +515,14 @@ module lookup_ctl_bench
     Lookup scan;
     Lookup final_item;
     Lookup policed;
+    Lookup entering;
     bit eth;
     src = null;
     dst = null;
     scan = null;
     final_item = null;
     policed = null;
+    entering = null;
     foreach (flight[i]) begin
       case (now - flight[i].t0)
         0: src = flight[i];
@@ -525,6 +530,7 @@ module lookup_ctl_bench
         longint'(OfsAclStart): scan = flight[i];
         longint'(OfsTrieStart + TrieLat): final_item = flight[i];
         longint'(OfsPolCheck): policed = flight[i];
+        longint'(OfsStreamCommit): entering = flight[i];
         default: ;
       endcase
     end
@@ -633,6 +639,21 @@ module lookup_ctl_bench
       end
     end
 
+    // Uncorrectable words of the hashed reads, for the stream entry condition
+    if (entering != null) begin
+      if (early_ue !== model_ue(entering)) begin
+        fail($sformatf(
+             "early ue %b, model %b (single point %0d)",
+             early_ue,
+             model_ue(
+                 entering
+             ),
+             entering.ue_only
+             ));
+      end
+      if (model_ue(entering)) seen_early_ue++;
+    end
+
     // Context to resolve
     if (ctx_valid !== (final_item != null)) fail($sformatf("context valid %b", ctx_valid));
     if (final_item != null) begin
@@ -659,6 +680,7 @@ module lookup_ctl_bench
     seen_check_max_frame = 0;
     seen_check_can = 0;
     seen_check_refused = 0;
+    seen_early_ue = 0;
     max_frame = BytesW'(1522);
     foreach (seen_route[i]) seen_route[i] = 0;
     foreach (seen_kind[i]) seen_kind[i] = 0;
@@ -712,6 +734,7 @@ module lookup_ctl_bench
         seen_check_refused == 0) begin
       fail("a policer check case was never drawn");
     end
+    if (seen_early_ue == 0) fail("no uncorrectable word reached the stream entry");
     $display("%s build: %0d lookups checked (FDB %0d, CAN %0d, trie %0d, test %0d)", Build.name(),
              checked, seen_route[ROUTE_FDB], seen_route[ROUTE_CAN], seen_route[ROUTE_TRIE],
              seen_test);
