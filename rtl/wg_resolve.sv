@@ -1,4 +1,4 @@
-// Merges ACL action, route result, epoch globals and the policer outcome into the decision of one lookup.
+// Merges ACL action, route result, epoch globals, stream stages and the policer outcome into a decision.
 module wg_resolve
   import wg_pkg::*;
 #(
@@ -16,6 +16,10 @@ module wg_resolve
     // Policer check of lookup control, in t0 + OfsPolCheck
     input logic pol_chk_valid_i,
     input pol_check_t pol_chk_i,
+
+    // Stream outcome, in t0 + OfsStreamCount
+    input logic stream_valid_i,
+    input stream_res_t stream_i,
 
     // Lookup context and trie result, in t0 + TrieLat
     input logic ctx_valid_i,
@@ -68,6 +72,12 @@ module wg_resolve
     $error("resolve stages span a whole slot");
   end
 
+  // The stream outcome waits in one register for its context.
+  if (OfsStreamCount >= OfsTrieStart + TrieLat ||
+      OfsStreamCount + SlotCycles <= OfsTrieStart + TrieLat) begin : gen_bad_stream_offset
+    $error("stream outcome does not arrive within a slot before the context");
+  end
+
   typedef struct packed {
     logic               test;
     logic               checked;    // a policer check was presented
@@ -79,6 +89,7 @@ module wg_resolve
     action_t            action;
     logic               charged;
     logic [BytesW-1:0]  can_bytes;
+    stream_res_t        stream;
   } hold_t;
 
   logic [DelayStages-1:0] stage_valid_q;
@@ -87,6 +98,7 @@ module wg_resolve
   hold_t merged;
   logic checked_q;
   pol_check_t check_q;
+  stream_res_t stream_q;
 
   // CHECK CAPTURE
 
@@ -102,7 +114,19 @@ module wg_resolve
     end
   end
 
+  // STREAM CAPTURE
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_q <= '0;
+    end else if (stream_valid_i) begin
+      stream_q <= stream_i;
+    end
+  end
+
   // MERGE
+  // A stream drop clears permit and egress, and the gate's internal priority value replaces the
+  // queue. A safe decision carries no stream flag.
 
   // The policer fields of the action are not part of the descriptor
   /* verilator lint_off UNUSEDSIGNAL */
@@ -135,7 +159,8 @@ module wg_resolve
 
     globals = globals_i[ctx_i.epoch];
     fault = (ctx_i.route_sel == ROUTE_TRIE) && trie_res_i.fault;
-    safe = ctx_i.ue || ctx_i.acl.safe || ((ctx_i.route_sel == ROUTE_TRIE) && trie_res_i.ue);
+    safe = ctx_i.ue || ctx_i.acl.safe || ((ctx_i.route_sel == ROUTE_TRIE) && trie_res_i.ue) ||
+        stream_q.ue;
 
     if (ctx_i.route_sel == ROUTE_TRIE) begin
       route_miss = !trie_res_i.hit || trie_res_i.fault;
@@ -172,18 +197,32 @@ module wg_resolve
     merged.port = ctx_i.req.port;
     merged.handle = ctx_i.req.handle;
     merged.desc = apply(desc, action, route);
+    if (!safe) begin
+      merged.desc.stream = stream_q.flags;
+      if (stream_drop(stream_q.flags)) begin
+        merged.desc.permit = 1'b0;
+        merged.desc.egress = '0;
+      end
+      if (stream_q.ipv_en) begin
+        merged.desc.queue = stream_q.ipv;
+      end
+    end
     merged.key = ctx_key_i;
     merged.action = action;
     merged.can_bytes = (ctx_i.req.kind inside {KIND_CAN_CC, KIND_CAN_FD, KIND_CAN_XL}) ?
         can_payload_bytes(ctx_i.req.kind, ctx_i.req.can.rtr, ctx_i.req.can.dlc) : '0;
+    merged.stream = stream_q;
   end
 
   // POLICER OUTCOME
-  // A check whose decision has turned safe was cancelled, and its outcome is ignored.
+  // A check whose decision has turned safe or was dropped by a stream stage was cancelled, and its
+  // outcome is ignored.
 
+  logic commit;
   logic policed;
 
-  assign policed = pol_res_valid_i && hold_q.checked && !hold_q.desc.reason.safe;
+  assign commit  = hold_q.checked && !hold_q.desc.reason.safe && !stream_drop(hold_q.desc.stream);
+  assign policed = pol_res_valid_i && commit;
 
   always_comb begin
     // Router MAC is read by other units
@@ -203,6 +242,7 @@ module wg_resolve
         desc.reason.no_match = 1'b0;
         desc.reason.default_route = 1'b0;
         desc.reason.safe = 1'b1;
+        desc.stream = '0;
         hold_d.desc = apply(desc, globals.safe_action, globals.safe_route);
         hold_d.action = globals.safe_action;
       end else if (!pol_res_i.admit) begin
@@ -227,7 +267,7 @@ module wg_resolve
     end
   end
 
-  assign pol_commit_o = stage_valid_q[CommitStage] && hold_q.checked && !hold_q.desc.reason.safe;
+  assign pol_commit_o = stage_valid_q[CommitStage] && commit;
 
   logic release_now;
 
@@ -253,6 +293,12 @@ module wg_resolve
   assign dec_o.reserve = hold_q.charged ? hold_q.check.bytes : '0;
   assign dec_o.can_bytes = hold_q.can_bytes;
 
+  // The flags of the outcome are those the descriptor kept
+  always_comb begin
+    dec_o.stream = hold_q.stream;
+    dec_o.stream.flags = hold_q.desc.stream;
+  end
+
   // ASSERTIONS
 
   `WG_ASSERT(TrieResultWithContext_A,
@@ -260,6 +306,11 @@ module wg_resolve
   `WG_ASSERT(OneLookupInFlight_A, $onehot0({stage_valid_q, ctx_valid_i}))
   `WG_ASSERT(CheckApartFromContext_A, pol_chk_valid_i |-> !ctx_valid_i)
   `WG_ASSERT(OutcomeOfACheck_A, pol_res_valid_i |-> stage_valid_q[ResultStage] && hold_q.checked)
+  `WG_ASSERT(StreamBeforeContext_A,
+             stream_valid_i |-> ##(OfsTrieStart+TrieLat-OfsStreamCount) ctx_valid_i)
+  `WG_ASSERT(ContextAfterStream_A, ctx_valid_i |-> $past(stream_valid_i,
+                                                         OfsTrieStart + TrieLat - OfsStreamCount))
+  `WG_ASSERT(NoStreamFlagWhenSafe_A, wr_valid_o && wr_o.desc.reason.safe |-> wr_o.desc.stream == '0)
   `WG_ASSERT(NoCheckForTests_A,
              pol_chk_valid_i |-> ##(TrieLat-OfsPolCheck) ctx_valid_i && !ctx_i.test)
 

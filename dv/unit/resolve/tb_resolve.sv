@@ -9,6 +9,7 @@ module tb_resolve;
   localparam int unsigned CommitDelay = OfsPolCommit - (OfsTrieStart + TrieLat);
   localparam int unsigned ResultDelay = OfsPolResult - (OfsTrieStart + TrieLat);
   localparam int unsigned Delay = LookupLat - (OfsTrieStart + TrieLat);
+  localparam int unsigned StreamLead = OfsTrieStart + TrieLat - OfsStreamCount;
   localparam int unsigned ReqW = $bits(lookup_req_t);
   localparam int unsigned ReqWords = (ReqW + 31) / 32;
 
@@ -18,6 +19,8 @@ module tb_resolve;
   logic rst_n;
   logic pol_chk_valid;
   pol_check_t pol_chk;
+  logic stream_valid;
+  stream_res_t stream;
   logic ctx_valid;
   lookup_ctx_t ctx;
   acl_key_t ctx_key;
@@ -41,6 +44,8 @@ module tb_resolve;
       .rst_ni          (rst_n),
       .pol_chk_valid_i (pol_chk_valid),
       .pol_chk_i       (pol_chk),
+      .stream_valid_i  (stream_valid),
+      .stream_i        (stream),
       .ctx_valid_i     (ctx_valid),
       .ctx_i           (ctx),
       .ctx_key_i       (ctx_key),
@@ -83,6 +88,7 @@ module tb_resolve;
   lookup_ctx_t next_ctx;
   trie_res_t next_trie;
   acl_key_t next_key;
+  stream_res_t next_stream;
   int unsigned seen_checks;
   int unsigned seen_exceed;
   int unsigned seen_cfg_ue;
@@ -100,13 +106,18 @@ module tb_resolve;
   int unsigned seen_permit;
   int unsigned seen_own_tunnel;
   int unsigned seen_route_tunnel;
+  int unsigned seen_stream_drop;
+  int unsigned seen_stream_ue;
+  int unsigned seen_stream_ipv;
+  int unsigned seen_stream_cancel;
+  int unsigned seen_stream_hidden;
 
   function automatic void fail(string reason);
     $display("TEST FAILED: cycle %0d: %s", cycle, reason);
     $finish;
   endfunction
 
-  function automatic desc_t model_desc(lookup_ctx_t lookup, trie_res_t trie,
+  function automatic desc_t model_desc(lookup_ctx_t lookup, trie_res_t trie, stream_res_t stream,
                                        globals_t globals_in[2]);
     globals_t g;
     action_t action;
@@ -117,7 +128,7 @@ module tb_resolve;
     desc_t desc;
     g = globals_in[lookup.epoch];
     by_trie = lookup.route_sel == ROUTE_TRIE;
-    safe = lookup.ue || lookup.acl.safe || (by_trie && trie.ue);
+    safe = lookup.ue || lookup.acl.safe || (by_trie && trie.ue) || stream.ue;
     miss = by_trie ? (!trie.hit || trie.fault) : !lookup.route_hit;
     desc = '0;
     if (safe) begin
@@ -147,7 +158,20 @@ module tb_resolve;
     desc.reason.safe = safe;
     desc.reason.lookup_fault = by_trie && trie.fault;
     desc.reason.parse = lookup.req.flags;
+    // Stream drops and the internal priority value, never on a safe decision
+    if (!safe) begin
+      desc.stream = stream.flags;
+      if (stream.flags.filter_blocked || stream.flags.gate_closed || stream.flags.meter_drop) begin
+        desc.permit = 1'b0;
+        desc.egress = '0;
+      end
+      if (stream.ipv_en) desc.queue = stream.ipv;
+    end
     return desc;
+  endfunction
+
+  function automatic bit dropped(desc_t desc);
+    return desc.stream.filter_blocked || desc.stream.gate_closed || desc.stream.meter_drop;
   endfunction
 
   // Payload bytes by the rule of the CAN frame kinds
@@ -252,6 +276,23 @@ module tb_resolve;
     return res;
   endfunction
 
+  // Most lookups have no stream, and the others draw every flag and field
+  function automatic stream_res_t random_stream();
+    stream_res_t value;
+    value = '0;
+    if ($urandom_range(2) == 0) begin
+      value = {$urandom, $urandom, $urandom};
+      value.matched = 1'b1;
+      value.ue = ($urandom_range(9) == 0);
+      if ($urandom_range(1) == 0) value.flags.filter_blocked = 1'b0;
+      if ($urandom_range(1) == 0) value.flags.gate_closed = 1'b0;
+      if ($urandom_range(1) == 0) value.flags.meter_drop = 1'b0;
+    end else if ($urandom_range(9) == 0) begin
+      value.ue = 1'b1;
+    end
+    return value;
+  endfunction
+
   function automatic lookup_ctx_t random_ctx();
     lookup_ctx_t value;
     route_sel_e  routes[3] = '{ROUTE_FDB, ROUTE_CAN, ROUTE_TRIE};
@@ -280,6 +321,8 @@ module tb_resolve;
     trie_res <= trie_res_t'({$urandom, $urandom});
     pol_res_valid <= 1'b0;
     pol_res <= pol_result_t'($urandom);
+    stream_valid <= 1'b0;
+    stream <= {$urandom, $urandom, $urandom};
 
     if (now % SlotCycles == CheckPhase + 4 && !next_ready && pending.size() == 0 && $urandom_range(
             1
@@ -301,6 +344,7 @@ module tb_resolve;
       next_ctx = random_ctx();
       next_trie = random_trie();
       next_key = {$urandom, $urandom, $urandom, $urandom};
+      next_stream = random_stream();
       action = next_ctx.acl.hit ? next_ctx.acl.action : globals[next_ctx.epoch].default_action;
       eligible = !next_ctx.test && !next_ctx.ue && !next_ctx.acl.safe && action.permit &&
           action.police;
@@ -318,6 +362,11 @@ module tb_resolve;
       next_lookup.dec.reserve = chk.bytes;
       next_lookup.dec.charged = !chk.can;
       next_ready = 1'b1;
+    end
+
+    if (now % SlotCycles == (CtxPhase + SlotCycles - StreamLead) % SlotCycles && next_ready) begin
+      stream_valid <= 1'b1;
+      stream <= next_stream;
     end
 
     if (now % SlotCycles == CtxPhase && next_ready) begin
@@ -344,15 +393,16 @@ module tb_resolve;
       item.test = lookup.test;
       item.port = lookup.req.port;
       item.handle = lookup.req.handle;
-      desc = model_desc(lookup, trie, g);
+      desc = model_desc(lookup, trie, next_stream, g);
       if (desc.reason.safe) begin
         action = g[lookup.epoch].safe_action;
       end else begin
         action = lookup.acl.hit ? lookup.acl.action : g[lookup.epoch].default_action;
       end
 
-      // Policer outcome: a check of a decision turned safe is cancelled
-      item.commit_due = item.result_due && !desc.reason.safe;
+      // Policer outcome: a check of a decision turned safe or dropped by a stream is cancelled
+      item.commit_due = item.result_due && !desc.reason.safe && !dropped(desc);
+      if (item.result_due && !desc.reason.safe && dropped(desc)) seen_stream_cancel++;
       if (item.result_due) begin
         item.result.admit  = 1'($urandom);
         item.result.cfg_ue = ($urandom_range(5) == 0);
@@ -363,6 +413,8 @@ module tb_resolve;
         desc.reason.no_match = 1'b0;
         desc.reason.default_route = 1'b0;
         desc.reason.safe = 1'b1;
+        if (desc.stream != '0) seen_stream_hidden++;
+        desc.stream = '0;
         action = g[lookup.epoch].safe_action;
         desc = model_apply(desc, action, g[lookup.epoch].safe_route);
         seen_cfg_ue++;
@@ -384,6 +436,11 @@ module tb_resolve;
       item.dec.desc = desc;
       item.dec.key = next_key;
       item.dec.action = action;
+      item.dec.stream = next_stream;
+      item.dec.stream.flags = desc.stream;
+      if (dropped(desc)) seen_stream_drop++;
+      if (next_stream.ue) seen_stream_ue++;
+      if (!desc.reason.safe && next_stream.ipv_en) seen_stream_ipv++;
       item.dec.can_bytes = is_can_kind(lookup.req.kind) ?
           BytesW'(model_payload(lookup.req.kind, lookup.req.can.rtr, lookup.req.can.dlc)) : '0;
       if (item.dec.can_bytes > 8) seen_can_bytes++;
@@ -461,11 +518,18 @@ module tb_resolve;
     seen_charged = 0;
     seen_cancel = 0;
     seen_can_bytes = 0;
+    seen_stream_drop = 0;
+    seen_stream_ue = 0;
+    seen_stream_ipv = 0;
+    seen_stream_cancel = 0;
+    seen_stream_hidden = 0;
     next_ready = 1'b0;
     pol_chk_valid = 1'b0;
     pol_chk = '0;
     pol_res_valid = 1'b0;
     pol_res = '0;
+    stream_valid = 1'b0;
+    stream = '0;
     ctx_key = '0;
     ctx_valid = 1'b0;
     ctx = '0;
@@ -488,13 +552,16 @@ module tb_resolve;
     if (seen_safe == 0 || seen_no_match == 0 || seen_default_route == 0 || seen_fault == 0 ||
         seen_test == 0 || seen_permit == 0 || seen_own_tunnel == 0 || seen_route_tunnel == 0 ||
         seen_checks == 0 || seen_exceed == 0 || seen_cfg_ue == 0 || seen_charged == 0 ||
-        seen_cancel == 0 || seen_can_bytes == 0) begin
+        seen_cancel == 0 || seen_can_bytes == 0 || seen_stream_drop == 0 || seen_stream_ue == 0 ||
+        seen_stream_ipv == 0 || seen_stream_cancel == 0 || seen_stream_hidden == 0) begin
       fail("a merge case was never drawn");
     end
     $display("%0d lookups: %0d safe, %0d no match, %0d default route, %0d fault, %0d test",
              checked, seen_safe, seen_no_match, seen_default_route, seen_fault, seen_test);
     $display("%0d checks: %0d exceed, %0d cfg ue, %0d charged, %0d cancelled", seen_checks,
              seen_exceed, seen_cfg_ue, seen_charged, seen_cancel);
+    $display("streams: %0d dropped, %0d uncorrectable, %0d internal priority, %0d checks cancelled",
+             seen_stream_drop, seen_stream_ue, seen_stream_ipv, seen_stream_cancel);
     $display("TEST PASSED");
     $finish;
   end
