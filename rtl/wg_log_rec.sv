@@ -55,6 +55,7 @@ module wg_log_rec
   // A decision is chosen in the cycle after its event, so it needs no more than one register.
 
   logic dec_cause_safe;
+  logic dec_cause_stream;
   logic dec_cause_exceed;
   logic dec_cause_deny;
   logic dec_event;
@@ -63,10 +64,11 @@ module wg_log_rec
   log_record_t dec_rec_d;
 
   assign dec_cause_safe = dec_i.desc.reason.safe;
+  assign dec_cause_stream = stream_drop(dec_i.desc.stream) && dec_i.stream.log;
   assign dec_cause_exceed = dec_i.desc.reason.policer_exceed;
   assign dec_cause_deny = !dec_i.desc.permit && dec_i.desc.log;
   assign dec_event = enable_i && dec_valid_i &&
-      (dec_cause_safe || dec_cause_exceed || dec_cause_deny);
+      (dec_cause_safe || dec_cause_stream || dec_cause_exceed || dec_cause_deny);
 
   always_comb begin
     dec_rec_d = '0;
@@ -74,8 +76,19 @@ module wg_log_rec
     dec_rec_d.key = dec_i.key.bits;
     dec_rec_d.port = 8'(dec_i.port);
     dec_rec_d.rule = 8'(dec_i.desc.rule);
+    dec_rec_d.action = dec_i.action;
     if (dec_cause_safe) begin
       dec_rec_d.cause = LOG_SAFE;
+    end else if (dec_cause_stream) begin
+      // The action bytes carry the filter and the drop reasons instead
+      dec_rec_d.cause = LOG_STREAM;
+      dec_rec_d.action = {
+        21'd0,
+        dec_i.desc.stream.filter_blocked,
+        dec_i.desc.stream.gate_closed,
+        dec_i.desc.stream.meter_drop,
+        dec_i.stream.filter
+      };
     end else if (dec_cause_exceed) begin
       dec_rec_d.cause = LOG_EXCEED;
     end else begin
@@ -90,7 +103,6 @@ module wg_log_rec
       dec_i.desc.permit,
       dec_i.desc.epoch
     };
-    dec_rec_d.action = dec_i.action;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

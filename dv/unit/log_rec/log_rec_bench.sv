@@ -67,10 +67,16 @@ module log_rec_bench
   logic [NumSources:0] m_drop;
 
   // Counts that show the run reached its corners
-  int unsigned seen_records[7];
+  int unsigned seen_records[8];
   int unsigned seen_collisions;
   int unsigned seen_fifo_drops;
   int unsigned seen_multi;
+
+  // A stream drop makes a record only when its filter asks for one
+  function automatic bit stream_dropped(input decision_t d);
+    return (d.desc.stream.filter_blocked || d.desc.stream.gate_closed ||
+            d.desc.stream.meter_drop) && d.stream.log;
+  endfunction
 
   function automatic log_record_t decision_record(input decision_t d, input logic [63:0] t);
     log_record_t r;
@@ -79,14 +85,27 @@ module log_rec_bench
     r.key = d.key.bits;
     r.port = 8'(d.port);
     r.rule = 8'(d.desc.rule);
-    r.cause = d.desc.reason.safe ? LOG_SAFE : d.desc.reason.policer_exceed ? LOG_EXCEED : LOG_DENY;
+    r.action = d.action;
+    if (d.desc.reason.safe) begin
+      r.cause = LOG_SAFE;
+    end else if (stream_dropped(d)) begin
+      r.cause = LOG_STREAM;
+      r.action = '0;
+      r.action[7:0] = d.stream.filter;
+      r.action[8] = d.desc.stream.meter_drop;
+      r.action[9] = d.desc.stream.gate_closed;
+      r.action[10] = d.desc.stream.filter_blocked;
+    end else if (d.desc.reason.policer_exceed) begin
+      r.cause = LOG_EXCEED;
+    end else begin
+      r.cause = LOG_DENY;
+    end
     r.flags[0] = d.desc.epoch;
     r.flags[1] = d.desc.permit;
     r.flags[2] = d.desc.rule_hit;
     r.flags[3] = d.desc.reason.safe;
     r.flags[4] = d.desc.reason.policer_exceed;
     r.flags[5] = d.desc.reason.no_match;
-    r.action = d.action;
     return r;
   endfunction
 
@@ -184,9 +203,9 @@ module log_rec_bench
         end
       end
       m_dec_pend = 0;
-      if (enable && dec_valid &&
-          (dec.desc.reason.safe || dec.desc.reason.policer_exceed ||
-           (!dec.desc.permit && dec.desc.log))) begin
+      if (enable && dec_valid && (dec.desc.reason.safe || stream_dropped(
+              dec
+          ) || dec.desc.reason.policer_exceed || (!dec.desc.permit && dec.desc.log))) begin
         m_dec_pend = 1;
         m_dec_rec  = decision_record(dec, time_now);
       end
@@ -260,7 +279,7 @@ module log_rec_bench
 
       if (cycle == Cycles) begin
         done <= 1'b1;
-        for (int c = LOG_DENY; c <= LOG_UE; c++) begin
+        for (int c = LOG_DENY; c <= LOG_STREAM; c++) begin
           if (seen_records[c] == 0) fail($sformatf("no record of cause %0d", c));
         end
         if (seen_collisions == 0) fail("no event met a pending one");
