@@ -6,7 +6,7 @@ module wg_log_rec_fv
     localparam int unsigned NumPorts = num_ports(Build),
     localparam int unsigned NumSources = 2 * NumPorts + NumTableIds,
     localparam int unsigned SourceW = $clog2(NumSources + 1),
-    localparam int unsigned Bound = 2 * NumPorts + 16,  // event cycle to the record's offer
+    localparam int unsigned Bound = 2 * NumPorts + NumTableIds + 7,  // event cycle to the offer
     localparam int unsigned AgeW = $clog2(Bound + 2)
 ) (
     input logic clk_i,
@@ -59,8 +59,12 @@ module wg_log_rec_fv
 
   logic event_now;
   logic loggable;
+  logic stream_logged;
   log_record_t expect_now;
   desc_t desc_now;
+
+  assign stream_logged = (dec_i.desc.stream.filter_blocked || dec_i.desc.stream.gate_closed ||
+                         dec_i.desc.stream.meter_drop) && dec_i.stream.log;
 
   always_comb begin
     event_now = 1'b0;
@@ -71,14 +75,23 @@ module wg_log_rec_fv
     if (32'(watch_source_i) == NumSources) begin
       desc_now = dec_i.desc;
       event_now = dec_valid_i;
-      loggable = dec_i.desc.reason.safe || dec_i.desc.reason.policer_exceed ||
+      loggable = dec_i.desc.reason.safe || stream_logged || dec_i.desc.reason.policer_exceed ||
           (!dec_i.desc.permit && dec_i.desc.log);
-      expect_now.cause = dec_i.desc.reason.safe ? LOG_SAFE :
+      expect_now.cause = dec_i.desc.reason.safe ? LOG_SAFE : stream_logged ? LOG_STREAM :
           dec_i.desc.reason.policer_exceed ? LOG_EXCEED : LOG_DENY;
       expect_now.key = dec_i.key;
       expect_now.port = 8'(dec_i.port);
       expect_now.rule = 8'(dec_i.desc.rule);
       expect_now.action = 32'(dec_i.action);
+      if (expect_now.cause == LOG_STREAM) begin
+        expect_now.action = {
+          21'd0,
+          dec_i.desc.stream.filter_blocked,
+          dec_i.desc.stream.gate_closed,
+          dec_i.desc.stream.meter_drop,
+          dec_i.stream.filter
+        };
+      end
     end else if (32'(watch_source_i) < NumPorts) begin
       desc_now = overrun_desc_i[watch_source_i];
       event_now = overrun_i[watch_source_i];
@@ -96,7 +109,7 @@ module wg_log_rec_fv
       expect_now.key[15:8] = 8'(ue_evt_i[32'(watch_source_i)-2*NumPorts].target);
       expect_now.key[31:16] = 16'(ue_evt_i[32'(watch_source_i)-2*NumPorts].index);
     end
-    if (expect_now.cause inside {LOG_DENY, LOG_EXCEED, LOG_SAFE, LOG_OVERRUN}) begin
+    if (expect_now.cause inside {LOG_DENY, LOG_EXCEED, LOG_SAFE, LOG_STREAM, LOG_OVERRUN}) begin
       expect_now.flags = {
         2'b00,
         desc_now.reason.no_match,
@@ -180,8 +193,8 @@ module wg_log_rec_fv
       (32'(source_q) == NumSources ? age_q < AgeW'(1) || (age_q == AgeW'(1) && match) :
        age_q < AgeW'(Bound - 1) || match || (age_q == '0 && drop[source_q]));
   assign record_ok = !match || rec == expect_q;
-  assign quiet_ok = !rec_valid || rec.cause inside {LOG_DENY, LOG_EXCEED, LOG_SAFE, LOG_OVERRUN,
-      LOG_LOST, LOG_UE};
+  assign quiet_ok = !rec_valid || rec.cause inside {LOG_DENY, LOG_EXCEED, LOG_SAFE, LOG_STREAM,
+      LOG_OVERRUN, LOG_LOST, LOG_UE};
 
   // ENVIRONMENT
   // Time moves by one every cycle, so every event has a time of its own. Decisions come at most
@@ -296,8 +309,9 @@ module wg_log_rec_fv
   assign decision_ok = (started_q || (u_dut.src_pend_q == '0 && !u_dut.dec_pend_q && stall_q == '0 &&
       !rec_valid && !watching_q)) && (!u_dut.dec_pend_q || (since_decision_q == '0 &&
       u_dut.dec_rec_q.time_ns == time_q &&
-      u_dut.dec_rec_q.cause inside {LOG_DENY, LOG_EXCEED, LOG_SAFE})) && (!(rec_valid && rec.cause inside {LOG_DENY,
-      LOG_EXCEED, LOG_SAFE}) || rec.time_ns == time_q - 1'b1);
+      u_dut.dec_rec_q.cause inside {LOG_DENY, LOG_EXCEED, LOG_SAFE, LOG_STREAM})) &&
+      (!(rec_valid && rec.cause inside {LOG_DENY, LOG_EXCEED, LOG_SAFE, LOG_STREAM}) ||
+       rec.time_ns == time_q - 1'b1);
 
   assign watch_ok = !watching_q || (age_q <= AgeW'(Bound + 1) &&
       (recorded_q || dropped_q || age_q < AgeW'(Bound - 1)) &&
@@ -311,7 +325,7 @@ module wg_log_rec_fv
        (age_q == '0 && drop[source_q] && !ours_held && !match) ||
        (ours_held && held_rec == expect_q && !match && !(age_q == '0 && drop[source_q])) ||
        (match && rec == expect_q && !ours_held && age_q != '0)) :
-      expect_q.cause inside {LOG_DENY, LOG_EXCEED, LOG_SAFE} && (recorded_q ||
+      expect_q.cause inside {LOG_DENY, LOG_EXCEED, LOG_SAFE, LOG_STREAM} && (recorded_q ||
       (age_q == '0 && u_dut.dec_pend_q && u_dut.dec_rec_q == expect_q && !match) ||
       (age_q == AgeW'(1) && match && rec == expect_q))));
 
