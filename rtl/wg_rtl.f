@@ -4,6 +4,7 @@ rtl/wg_secded_pkg.sv
 rtl/wg_hash_pkg.sv
 rtl/wg_policer_pkg.sv
 rtl/wg_trie_pkg.sv
+rtl/wg_meter_pkg.sv
 rtl/wg_secded_enc.sv
 rtl/wg_secded_dec.sv
 rtl/wg_fakeram_tile.sv
@@ -43,6 +44,10 @@ rtl/wg_trie.sv
 rtl/wg_policer_pipe.sv
 rtl/wg_policer_maint.sv
 rtl/wg_policer.sv
+rtl/wg_meter_product.sv
+rtl/wg_meter_pipe.sv
+rtl/wg_meter_maint.sv
+rtl/wg_flow_meter.sv
 rtl/wg_stream_stage.sv
 rtl/wg_resolve.sv
 rtl/wg_release_queue.sv
