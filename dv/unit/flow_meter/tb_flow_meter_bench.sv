@@ -1217,8 +1217,8 @@ module tb_flow_meter_bench
       if (crc != shadow_crc() || ue) fail($sformatf("walk restarted after %0d cycles", restart));
     end
 
-    // Sync copies the active bank, skipping an uncorrectable word
-    m = $urandom_range(0, NumMeters - 1);
+    // Sync copies the active bank, skipping an uncorrectable word, on some seeds the last one
+    m = $urandom_range(0, 1) ? NumMeters - 1 : $urandom_range(0, NumMeters - 2);
     write_cfg(m, rand_cfg());
     @(negedge clk);
     flip_cfg(!shadow, m, 1'b1);
