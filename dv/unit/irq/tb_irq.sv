@@ -2,6 +2,7 @@
 module tb_irq;
 
   import wg_pkg::NumIrq;
+  import wg_pkg::IRQ_STREAM;
 
   localparam int unsigned NumCycles = 4000;
   localparam int unsigned WatchdogCycles = 6000;
@@ -12,18 +13,22 @@ module tb_irq;
   logic [NumIrq-1:0] level;
   logic [NumIrq-1:0] clear;
   logic [NumIrq-1:0] enable;
+  logic block_rise;
+  logic close_rise;
   logic [NumIrq-1:0] status;
   logic [NumIrq-1:0] irq;
 
   wg_irq u_dut (
-      .clk_i   (clk),
-      .rst_ni  (rst_n),
-      .set_i   (set),
-      .level_i (level),
-      .clear_i (clear),
-      .enable_i(enable),
-      .status_o(status),
-      .irq_o   (irq)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .set_i       (set),
+      .level_i     (level),
+      .clear_i     (clear),
+      .enable_i    (enable),
+      .block_rise_i(block_rise),
+      .close_rise_i(close_rise),
+      .status_o    (status),
+      .irq_o       (irq)
   );
 
   initial begin
@@ -45,6 +50,7 @@ module tb_irq;
     int unsigned seed;
     int errors;
     int raised;
+    int stream_sets;
     logic [NumIrq-1:0] sticky;
     logic [NumIrq-1:0] level_seen;
     logic [NumIrq-1:0] irq_expected;
@@ -54,6 +60,7 @@ module tb_irq;
     end
     errors = 0;
     raised = 0;
+    stream_sets = 0;
     sticky = '0;
     level_seen = '0;
     irq_expected = '0;
@@ -62,6 +69,8 @@ module tb_irq;
     level = '0;
     clear = '0;
     enable = '0;
+    block_rise = 1'b0;
+    close_rise = 1'b0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -76,8 +85,11 @@ module tb_irq;
       end
       raised += $countones(irq);
 
-      set   = random_bits(12);
+      set = random_bits(12);
       clear = random_bits(4);
+      // The stream cause also comes from the flag rises, alone or with its set bit
+      block_rise = $urandom_range(15) == 0;
+      close_rise = $urandom_range(15) == 0;
       if ($urandom_range(7) == 0) begin
         level = random_bits(3);
       end
@@ -86,7 +98,11 @@ module tb_irq;
       end
 
       sticky = (sticky & ~clear) | set;
-      level_seen = level;
+      if (block_rise || close_rise) begin
+        sticky[IRQ_STREAM] = 1'b1;
+        stream_sets++;
+      end
+      level_seen   = level;
       irq_expected = (sticky | level) & enable;
       @(posedge clk);
       #1;
@@ -95,6 +111,10 @@ module tb_irq;
     if (raised == 0) begin
       errors++;
       $display("TEST FAILED: no interrupt line was ever raised");
+    end
+    if (stream_sets == 0) begin
+      errors++;
+      $display("TEST FAILED: no flag rise was driven");
     end
     if (errors == 0) begin
       $display("TEST PASSED");
