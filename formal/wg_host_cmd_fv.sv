@@ -116,16 +116,24 @@ module wg_host_cmd_fv
     unique case (op)
       TBL_NOP, TBL_READ, TBL_REPAIR: listed_op = built;
       TBL_WRITE, TBL_FILL:
-      listed_op = 32'(table_id) inside {TableAcl, TableTrie, TablePolicer, TableCounter};
+      listed_op = 32'(table_id) inside {TableAcl, TableTrie, TablePolicer, TableCounter,
+          TableFilter, TableGate, TableMeter};
       TBL_INSERT, TBL_DELETE, TBL_FIND:
-      listed_op = 32'(table_id) >= TableMacLabel && 32'(table_id) <= TableCanRoute;
+      listed_op = (32'(table_id) >= TableMacLabel && 32'(table_id) <= TableCanRoute) ||
+          32'(table_id) == TableStreamId;
       default: listed_op = 1'b0;
     endcase
   endfunction
 
-  function automatic logic shadow_op(input logic [3:0] table_id, input tbl_op_e op);
-    shadow_op = op inside {TBL_WRITE, TBL_FILL, TBL_INSERT, TBL_DELETE, TBL_REPAIR} &&
-        32'(table_id) <= TablePolicer;
+  // Filter counters (table 10, targets 1 and 2) and meter state (table 12, target 1) are shared
+  function automatic logic shadow_op(input logic [3:0] table_id, input logic [3:0] target,
+                                     input tbl_op_e op);
+    logic shared;
+    shared = (32'(table_id) == TableFilter && target inside {4'd1, 4'd2}) ||
+        (32'(table_id) == TableMeter && target == 4'd1);
+    shadow_op = op inside {TBL_WRITE, TBL_FILL, TBL_INSERT, TBL_DELETE, TBL_REPAIR} && !shared &&
+        (32'(table_id) <= TablePolicer ||
+         (32'(table_id) >= TableStreamId && 32'(table_id) <= TableMeter));
   endfunction
 
   // COMMAND HISTORY
@@ -154,8 +162,11 @@ module wg_host_cmd_fv
       in_flight_q <= take | (in_flight_q & ~rsp_valid_i);
       if (go_i) begin
         open_q <= 1'b1;
-        refuse_q <= !listed_op(fields_q.table_id, fields_q.op) ||
-            (shadow_op(fields_q.table_id, fields_q.op) && lock_i);
+        refuse_q <= !listed_op(
+            fields_q.table_id, fields_q.op
+        ) || (shadow_op(
+            fields_q.table_id, fields_q.target, fields_q.op
+        ) && lock_i);
         taken_q <= 1'b0;
         go_fields_q <= fields_q;
       end else begin
@@ -202,6 +213,15 @@ module wg_host_cmd_fv
                     (cmd.op == TBL_SYNC && (cmd_valid & sync_sent_q) == '0)) &&
       (!sync_done || (sync_q && (sync_sent_q | take) == '1 &&
                       (take | (in_flight_q & ~rsp_valid_i)) == '0));
+
+  // A command a table answered ends with SLVERR exactly for a protect, locked or bad-value status
+  logic answer_ok;
+  tbl_status_e answer;
+
+  assign answer = rsp_i[go_fields_q.table_id].status;
+  assign answer_ok = !(open_q && !refuse_q && go_done) ||
+      (rsp_valid_i[go_fields_q.table_id] &&
+       go_error == (answer inside {ST_PROTECT, ST_LOCKED, ST_BAD_VALUE}));
 
   // Idle engines leave no command in flight at any table
   assign idle_ok = !engines_idle || (!open_q && !sync_q && in_flight_q == '0);
@@ -252,8 +272,15 @@ module wg_host_cmd_fv
       assert (refuse_ok);
       assert (sync_ok);
       assert (idle_ok);
+      assert (answer_ok);
       assert (invariant_ok);
-      cover (open_q && refuse_q && go_done && shadow_op(go_fields_q.table_id, go_fields_q.op));
+      cover (open_q && refuse_q && go_done && shadow_op(
+          go_fields_q.table_id, go_fields_q.target, go_fields_q.op
+      ));
+      cover (open_q && !refuse_q && go_done && lock_i && go_fields_q.op == TBL_WRITE &&
+             32'(go_fields_q.table_id) == TableFilter);
+      cover (go_done && go_error && rsp_valid_i[TableGate] &&
+             rsp_i[TableGate].status == ST_BAD_VALUE);
       cover (take[TablePolicer] && cmd.op == TBL_WRITE);
       cover (sync_done);
     end
@@ -288,7 +315,7 @@ module wg_host_cmd_fv
     $error("%m failed");
   end
   IdleP :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_ok)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_ok && answer_ok)
   else begin
     fails_q++;
     $error("%m failed");

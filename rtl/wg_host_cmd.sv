@@ -54,9 +54,11 @@ module wg_host_cmd
   localparam logic [15:0] AddrData = 16'h0440;
   localparam logic [15:0] AddrRsp = 16'h0480;
   localparam logic [15:0] WordMask = 16'hFFC0;
-  localparam int unsigned LastShadowTable = 7;  // rule counters are not shadow state
   localparam int unsigned TableFirstHash = 1;
   localparam int unsigned TableLastHash = 5;
+  localparam logic [3:0] TargetFilterCounts = 4'd1;
+  localparam logic [3:0] TargetFilterSduCounts = 4'd2;
+  localparam logic [3:0] TargetMeterState = 4'd1;
 
   typedef enum logic [2:0] {
     CMD_IDLE   = 3'd0,
@@ -99,9 +101,16 @@ module wg_host_cmd
   logic rsp_hit;
   tbl_rsp_t rsp_sel;
 
+  // Rule counters, filter counters and meter state are not shadow state
+  logic shared_state;
+
   assign table_built = 32'(table_q) < NumTables;
+  assign shared_state = 32'(table_q) == TableCounter ||
+      (32'(table_q) == TableFilter &&
+       target_q inside {TargetFilterCounts, TargetFilterSduCounts}) ||
+      (32'(table_q) == TableMeter && target_q == TargetMeterState);
   assign shadow = op_q inside {TBL_WRITE, TBL_FILL, TBL_INSERT, TBL_DELETE, TBL_REPAIR} &&
-      32'(table_q) <= LastShadowTable;
+      table_built && !shared_state;
 
   always_comb begin
     listed = 1'b0;
@@ -109,10 +118,12 @@ module wg_host_cmd
       unique case (op_q)
         TBL_NOP, TBL_READ: listed = 1'b1;
         TBL_WRITE, TBL_FILL:
-        listed = 32'(table_q) inside {TableAcl, TableTrie, TablePolicer, TableCounter};
+        listed = 32'(table_q) inside {TableAcl, TableTrie, TablePolicer, TableCounter, TableFilter,
+            TableGate, TableMeter};
         TBL_REPAIR: listed = 1'b1;
         TBL_INSERT, TBL_DELETE, TBL_FIND:
-        listed = 32'(table_q) >= TableFirstHash && 32'(table_q) <= TableLastHash;
+        listed = (32'(table_q) >= TableFirstHash && 32'(table_q) <= TableLastHash) ||
+            32'(table_q) == TableStreamId;
         default: listed = 1'b0;
       endcase
     end
@@ -254,7 +265,8 @@ module wg_host_cmd
 
   assign go_wait_o = state_q != CMD_IDLE || sync_start_i || (shadow && hold_i);
   assign go_done_o = state_q == CMD_REFUSE || (state_q == CMD_WAIT && rsp_hit);
-  assign go_error_o = state_q == CMD_REFUSE || rsp_sel.status inside {ST_PROTECT, ST_LOCKED};
+  assign go_error_o = state_q == CMD_REFUSE ||
+      rsp_sel.status inside {ST_PROTECT, ST_LOCKED, ST_BAD_VALUE};
   assign busy_o = state_q inside {CMD_ISSUE, CMD_WAIT};
   assign done_irq_o = state_q == CMD_WAIT && rsp_hit;
   assign sync_done_o = state_q == CMD_SYNC && state_d == CMD_IDLE;
@@ -295,8 +307,9 @@ module wg_host_cmd
              (state_q == CMD_ISSUE) && !(|(cmd_valid_o & cmd_ready_i)) |=> state_q == CMD_ISSUE)
   `WG_ASSERT(NoStrayResponse_A, (rsp_valid_i != '0) |-> state_q inside {CMD_WAIT, CMD_SYNC})
   `WG_ASSERT(SyncOnlyWhenIdle_A, sync_start_i |-> state_q == CMD_IDLE)
-  `WG_ASSERT(LockedShadowRefused_A, state_q == CMD_IDLE && go_i && !sync_start_i && shadow && lock_i
-                                   |-> state_d == CMD_REFUSE)
+  `WG_ASSERT(
+      LockedShadowRefused_A,
+      state_q == CMD_IDLE && go_i && !sync_start_i && shadow && lock_i |-> state_d == CMD_REFUSE)
   `WG_ASSERT(IssueOnlyUnlocked_A,
              state_q == CMD_IDLE && state_d == CMD_ISSUE |-> listed && !(shadow && lock_i))
   `WG_ASSERT(FieldsHeldInFlight_A, wr_valid_i |-> state_q inside {CMD_IDLE, CMD_SYNC})

@@ -5,7 +5,7 @@ module wg_host_counters
 #(
     parameter int unsigned NumPorts  = 26,
     parameter int unsigned NumEth    = 10,
-    parameter int unsigned NumTables = 9
+    parameter int unsigned NumTables = NumTableIds
 ) (
     input logic clk_i,
     // Assertions sample the reset as their disable condition

@@ -1,7 +1,9 @@
 // Per-epoch globals in two banks; the host reads and writes the shadow bank.
 module wg_host_globals
   import wg_pkg::*;
-(
+#(
+    parameter int unsigned NumEth = MaxEth
+) (
     input logic clk_i,
     // Assertions sample the reset as their disable condition
     /* verilator lint_off SYNCASYNCNET */
@@ -36,8 +38,16 @@ module wg_host_globals
   localparam logic [15:0] AddrSafeInfo = 16'h0314;
   localparam logic [15:0] AddrMacLow = 16'h0318;
   localparam logic [15:0] AddrMacHigh = 16'h031C;
+  localparam logic [15:0] AddrStreamMethod = 16'h0320;
   localparam int unsigned MacHighW = 16;
   localparam int unsigned InfoW = TunnelW + QueueW;
+  localparam int unsigned MethodW = 2 * MaxEth;
+  // Methods of ports at or above NumEth read 0
+  localparam logic [MethodW-1:0] MethodMask = MethodW'((64'd1 << (2 * NumEth)) - 1);
+
+  if (NumEth > MaxEth) begin : gen_bad_eth
+    $error("wg_host_globals: more Ethernet ports than stream methods");
+  end
 
   globals_t [1:0] bank_q;
   globals_t shadow_d;
@@ -64,6 +74,7 @@ module wg_host_globals
         AddrSafeInfo:
         {shadow_d.safe_route.queue, shadow_d.safe_route.tunnel} = wr_data_i[InfoW-1:0];
         AddrMacHigh: shadow_d.router_mac = {wr_data_i[MacHighW-1:0], mac_low_q};
+        AddrStreamMethod: shadow_d.stream_method = wr_data_i[MethodW-1:0] & MethodMask;
         default: ;
       endcase
     end
@@ -93,6 +104,7 @@ module wg_host_globals
       AddrSafeInfo: rd_data_o = 32'({shadow.safe_route.queue, shadow.safe_route.tunnel});
       AddrMacLow: rd_data_o = shadow.router_mac[31:0];
       AddrMacHigh: rd_data_o = 32'(shadow.router_mac[47:32]);
+      AddrStreamMethod: rd_data_o = 32'(shadow.stream_method);
       default: rd_data_o = '0;
     endcase
   end
@@ -103,13 +115,15 @@ module wg_host_globals
   localparam int unsigned MacBytes = 6;
   localparam int unsigned ActionBytes = 4;
   localparam int unsigned RouteBytes = 6;
-  localparam int unsigned ImageBytes = MacBytes + 2 * (ActionBytes + RouteBytes);
+  localparam int unsigned MethodBytes = 4;
+  localparam int unsigned ImageBytes = MacBytes + 2 * (ActionBytes + RouteBytes) + MethodBytes;
 
   logic walk_feed_q;
   logic walk_busy;
   logic [8*ImageBytes-1:0] image;
 
   assign image = {
+    (8 * MethodBytes)'(shadow.stream_method),
     (8 * RouteBytes)'(shadow.safe_route),
     shadow.safe_action,
     (8 * RouteBytes)'(shadow.default_route),
@@ -147,5 +161,7 @@ module wg_host_globals
 
   `WG_ASSERT(ActiveBankStable_A, $stable(epoch_i) |-> $stable(active))
   `WG_ASSERT(NoWriteWithCopy_A, copy_i |-> !wr_valid_i)
+  `WG_ASSERT(MethodsOfPortsOnly_A,
+             ((bank_q[0].stream_method | bank_q[1].stream_method) & ~MethodMask) == '0)
 
 endmodule

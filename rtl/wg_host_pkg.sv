@@ -4,7 +4,10 @@ package wg_host_pkg;
   localparam logic [1:0] RespOkay = 2'b00;
   localparam logic [1:0] RespSlverr = 2'b10;
   localparam logic [3:0] FullStrobe = 4'hF;
-  localparam int unsigned NumCrc = 9;
+  localparam int unsigned NumCrc = wg_pkg::NumChecksums;
+  localparam int unsigned CrcGlobals = 8;  // checksum of the globals, between tables 7 and 9
+  localparam int unsigned TestReqWords = ($bits(wg_pkg::lookup_req_t) + 31) / 32;
+  localparam int unsigned TestResultWords = ($bits(wg_pkg::desc_t) + 31) / 32;
 
   // ADDRESS MAP
 
@@ -18,6 +21,8 @@ package wg_host_pkg;
   localparam logic [15:0] AddrDelayEth = 16'h001C;
   localparam logic [15:0] AddrDelayCan = 16'h0020;
   localparam logic [15:0] AddrCalPos = 16'h0024;
+  localparam logic [15:0] AddrStreamSize = 16'h0028;
+  localparam logic [15:0] AddrGateSize = 16'h002C;
   localparam logic [15:0] AddrCtrl = 16'h0040;
   localparam logic [15:0] AddrStatus = 16'h0044;
   localparam logic [15:0] AddrMaxFrame = 16'h0050;
@@ -41,7 +46,8 @@ package wg_host_pkg;
   localparam logic [15:0] AddrCmpLow = 16'h0220;
   localparam logic [15:0] AddrCmpHigh = 16'h0224;
   localparam logic [15:0] AddrGlobals = 16'h0300;
-  localparam logic [15:0] AddrGlobalsEnd = 16'h0320;
+  localparam logic [15:0] AddrStreamMethod = 16'h0320;
+  localparam logic [15:0] AddrGlobalsEnd = 16'h0324;
   localparam logic [15:0] AddrCmdTable = 16'h0400;
   localparam logic [15:0] AddrCmdGo = 16'h0418;
   localparam logic [15:0] AddrCmdStatus = 16'h041C;
@@ -63,6 +69,10 @@ package wg_host_pkg;
   localparam logic [15:0] AddrLogCtrl = 16'h0714;
   localparam logic [15:0] AddrLogStatus = 16'h0718;
   localparam logic [15:0] AddrLogOvf = 16'h071C;
+  localparam logic [15:0] AddrFilterBlocked = 16'h0800;
+  localparam logic [15:0] AddrGateClosed = 16'h0820;
+  localparam logic [15:0] AddrMeterRed = 16'h0830;
+  localparam logic [15:0] AddrStreamStatus = 16'h0840;
   localparam logic [15:0] AddrKeyqOvf = 16'h1000;
   localparam logic [15:0] AddrOverrun = 16'h1080;
   localparam logic [15:0] AddrLost = 16'h1100;
@@ -105,21 +115,32 @@ package wg_host_pkg;
     return addr >= base && 32'(addr) < 32'(base) + 4 * words;
   endfunction
 
+  // Flag registers of 32 filters or meters each, mapped for the build's count only
+  function automatic int unsigned flag_words(int unsigned count);
+    return (count + 31) / 32;
+  endfunction
+
   function automatic reg_info_t reg_info(logic [15:0] addr, int unsigned num_ports,
-                                         int unsigned num_eth);
+                                         int unsigned num_eth, int unsigned num_filters,
+                                         int unsigned num_meters);
     reg_info_t info;
     info = '{access : ACC_NONE, shadow: 1'b0};
     if (addr[1:0] != 2'b00) begin
       return info;
     end
-    if (addr <= AddrCalPos || addr == AddrStatus || addr inside {AddrEpochState, AddrEpochResult,
-        AddrFlipLow, AddrFlipHigh, AddrTimeLow, AddrTimeHigh, AddrCmdStatus, AddrTestStatus,
-        AddrIrqPending, AddrLogHead, AddrLogStatus} || in_words(
+    if (addr <= AddrGateSize || addr == AddrStatus || addr inside {AddrEpochState,
+        AddrEpochResult, AddrFlipLow, AddrFlipHigh, AddrTimeLow, AddrTimeHigh, AddrCmdStatus,
+        AddrTestStatus, AddrIrqPending, AddrLogHead, AddrLogStatus, AddrGateClosed,
+        AddrStreamStatus} || in_words(
             addr, AddrWalkCrc, NumCrc
         ) || in_words(
             addr, AddrCmdRsp, wg_pkg::CmdDataW / 32
         ) || in_words(
-            addr, AddrTestResult, 3
+            addr, AddrTestResult, TestResultWords
+        ) || in_words(
+            addr, AddrFilterBlocked, flag_words(num_filters)
+        ) || in_words(
+            addr, AddrMeterRed, flag_words(num_meters)
         )) begin
       info.access = ACC_RO;
     end else if (addr inside {AddrCtrl, AddrMaxFrame, AddrHdrTimeout, AddrIncrLow, AddrIncrHigh,
@@ -130,7 +151,7 @@ package wg_host_pkg;
         ) || in_words(
             addr, AddrCmdData, wg_pkg::CmdDataW / 32
         ) || in_words(
-            addr, AddrTestReq, 20
+            addr, AddrTestReq, TestReqWords
         )) begin
       info.access = ACC_RW;
     end else if (addr inside {AddrActLow, AddrActHigh} || in_words(

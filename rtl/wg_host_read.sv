@@ -5,7 +5,10 @@ module wg_host_read
 #(
     parameter build_e Build = BUILD_LARGE,
     localparam int unsigned NumPorts = num_ports(Build),
-    localparam int unsigned NumEth = num_eth(Build)
+    localparam int unsigned NumEth = num_eth(Build),
+    localparam int unsigned NumFilters = build_cfg(Build).num_filters,
+    localparam int unsigned NumGates = build_cfg(Build).num_gates,
+    localparam int unsigned NumMeters = build_cfg(Build).num_meters
 ) (
     input logic clk_i,
     // Assertions sample the reset as their disable condition
@@ -60,7 +63,14 @@ module wg_host_read
     input logic [      15:0] max_frame_i,
     input logic [      31:0] hdr_timeout_i,
     input logic [NumIrq-1:0] irq_status_i,
-    input logic [NumIrq-1:0] irq_enable_i
+    input logic [NumIrq-1:0] irq_enable_i,
+
+    // Stream flags and status
+    input logic [NumFilters-1:0] filter_blocked_i,
+    input logic [  NumGates-1:0] gate_closed_i,
+    input logic [ NumMeters-1:0] meter_red_i,
+    input logic                  gate_restart_i,
+    input logic [  JumpGenW-1:0] jump_gen_i
 );
 
   `include "wg_assert.svh"
@@ -69,6 +79,12 @@ module wg_host_read
   localparam int unsigned NumCan = Cfg.num_can;
   localparam logic [31:0] IdValue = 32'h5747_4143;
   localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam int unsigned FilterWords = flag_words(NumFilters);
+  localparam int unsigned MeterWords = flag_words(NumMeters);
+
+  if (NumGates > 32) begin : gen_bad_gates
+    $error("wg_host_read: GATE_CLOSED holds 32 gates");
+  end
 
   // The value is taken in the accept cycle, so a write executing in that cycle is not seen.
 
@@ -87,7 +103,14 @@ module wg_host_read
   assign rd_addr_o = rd_addr;
   assign s_axil_arready_o = open_i && !rvalid_q;
   assign ar_take = s_axil_arvalid_i && s_axil_arready_o;
-  assign rd_access = reg_info(rd_addr, NumPorts, NumEth).access;
+  assign rd_access = reg_info(rd_addr, NumPorts, NumEth, NumFilters, NumMeters).access;
+
+  // Flag words, zero past the build's count
+  logic [FilterWords-1:0][31:0] filter_words;
+  logic [ MeterWords-1:0][31:0] meter_words;
+
+  assign filter_words = (32 * FilterWords)'(filter_blocked_i);
+  assign meter_words  = (32 * MeterWords)'(meter_red_i);
 
   // LOCAL REGISTERS
 
@@ -105,6 +128,8 @@ module wg_host_read
       rd_local = {(Cfg.num_eth_25g != 0) ? 16'(Cfg.delay_25g) : 16'd0, 16'(Cfg.delay_1g)};
       AddrDelayCan: rd_local = 32'(Cfg.delay_can);
       AddrCalPos: rd_local = {19'd0, can_idx_i, slot_i, phase_i};
+      AddrStreamSize: rd_local = {16'(NumFilters), 16'(Cfg.stream_buckets)};
+      AddrGateSize: rd_local = {16'(NumMeters), 8'(Cfg.gate_list), 8'(NumGates)};
       AddrCtrl: rd_local = 32'(scrub_en_i);
       AddrStatus: rd_local = {26'd0, lock_i, log_run_i, test_busy_i, cmd_busy_i, epoch_i, open_i};
       AddrMaxFrame: rd_local = 32'(max_frame_i);
@@ -112,7 +137,7 @@ module wg_host_read
       AddrActLow: rd_local = act_time_i[31:0];
       AddrActHigh: rd_local = act_time_i[63:32];
       AddrEpochState: rd_local = {27'd0, epoch_i, 1'b0, epoch_state_i};
-      AddrEpochResult: rd_local = {7'd0, mismatch_i, 10'd0, reason_i, 1'b0, outcome_i};
+      AddrEpochResult: rd_local = {3'd0, mismatch_i, 10'd0, reason_i, 1'b0, outcome_i};
       AddrFlipLow: rd_local = flip_time_i[31:0];
       AddrFlipHigh: rd_local = flip_high_q;
       AddrTimeLow: rd_local = time_i[31:0];
@@ -126,11 +151,17 @@ module wg_host_read
       AddrIrqStatus: rd_local = 32'(irq_status_i);
       AddrIrqEnable: rd_local = 32'(irq_enable_i);
       AddrIrqPending: rd_local = 32'(irq_status_i & irq_enable_i);
+      AddrGateClosed: rd_local = 32'(gate_closed_i);
+      AddrStreamStatus: rd_local = {16'd0, jump_gen_i, 7'd0, gate_restart_i};
       default: begin
         if (in_words(rd_addr, AddrExpCrc, NumCrc)) begin
           rd_local = exp_crc_i[rd_addr[5:2]];
         end else if (in_words(rd_addr, AddrWalkCrc, NumCrc)) begin
           rd_local = walk_crc_i[rd_addr[5:2]];
+        end else if (in_words(rd_addr, AddrFilterBlocked, FilterWords)) begin
+          rd_local = filter_words[rd_addr[4:2]];
+        end else if (in_words(rd_addr, AddrMeterRed, MeterWords)) begin
+          rd_local = meter_words[rd_addr[3:2]];
         end
       end
     endcase
@@ -197,6 +228,6 @@ module wg_host_read
 
   `WG_ASSERT(ClosedUntilOpen_A, !open_i |-> !s_axil_arready_o)
   `WG_ASSERT(RvalidHeld_A, s_axil_rvalid_o && !s_axil_rready_i |=> s_axil_rvalid_o && $stable
-                          (s_axil_rdata_o))
+                           (s_axil_rdata_o))
 
 endmodule

@@ -8,6 +8,10 @@ module wg_host_regs
     localparam int unsigned NumEth = num_eth(Build),
     localparam int unsigned NumTables = NumTableIds,
     localparam int unsigned NumWalks = TableCounter,  // tables with a checksum walk, ids 0 up
+    localparam int unsigned NumStreamWalks = NumTableIds - TableStreamId,  // ids 9 up
+    localparam int unsigned NumFilters = build_cfg(Build).num_filters,
+    localparam int unsigned NumGates = build_cfg(Build).num_gates,
+    localparam int unsigned NumMeters = build_cfg(Build).num_meters,
     localparam int unsigned NumLogDrops = 2 * NumPorts + NumTableIds + 3
 ) (
     input logic clk_i,
@@ -61,13 +65,16 @@ module wg_host_regs
     output globals_t     [      1:0] globals_o,
 
     // Checksum walk
-    input  logic                          walk_start_i,
-    input  logic [NumWalks-1:0]           walk_done_i,
-    input  logic [NumWalks-1:0][CrcW-1:0] walk_crc_i,
-    input  logic [NumWalks-1:0]           walk_ue_i,
-    output logic                          walk_done_o,
-    output logic                          walk_ok_o,
-    output logic                          walk_ue_o,
+    input  logic                                walk_start_i,
+    input  logic [      NumWalks-1:0]           walk_done_i,
+    input  logic [      NumWalks-1:0][CrcW-1:0] walk_crc_i,
+    input  logic [      NumWalks-1:0]           walk_ue_i,
+    input  logic [NumStreamWalks-1:0]           stream_walk_done_i = '1,
+    input  logic [NumStreamWalks-1:0][CrcW-1:0] stream_walk_crc_i = '0,
+    input  logic [NumStreamWalks-1:0]           stream_walk_ue_i = '0,
+    output logic                                walk_done_o,
+    output logic                                walk_ok_o,
+    output logic                                walk_ue_o,
 
     // Timebase
     input  logic [TimeW-1:0] time_i,
@@ -115,6 +122,13 @@ module wg_host_regs
     input  logic                   log_buserr_i,
     input  logic [NumLogDrops-1:0] log_drop_i,
     output logic                   log_pend_o,
+
+    // Stream flags and status
+    input logic [NumFilters-1:0] filter_blocked_i = '0,
+    input logic [  NumGates-1:0] gate_closed_i = '0,
+    input logic [ NumMeters-1:0] meter_red_i = '0,
+    input logic                  gate_restart_i = 1'b0,
+    input logic [  JumpGenW-1:0] jump_gen_i = '0,
 
     // Settings for later units
     output logic        scrub_en_o,
@@ -178,8 +192,10 @@ module wg_host_regs
   );
 
   wg_host_write_decode #(
-      .NumPorts(NumPorts),
-      .NumEth  (NumEth)
+      .NumPorts  (NumPorts),
+      .NumEth    (NumEth),
+      .NumFilters(NumFilters),
+      .NumMeters (NumMeters)
   ) u_write_decode (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -346,7 +362,9 @@ module wg_host_regs
       .ecc_uncorr_i(ecc_uncorr_i)
   );
 
-  wg_host_globals u_globals (
+  wg_host_globals #(
+      .NumEth(NumEth)
+  ) u_globals (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .wr_valid_i  (globals_wr),
@@ -362,25 +380,31 @@ module wg_host_regs
       .walk_crc_o  (globals_walk_crc)
   );
 
+  // Checksum k belongs to table k, but slot 8 holds the globals, because rule counters have none
+  logic [NumCrc-1:0] crc_done;
+  logic [NumCrc-1:0][CrcW-1:0] crc_value;
+  logic [NumCrc-1:0] crc_ue;
+
+  assign crc_done = {stream_walk_done_i, globals_walk_done, walk_done_i};
+  assign crc_value = {stream_walk_crc_i, globals_walk_crc, walk_crc_i};
+  assign crc_ue = {stream_walk_ue_i, 1'b0, walk_ue_i};
+
   wg_host_walk #(
-      .Build    (Build),
-      .NumTables(NumWalks)
+      .Build(Build)
   ) u_walk (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .walk_start_i  (walk_start_i),
-      .walking_i     (epoch_state_i == EPOCH_WALK),
-      .table_done_i  (walk_done_i),
-      .table_crc_i   (walk_crc_i),
-      .table_ue_i    (walk_ue_i),
-      .globals_done_i(globals_walk_done),
-      .globals_crc_i (globals_walk_crc),
-      .exp_crc_i     (exp_crc),
-      .walk_done_o   (walk_done_o),
-      .walk_ok_o     (walk_ok_o),
-      .walk_ue_o     (walk_ue_o),
-      .mismatch_o    (walk_mismatch),
-      .walk_crc_o    (walk_crc)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .walk_start_i(walk_start_i),
+      .walking_i   (epoch_state_i == EPOCH_WALK),
+      .done_i      (crc_done),
+      .crc_i       (crc_value),
+      .ue_i        (crc_ue),
+      .exp_crc_i   (exp_crc),
+      .walk_done_o (walk_done_o),
+      .walk_ok_o   (walk_ok_o),
+      .walk_ue_o   (walk_ue_o),
+      .mismatch_o  (walk_mismatch),
+      .walk_crc_o  (walk_crc)
   );
 
   wg_host_log #(
@@ -471,7 +495,18 @@ module wg_host_regs
       .max_frame_i      (max_frame_o),
       .hdr_timeout_i    (hdr_timeout_o),
       .irq_status_i     (irq_status_i),
-      .irq_enable_i     (irq_enable)
+      .irq_enable_i     (irq_enable),
+      .filter_blocked_i (filter_blocked_i),
+      .gate_closed_i    (gate_closed_i),
+      .meter_red_i      (meter_red_i),
+      .gate_restart_i   (gate_restart_i),
+      .jump_gen_i       (jump_gen_i)
   );
+
+  // ASSERTIONS
+
+  if (NumWalks != CrcGlobals || NumWalks + 1 + NumStreamWalks != NumCrc) begin : gen_bad_walks
+    $error("wg_host_regs: checksum slots do not follow the table ids");
+  end
 
 endmodule

@@ -6,8 +6,7 @@ module wg_host_walk
     /* verilator lint_off UNUSEDPARAM */
     parameter build_e Build = BUILD_LARGE,
     /* verilator lint_on UNUSEDPARAM */
-    parameter int unsigned NumTables = 8,  // tables with a walk engine, ids 0 up
-    localparam int unsigned NumCrc = 9
+    localparam int unsigned NumCrc = NumChecksums
 ) (
     input logic clk_i,
     // Assertions sample the reset as their disable condition
@@ -18,14 +17,10 @@ module wg_host_walk
     input logic walk_start_i,
     input logic walking_i,     // epoch state WALK
 
-    // Table walks
-    input logic [NumTables-1:0]           table_done_i,
-    input logic [NumTables-1:0][CrcW-1:0] table_crc_i,
-    input logic [NumTables-1:0]           table_ue_i,
-
-    // Globals
-    input logic            globals_done_i,
-    input logic [CrcW-1:0] globals_crc_i,
+    // Walks by checksum index, the globals' among them
+    input logic [NumCrc-1:0]           done_i,
+    input logic [NumCrc-1:0][CrcW-1:0] crc_i,
+    input logic [NumCrc-1:0]           ue_i,
 
     input logic [NumCrc-1:0][CrcW-1:0] exp_crc_i,
 
@@ -38,28 +33,6 @@ module wg_host_walk
 
   `include "wg_assert.svh"
 
-  localparam int unsigned CrcGlobals = 8;
-
-  if (NumTables != CrcGlobals) begin : gen_bad_tables
-    $error("wg_host_walk: every table before the globals has a walk");
-  end
-
-  // GATHER
-
-  logic [NumCrc-1:0] done;
-  logic [NumCrc-1:0][CrcW-1:0] crc;
-  logic any_ue;
-
-  always_comb begin
-    done = '0;
-    crc = '0;
-    done[NumTables-1:0] = table_done_i;
-    crc[NumTables-1:0] = table_crc_i;
-    done[CrcGlobals] = globals_done_i;
-    crc[CrcGlobals] = globals_crc_i;
-    any_ue = |table_ue_i;
-  end
-
   // COMPARE
   // Every done flag is stale in the start cycle, so collection begins one cycle later.
 
@@ -70,7 +43,7 @@ module wg_host_walk
   logic [NumCrc-1:0][CrcW-1:0] walk_crc_q;
   logic collect;
 
-  assign collect = pending_q && walking_i && (&done) && !walk_start_i;
+  assign collect = pending_q && walking_i && (&done_i) && !walk_start_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -87,10 +60,10 @@ module wg_host_walk
         pending_q <= 1'b0;
       end
       if (collect) begin
-        ue_q <= any_ue;
-        walk_crc_q <= crc;
+        ue_q <= |ue_i;
+        walk_crc_q <= crc_i;
         for (int unsigned slot = 0; slot < NumCrc; slot++) begin
-          mismatch_q[slot] <= crc[slot] != exp_crc_i[slot];
+          mismatch_q[slot] <= crc_i[slot] != exp_crc_i[slot];
         end
       end
     end

@@ -3,8 +3,10 @@ module wg_host_write_decode
   import wg_pkg::*;
   import wg_host_pkg::*;
 #(
-    parameter int unsigned NumPorts = 1,
-    parameter int unsigned NumEth   = 1
+    parameter int unsigned NumPorts   = 1,
+    parameter int unsigned NumEth     = 1,
+    parameter int unsigned NumFilters = 1,
+    parameter int unsigned NumMeters  = 1
 ) (
     input logic clk_i,
     // Assertions sample the reset as their disable condition
@@ -66,7 +68,7 @@ module wg_host_write_decode
   assign log_size_bad = wr_addr_i == AddrLogSize &&
       (32'(wr_data) < LogSizeMin || 32'(wr_data) > LogSizeMax);
   assign log_tail_bad = 32'(wr_data) >= 32'(log_size_i);
-  assign wr_info = reg_info(wr_addr_i, NumPorts, NumEth);
+  assign wr_info = reg_info(wr_addr_i, NumPorts, NumEth, NumFilters, NumMeters);
 
   // Refused writes change nothing
   always_comb begin
@@ -114,7 +116,8 @@ module wg_host_write_decode
 
   assign plain_wr_o = wr_plain;
   assign shadow_wr_o = wr_plain && !lock_i && !hold_i;
-  assign globals_wr_o = shadow_wr_o && wr_addr_i[15:5] == AddrGlobals[15:5];
+  assign globals_wr_o = shadow_wr_o &&
+      (wr_addr_i[15:5] == AddrGlobals[15:5] || wr_addr_i == AddrStreamMethod);
   assign counter_wr_o = wr_plain;
   assign log_wr_o = wr_full && !log_refused;
   assign cmd_go_o = wr_full && wr_addr_i == AddrCmdGo && !cmd_go_wait_i;

@@ -3,7 +3,7 @@ module tb_host_counters;
 
   localparam int unsigned NumPorts = 26;
   localparam int unsigned NumEth = 10;
-  localparam int unsigned NumTables = 9;
+  localparam int unsigned NumTables = 13;  // ECC_CORR and ECC_UNCORR t = 0-12
   localparam int unsigned Cycles = 40000;
   localparam int unsigned SaturateCycles = 2000;
   localparam logic [15:0] FcsAddr = 16'h1300;
