@@ -14,6 +14,8 @@
 #define WG_REG_DELAY_ETH            0x001Cu
 #define WG_REG_DELAY_CAN            0x0020u
 #define WG_REG_CAL_POS              0x0024u
+#define WG_REG_STREAM_SIZE          0x0028u
+#define WG_REG_GATE_SIZE            0x002Cu
 
 #define WG_ID_VALUE                 0x57474143u
 #define WG_VERSION_VALUE            0x00010000u
@@ -68,6 +70,18 @@
 #define WG_CAL_POS_CAN_SHIFT        8u
 #define WG_CAL_POS_CAN_MASK         0x00001F00u
 
+#define WG_STREAM_SIZE_BUCKETS_SHIFT 0u
+#define WG_STREAM_SIZE_BUCKETS_MASK 0x0000FFFFu
+#define WG_STREAM_SIZE_FILTERS_SHIFT 16u
+#define WG_STREAM_SIZE_FILTERS_MASK 0xFFFF0000u
+
+#define WG_GATE_SIZE_GATES_SHIFT    0u
+#define WG_GATE_SIZE_GATES_MASK     0x000000FFu
+#define WG_GATE_SIZE_LIST_SHIFT     8u
+#define WG_GATE_SIZE_LIST_MASK      0x0000FF00u
+#define WG_GATE_SIZE_METERS_SHIFT   16u
+#define WG_GATE_SIZE_METERS_MASK    0xFFFF0000u
+
 /* CONTROL AND STATUS */
 #define WG_REG_CTRL                 0x0040u
 #define WG_REG_STATUS               0x0044u
@@ -98,7 +112,7 @@
 #define WG_REG_FLIP_TIME_HI         0x0118u
 #define WG_REG_EXP_CRC(k)           (0x0140u + 4u * (unsigned)(k))
 #define WG_REG_WALK_CRC(k)          (0x0180u + 4u * (unsigned)(k))
-#define WG_NUM_CRC                  9u
+#define WG_NUM_CRC                  13u
 #define WG_CRC_GLOBALS              8u
 
 #define WG_EPOCH_CMD_ARM            1u
@@ -120,7 +134,7 @@
 #define WG_EPOCH_RESULT_REASON_SHIFT   4u
 #define WG_EPOCH_RESULT_REASON_MASK    0x00000070u
 #define WG_EPOCH_RESULT_MISMATCH_SHIFT 16u
-#define WG_EPOCH_RESULT_MISMATCH_MASK  0x01FF0000u
+#define WG_EPOCH_RESULT_MISMATCH_MASK  0x1FFF0000u
 #define WG_OUTCOME_NONE             0u
 #define WG_OUTCOME_ACTIVATED        1u
 #define WG_OUTCOME_REJECTED         2u
@@ -156,11 +170,20 @@
 #define WG_REG_SAFE_ROUTE_INFO      0x0314u
 #define WG_REG_ROUTER_MAC_LO        0x0318u
 #define WG_REG_ROUTER_MAC_HI        0x031Cu
+#define WG_REG_STREAM_METHOD        0x0320u
 
 #define WG_ROUTE_INFO_TUNNEL_SHIFT  0u
 #define WG_ROUTE_INFO_TUNNEL_MASK   0x000000FFu
 #define WG_ROUTE_INFO_QUEUE_SHIFT   8u
 #define WG_ROUTE_INFO_QUEUE_MASK    0x00000700u
+
+/* STREAM_METHOD, two bits for Ethernet port p */
+#define WG_STREAM_METHOD_SHIFT(p)   (2u * (unsigned)(p))
+#define WG_STREAM_METHOD_MASK(p)    (3u << WG_STREAM_METHOD_SHIFT(p))
+#define WG_METHOD_NONE              0u
+#define WG_METHOD_NULL              1u
+#define WG_METHOD_SOURCE            2u
+#define WG_METHOD_OFF               3u
 
 /* Action word, action_t */
 #define WG_ACTION_PERMIT            0x80000000u
@@ -204,7 +227,11 @@
 #define WG_TABLE_TRIE               6u
 #define WG_TABLE_POLICER            7u
 #define WG_TABLE_COUNTER            8u
-#define WG_NUM_TABLES               9u
+#define WG_TABLE_STREAM_ID          9u
+#define WG_TABLE_FILTER             10u
+#define WG_TABLE_GATE               11u
+#define WG_TABLE_METER              12u
+#define WG_NUM_TABLES               13u
 
 #define WG_TARGET_ACL_ROW           0u
 #define WG_TARGET_ACL_ACTION        1u
@@ -214,6 +241,13 @@
 #define WG_TARGET_TRIE_ROOT         3u
 #define WG_TARGET_POLICER_CONFIG    0u
 #define WG_TARGET_POLICER_STATE     1u
+#define WG_TARGET_FILTER_CONFIG     0u
+#define WG_TARGET_FILTER_COUNTS     1u
+#define WG_TARGET_FILTER_SDU_COUNTS 2u
+#define WG_TARGET_GATE_CONFIG       0u
+#define WG_TARGET_GATE_ENTRY        1u
+#define WG_TARGET_METER_CONFIG      0u
+#define WG_TARGET_METER_STATE       1u
 
 #define WG_OP_NOP                   0u
 #define WG_OP_READ                  1u
@@ -232,6 +266,7 @@
 #define WG_ST_UE                    4u
 #define WG_ST_BAD_INDEX             5u
 #define WG_ST_LOCKED                6u
+#define WG_ST_BAD_VALUE             7u
 
 /* Bit positions in the 320-bit command data and response */
 #define WG_HASH_KEY_BIT             0u
@@ -266,17 +301,81 @@
 #define WG_COUNTER_BYTES_BIT        64u
 #define WG_COUNTER_INVALID_BIT      128u
 
+/* Stream identity key {port, method, vid, mac}, result the filter index */
+#define WG_STREAM_KEY_MAC_BIT       0u
+#define WG_STREAM_KEY_VID_BIT       48u
+#define WG_STREAM_KEY_METHOD_BIT    60u
+#define WG_STREAM_KEY_PORT_BIT      62u
+
+/* Filter configuration, filter_cfg_t */
+#define WG_FILTER_PCP_BIT           0u
+#define WG_FILTER_PCP_ANY_BIT       3u
+#define WG_FILTER_GATE_BIT          4u
+#define WG_FILTER_GATE_EN_BIT       9u
+#define WG_FILTER_METER_BIT         10u
+#define WG_FILTER_METER_EN_BIT      17u
+#define WG_FILTER_MAX_SDU_BIT       18u
+#define WG_FILTER_MAX_SDU_EN_BIT    34u
+#define WG_FILTER_BLOCK_OVERSIZE_BIT 35u
+#define WG_FILTER_LOG_BIT           36u
+#define WG_FILTER_CLEAR_AT_ACT_BIT  37u
+
+/* Filter counters, target 1 and target 2 */
+#define WG_FILTER_MATCHING_BIT      0u
+#define WG_FILTER_PASSING_BIT       64u
+#define WG_FILTER_NOT_PASSING_BIT   128u
+#define WG_FILTER_PASSING_SDU_BIT   0u
+#define WG_FILTER_NOT_PASSING_SDU_BIT 64u
+#define WG_FILTER_RED_BIT           128u
+#define WG_FILTER_INVALID_BIT       192u
+
+/* Gate configuration, gate_cfg_t, and list entry, gate_entry_t */
+#define WG_GATE_BASE_BIT            0u
+#define WG_GATE_INITIAL_OPEN_BIT    64u
+#define WG_GATE_RESTART_OPEN_BIT    65u
+#define WG_GATE_CLOSED_ON_INVALID_BIT 66u
+#define WG_GATE_CLEAR_AT_ACT_BIT    67u
+#define WG_GATE_LENGTH_BIT          68u
+#define WG_GATE_ENTRY_INTERVAL_BIT  0u
+#define WG_GATE_ENTRY_OPEN_BIT      32u
+#define WG_GATE_ENTRY_IPV_BIT       33u
+#define WG_GATE_ENTRY_IPV_EN_BIT    36u
+#define WG_GATE_MIN_NS              1024u
+
+/* Meter configuration, meter_cfg_t, and state, meter_state_t */
+#define WG_METER_CIR_BIT            0u
+#define WG_METER_CBS_BIT            32u
+#define WG_METER_EIR_BIT            64u
+#define WG_METER_EBS_BIT            96u
+#define WG_METER_COUPLING_BIT       128u
+#define WG_METER_COLOR_AWARE_BIT    129u
+#define WG_METER_DROP_YELLOW_BIT    130u
+#define WG_METER_MARK_ALL_RED_BIT   131u
+#define WG_METER_CLEAR_AT_ACT_BIT   132u
+#define WG_METER_TC_BIT             0u
+#define WG_METER_TE_BIT             64u
+#define WG_METER_VC_BIT             128u
+#define WG_METER_VE_BIT             160u
+#define WG_METER_UPDATE_BIT         192u
+
 /* HOST TEST LOOKUP */
 #define WG_REG_TEST_REQ(k)          (0x0500u + 4u * (unsigned)(k))
 #define WG_REG_TEST_VIEW            0x0580u
 #define WG_REG_TEST_GO              0x0584u
 #define WG_REG_TEST_STATUS          0x0588u
 #define WG_REG_TEST_RESULT(k)       (0x0590u + 4u * (unsigned)(k))
-#define WG_TEST_REQ_WORDS           20u
+#define WG_TEST_REQ_WORDS           21u
 #define WG_TEST_RESULT_WORDS        3u
 
 #define WG_TEST_STATUS_BUSY         0x00000001u
 #define WG_TEST_STATUS_DONE         0x00000002u
+
+/* Lookup request, lookup_req_t bit positions of the stream fields */
+#define WG_REQ_BITS                 669u
+#define WG_REQ_JUMP_GEN_BIT         661u
+#define WG_REQ_TIME_LO_BIT          629u
+#define WG_REQ_DEI_BIT              628u
+#define WG_REQ_PORT_BIT             623u
 
 /* INTERRUPTS */
 #define WG_REG_IRQ_STATUS           0x0600u
@@ -293,7 +392,8 @@
 #define WG_IRQ_DEC_FAULT            7u
 #define WG_IRQ_CMD_DONE             8u
 #define WG_IRQ_TIMER                9u
-#define WG_NUM_IRQ                  10u
+#define WG_IRQ_STREAM               10u
+#define WG_NUM_IRQ                  11u
 #define WG_IRQ_BIT(cause)           (1u << (unsigned)(cause))
 
 /* LOG RING */
@@ -326,12 +426,29 @@
 #define WG_LOG_CAUSE_OVERRUN        4u
 #define WG_LOG_CAUSE_LOST           5u
 #define WG_LOG_CAUSE_UE             6u
+#define WG_LOG_CAUSE_STREAM         7u
 #define WG_LOG_FLAG_EPOCH           0x01u
 #define WG_LOG_FLAG_PERMIT          0x02u
 #define WG_LOG_FLAG_RULE_HIT        0x04u
 #define WG_LOG_FLAG_SAFE            0x08u
 #define WG_LOG_FLAG_POLICER_EXCEED  0x10u
 #define WG_LOG_FLAG_NO_MATCH        0x20u
+
+/* Bytes 28-31 of a stream record */
+#define WG_LOG_STREAM_FILTER_MASK   0x000000FFu
+#define WG_LOG_STREAM_METER_DROP    0x00000100u
+#define WG_LOG_STREAM_GATE_CLOSED   0x00000200u
+#define WG_LOG_STREAM_FILTER_BLOCKED 0x00000400u
+
+/* STREAM FILTERING AND GATING */
+#define WG_REG_FILTER_BLOCKED(k)    (0x0800u + 4u * (unsigned)(k))
+#define WG_REG_GATE_CLOSED          0x0820u
+#define WG_REG_METER_RED(k)         (0x0830u + 4u * (unsigned)(k))
+#define WG_REG_STREAM_STATUS        0x0840u
+
+#define WG_STREAM_STATUS_GATE_RESTART   0x00000001u
+#define WG_STREAM_STATUS_JUMP_GEN_SHIFT 8u
+#define WG_STREAM_STATUS_JUMP_GEN_MASK  0x0000FF00u
 
 /* EVENT COUNTERS */
 #define WG_REG_KEYQ_OVF(p)          (0x1000u + 4u * (unsigned)(p))
@@ -344,7 +461,11 @@
 #define WG_REG_FE_FCS               0x1300u
 
 /* DECISION DESCRIPTOR, desc_t bit positions */
-#define WG_DESC_BITS                72u
+#define WG_DESC_BITS                76u
+#define WG_DESC_DROP_ELIGIBLE_BIT   75u
+#define WG_DESC_FILTER_BLOCKED_BIT  74u
+#define WG_DESC_GATE_CLOSED_BIT     73u
+#define WG_DESC_METER_DROP_BIT      72u
 #define WG_DESC_PERMIT_BIT          71u
 #define WG_DESC_EGRESS_BIT          39u
 #define WG_DESC_TUNNEL_BIT          31u
