@@ -1787,6 +1787,72 @@ module tb_flow_meter_bench
   // CHARGE BURST
   // Frame ends of every Ethernet port in back-to-back cycles, beside checks of their meters.
 
+  // CHARGE STRESS
+  // A charge offered in every cycle for a few thousand cycles, beside a check in every slot
+  // and host state reads one after another, measures the refusal run and the take rate that
+  // the frame end relies on.
+
+  task automatic test_charge_stress(input int unsigned cycles);
+    int unsigned low_run;
+    int unsigned longest;
+    int unsigned fewest;
+    bit taken[$];
+    bit stress_on;
+    stress_on = 1'b1;
+    low_run = 0;
+    longest = 0;
+    fewest = ChargeSpan;
+    fork
+      begin
+        for (int unsigned k = 0; k < cycles; k++) begin
+          @(negedge clk);
+          if (charge_plan_q.size() < 2) begin
+            charge_rec_t plan;
+            plan.cycle = cyc;
+            plan.charge = '{
+                meter: MeterW'($urandom_range(0, hot_count - 1)),
+                excess: $urandom_range(0, 1),
+                with_bytes: $urandom_range(0, 3) != 0,
+                bytes: BytesW'($urandom_range(0, 200)),
+                reserve: '0
+            };
+            if (!plan.charge.with_bytes) plan.charge.bytes = '0;
+            charge_plan_q.push_back(plan);
+          end
+          if (k > 8) begin
+            if (chg_valid && !chg_ready) begin
+              low_run++;
+              if (low_run > longest) longest = low_run;
+            end else begin
+              low_run = 0;
+            end
+            taken.push_back(chg_valid && chg_ready);
+            if (taken.size() > ChargeSpan) void'(taken.pop_front());
+            if (taken.size() == ChargeSpan) begin
+              int unsigned count;
+              count = 0;
+              foreach (taken[i]) count += taken[i];
+              if (count < fewest) fewest = count;
+            end
+          end
+        end
+        stress_on = 1'b0;
+      end
+      while (stress_on) begin
+        present_check($urandom_range(0, hot_count - 1), epoch, 1'b0, $urandom_range(0, 1), MinFrame,
+                      1'b0);
+      end
+      while (stress_on) check_state($urandom_range(0, hot_count - 1));
+    join
+    $display(
+        "charge offered every cycle for %0d cycles: refused at most %0d cycles in a row, at least %0d taken in any %0d cycles",
+        cycles, longest, fewest, ChargeSpan);
+    if (longest > ChargeStall) fail("charges refused for more than ChargeStall cycles in a row");
+    if (fewest < ChargeTakes) fail("fewer than ChargeTakes charges taken in ChargeSpan cycles");
+    drain();
+    for (int m = 0; m < hot_count; m++) check_state(m);
+  endtask
+
   task automatic test_charge_burst();
     int unsigned low_run;
     int unsigned longest;
@@ -1959,6 +2025,7 @@ module tb_flow_meter_bench
       test_walk_sync();
       test_traffic(3000, 0);
       test_charge_burst();
+      test_charge_stress(5000);
       test_near_cap(2500);
       test_excess_above_cap();
       test_time_steps();
