@@ -14,6 +14,12 @@ TRIE_NODES = 2048
 TRIE_ENTRIES = 8192
 TRIE_RESULTS = 512
 NUM_POLICERS = 64
+NUM_ETH = 4
+NUM_FILTERS = 64
+NUM_GATES = 8
+GATE_LIST = 16
+NUM_METERS = 32
+NUM_CRC = 13
 
 CMD_WRITE = 2
 CMD_INSERT = 4
@@ -33,6 +39,7 @@ GLOBAL_ADDR = {
     "safe_info": 0x0314,
     "mac_low": 0x0318,
     "mac_high": 0x031C,
+    "stream_method": 0x0320,
 }
 
 
@@ -94,6 +101,7 @@ def make_image(rng):
         "default_route": route(rng.getrandbits(32), rng.getrandbits(8), rng.getrandbits(3)),
         "safe_action": rng.getrandbits(30) << 2,
         "safe_route": route(rng.getrandbits(32), rng.getrandbits(8), rng.getrandbits(3)),
+        "stream_method": rng.getrandbits(2 * NUM_ETH),
     }
     return image
 
@@ -149,14 +157,24 @@ def policer_crc():
 def globals_crc(image):
     glob = image["globals"]
     data = (le(glob["router_mac"], 6) + le(glob["default_action"], 4) +
-            le(glob["default_route"], 6) + le(glob["safe_action"], 4) + le(glob["safe_route"], 6))
+            le(glob["default_route"], 6) + le(glob["safe_action"], 4) + le(glob["safe_route"], 6) +
+            le(glob.get("stream_method", 0), 4))
     return zlib.crc32(data)
+
+
+# The stream tables keep their boot image here: no stream identity entry, and filter, gate,
+# list and meter configuration all zero.
+def stream_crcs():
+    return [0, zlib.crc32(bytes(5 * NUM_FILTERS)),
+            zlib.crc32(bytes(10 * NUM_GATES + 5 * NUM_GATES * GATE_LIST)),
+            zlib.crc32(bytes(17 * NUM_METERS))]
 
 
 def checksums(image):
     crcs = [acl_crc(image)]
     crcs += [hashed_crc(table, image["hashed"][table]) for table in sorted(HASHED)]
     crcs += [trie_crc(image), policer_crc(), globals_crc(image)]
+    crcs += stream_crcs()
     return crcs
 
 
@@ -205,6 +223,7 @@ def commands(image):
         ("safe_info", info(glob["safe_route"])),
         ("mac_low", glob["router_mac"] & 0xFFFFFFFF),
         ("mac_high", glob["router_mac"] >> 32),
+        ("stream_method", glob["stream_method"]),
     ]
     for name, value in writes:
         lines.append(f"glob {GLOBAL_ADDR[name]:04x} {value:08x}")
@@ -212,9 +231,9 @@ def commands(image):
 
 
 def expect_lines(name, expected, loaded):
-    mask = sum(1 << k for k in range(9) if expected[k] != loaded[k])
+    mask = sum(1 << k for k in range(NUM_CRC) if expected[k] != loaded[k])
     lines = [f"exp {name} {k} {crc:08x}" for k, crc in enumerate(expected)]
-    lines.append(f"mask {name} {mask:03x}")
+    lines.append(f"mask {name} {mask:04x}")
     return lines
 
 
@@ -312,7 +331,7 @@ def main():
     child_valid, child, result_valid, result, member = wrong["entries"][index]
     wrong["entries"][index] = (child_valid, child, result_valid, result ^ 1, member)
     wrong_crcs = checksums(wrong)
-    if [k for k in range(9) if wrong_crcs[k] != loaded_crcs[k]] != [6]:
+    if [k for k in range(NUM_CRC) if wrong_crcs[k] != loaded_crcs[k]] != [6]:
         raise SystemExit("the wrong entry does not change the trie checksum alone")
 
     lines = [f"# seed {args.seed}, small build"]

@@ -9,7 +9,7 @@
   localparam bit [2:0] OutcomeActivated = 3'd1;
   localparam bit [2:0] OutcomeRejected = 3'd2;
   localparam bit [2:0] OutcomeDisarmed = 3'd3;
-  localparam int unsigned WalkSlots = 9;
+  localparam int unsigned WalkSlots = 13;
   localparam int unsigned Ipv4Labels = 2;
   localparam int unsigned GlobalsSlot = 8;
   localparam longint unsigned WalkLimit = 40000;
@@ -19,7 +19,10 @@
   localparam int unsigned AclBytes = 64 * (33 + 4);
   localparam int unsigned TrieBytes = 2048 * 35 + 8192 * 6 + 512 * 7 + 2 * 3;
   localparam int unsigned PolicerBytes = 64 * 8;
-  localparam int unsigned GlobalBytes = 26;
+  localparam int unsigned GlobalBytes = 30;
+  localparam int unsigned FilterBytes = 64 * 5;
+  localparam int unsigned GateBytes = 8 * 10 + 8 * 16 * 5;
+  localparam int unsigned MeterBytes = 32 * 17;
 
   // Flip placement of the DRAIN scenarios
   localparam int unsigned FlipSlot = 2;  // slot 1 before it is spare
@@ -83,6 +86,9 @@
     crc[6] = crc_zeros(TrieBytes);
     crc[7] = crc_zeros(PolicerBytes);
     crc[8] = crc_zeros(GlobalBytes);
+    crc[10] = crc_zeros(FilterBytes);
+    crc[11] = crc_zeros(GateBytes);
+    crc[12] = crc_zeros(MeterBytes);
     return crc;
   endfunction
 
@@ -163,7 +169,7 @@
     if (!word[1]) stop_failed("test lookup never done");
     for (int k = 0; k < 3; k++) begin
       read_ok(RegTestResult + 16'(4 * k), word);
-      result[32*k+:32] = (k == 2) ? 32'(word[7:0]) : word;
+      result[32*k+:32] = (k == 2) ? 32'(word[11:0]) : word;
     end
   endtask
 
@@ -331,9 +337,9 @@
     read_ok(RegEpochResult, word);
     // An uncorrectable word may also change its table's checksum
     if (reason == REJECT_UE) word[16] = 1'b0;
-    if (word[2:0] != OutcomeRejected || word[6:4] != 3'(reason) || word[24:16] != mask) begin
+    if (word[2:0] != OutcomeRejected || word[6:4] != 3'(reason) || word[28:16] != mask) begin
       fail($sformatf(
-           "%s: EPOCH_RESULT 0x%08h, expected reason %0d mask 0x%03h", what, word, reason, mask));
+           "%s: EPOCH_RESULT 0x%08h, expected reason %0d mask 0x%04h", what, word, reason, mask));
     end
     read_ok(RegIrqStatus, word);
     if (!word[IRQ_ARM_REJECT]) fail($sformatf("%s: no IRQ_ARM_REJECT", what));
@@ -379,13 +385,13 @@
     walk_arm(64'd1_000_000, word, walk_cycles);
     $display("swapped: walk ended after %0d cycles", walk_cycles);
     expect_reject("swapped", REJECT_CHECKSUM, masks["swapped"], 1'b0);
-    if (masks["swapped"] != 9'h004) fail("swapped case does not name the IPv4 labels");
+    if (masks["swapped"] != 13'h004) fail("swapped case does not name the IPv4 labels");
 
     // One ACL bit wrong
     write_expected(sets["aclbit"]);
     walk_arm(64'd1_000_000, word, walk_cycles);
     expect_reject("aclbit", REJECT_CHECKSUM, masks["aclbit"], 1'b0);
-    if (masks["aclbit"] != 9'h001) fail("ACL bit case does not name the ACL");
+    if (masks["aclbit"] != 13'h001) fail("ACL bit case does not name the ACL");
 
     // Activation time reached while the walk still runs
     write_expected(sets["match"]);
@@ -495,7 +501,7 @@
     if (word[2:0] != 3'(EPOCH_IDLE)) fail($sformatf("delete: EPOCH_STATE 0x%08h", word));
     read_ok(RegEpochResult, word);
     if (word[2:0] != OutcomeRejected || word[6:4] != 3'(REJECT_CHECKSUM) ||
-        word[24:16] != 9'(1 << Ipv4Labels)) begin
+        word[28:16] != 13'(1 << Ipv4Labels)) begin
       fail($sformatf("delete: EPOCH_RESULT 0x%08h, expected a checksum reject of table 2", word));
     end
     check_walk_crc("delete", without_entry);
@@ -506,7 +512,7 @@
     go_then_arm("insert against empty");
     wait_verdict(word);
     read_ok(RegEpochResult, word);
-    if (word[2:0] != OutcomeRejected || word[24:16] != 9'(1 << Ipv4Labels)) begin
+    if (word[2:0] != OutcomeRejected || word[28:16] != 13'(1 << Ipv4Labels)) begin
       fail($sformatf("insert against empty: EPOCH_RESULT 0x%08h", word));
     end
     check_walk_crc("insert against empty", with_entry);
@@ -569,7 +575,7 @@
     end else begin
       read_ok(RegEpochResult, word);
       if (word[2:0] != OutcomeRejected || word[6:4] != 3'(REJECT_CHECKSUM) ||
-          word[24:16] != 9'(1 << (change == REARM_NEW_ACTION ? GlobalsSlot : Ipv4Labels))) begin
+          word[28:16] != 13'(1 << (change == REARM_NEW_ACTION ? GlobalsSlot : Ipv4Labels))) begin
         fail($sformatf("%s: EPOCH_RESULT 0x%08h", what, word));
       end
     end

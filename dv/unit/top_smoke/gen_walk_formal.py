@@ -16,6 +16,11 @@ walk.TRIE_NODES = 64
 walk.TRIE_ENTRIES = 256
 walk.TRIE_RESULTS = 32
 walk.NUM_POLICERS = 4
+walk.NUM_ETH = 2
+walk.NUM_FILTERS = 4
+walk.NUM_GATES = 2
+walk.GATE_LIST = 4
+walk.NUM_METERS = 4
 walk.SMOKE_CAN_PORT = 2
 
 

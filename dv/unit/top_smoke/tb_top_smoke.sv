@@ -41,7 +41,7 @@ module tb_top_smoke;
 `else
   localparam string CrcFile = "dv/tests/cases/walk_smoke.txt";
 `endif
-  localparam int unsigned NumCrc = 9;
+  localparam int unsigned NumCrc = 13;
   localparam logic [15:0] RegEpochCmd = 16'h0108;
   localparam logic [15:0] RegEpochState = 16'h010C;
   localparam logic [15:0] RegEpochResult = 16'h0110;
