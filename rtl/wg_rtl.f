@@ -53,6 +53,7 @@ rtl/wg_resolve.sv
 rtl/wg_release_queue.sv
 rtl/wg_release.sv
 rtl/wg_rr_arbiter.sv
+rtl/wg_end_verdict.sv
 rtl/wg_frame_end.sv
 rtl/wg_rule_counters.sv
 rtl/wg_log_rec.sv
