@@ -1,4 +1,4 @@
-// Rate times elapsed time of one bucket, four partial products summed over four stages.
+// Rate times elapsed time of one bucket, four partial products summed over three stages.
 module wg_meter_product
   import wg_pkg::*;
 #(
