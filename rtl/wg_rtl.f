@@ -56,6 +56,10 @@ rtl/wg_rr_arbiter.sv
 rtl/wg_end_verdict.sv
 rtl/wg_frame_end.sv
 rtl/wg_rule_counters.sv
+rtl/wg_filter_maint.sv
+rtl/wg_filter_counters.sv
+rtl/wg_filter_flags.sv
+rtl/wg_stream_filter.sv
 rtl/wg_log_rec.sv
 rtl/wg_log_master.sv
 rtl/wg_host_pkg.sv
