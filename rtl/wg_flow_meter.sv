@@ -19,6 +19,7 @@ module wg_flow_meter
     input  logic                          commit_i,
     output logic                          res_valid_o,
     output meter_result_t                 res_o,
+    output logic                          res_drop_yellow_o,
     // Frame-end charges and closes
     input  logic                          chg_valid_i,
     output logic                          chg_ready_o,
@@ -90,6 +91,7 @@ module wg_flow_meter
       res_hold_q <= '0;
       res_valid_o <= 1'b0;
       res_o <= '0;
+      res_drop_yellow_o <= 1'b0;
       red_set_q <= 1'b0;
       red_set_index_q <= '0;
     end else begin
@@ -122,6 +124,7 @@ module wg_flow_meter
       res_valid_o <= chk_line_q[CheckLine];
       if (chk_line_q[CheckLine]) begin
         res_o <= res_hold_q.result;
+        res_drop_yellow_o <= res_hold_q.drop_yellow;
       end
       red_set_q <= chk_line_q[CheckLine] && res_hold_q.set_red;
       red_set_index_q <= IndexW'(chk_op_q.meter);

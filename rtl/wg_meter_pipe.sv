@@ -530,6 +530,7 @@ module wg_meter_pipe
         flags_q[Decide].cfg_ue ? COLOR_RED : color;
     done_new.result.reserved = add_c || add_e;
     done_new.result.cfg_ue = flags_q[Decide].cfg_ue;
+    done_new.drop_yellow = check_ok && color == COLOR_YELLOW && limits_q[Decide].drop_yellow;
     done_new.set_red = set_red;
   end
 

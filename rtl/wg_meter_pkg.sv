@@ -43,7 +43,8 @@ package wg_meter_pkg;
   // Outcome of a check at the end of the pipeline
   typedef struct packed {
     meter_result_t result;
-    logic          set_red;  // committed red check with mark_all_red
+    logic          drop_yellow;  // yellow, and the check's view drops yellow frames
+    logic          set_red;      // committed red check with mark_all_red
   } meter_done_t;
 
   // PIPELINE

@@ -51,6 +51,7 @@ module tb_flow_meter_bench
   logic commit = 1'b0;
   logic res_valid;
   meter_result_t res;
+  logic res_drop_yellow;
   logic chg_valid = 1'b0;
   logic chg_ready;
   meter_charge_t chg = '0;
@@ -76,36 +77,37 @@ module tb_flow_meter_bench
   wg_flow_meter #(
       .Build(Build)
   ) u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .epoch_i       (epoch),
-      .time_i        (time_ns),
-      .chk_valid_i   (chk_valid),
-      .chk_i         (chk),
-      .commit_i      (commit),
-      .res_valid_o   (res_valid),
-      .res_o         (res),
-      .chg_valid_i   (chg_valid),
-      .chg_ready_o   (chg_ready),
-      .chg_i         (chg),
-      .flip_clear_i  (flip_clear),
-      .flip_view_i   (flip_view),
-      .red_vec_o     (red_vec),
-      .cmd_valid_i   (cmd_valid),
-      .cmd_ready_o   (cmd_ready),
-      .cmd_i         (cmd),
-      .rsp_valid_o   (rsp_valid),
-      .rsp_o         (rsp),
-      .scrub_en_i    (scrub_en),
-      .walk_start_i  (walk_start),
-      .walk_done_o   (walk_done),
-      .walk_crc_o    (walk_crc),
-      .walk_ue_o     (walk_ue),
-      .init_done_o   (init_done),
-      .ecc_corr_o    (ecc_corr),
-      .ecc_uncorr_o  (ecc_uncorr),
-      .ue_evt_valid_o(ue_evt_valid),
-      .ue_evt_o      (ue_evt)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .epoch_i          (epoch),
+      .time_i           (time_ns),
+      .chk_valid_i      (chk_valid),
+      .chk_i            (chk),
+      .commit_i         (commit),
+      .res_valid_o      (res_valid),
+      .res_o            (res),
+      .res_drop_yellow_o(res_drop_yellow),
+      .chg_valid_i      (chg_valid),
+      .chg_ready_o      (chg_ready),
+      .chg_i            (chg),
+      .flip_clear_i     (flip_clear),
+      .flip_view_i      (flip_view),
+      .red_vec_o        (red_vec),
+      .cmd_valid_i      (cmd_valid),
+      .cmd_ready_o      (cmd_ready),
+      .cmd_i            (cmd),
+      .rsp_valid_o      (rsp_valid),
+      .rsp_o            (rsp),
+      .scrub_en_i       (scrub_en),
+      .walk_start_i     (walk_start),
+      .walk_done_o      (walk_done),
+      .walk_crc_o       (walk_crc),
+      .walk_ue_o        (walk_ue),
+      .init_done_o      (init_done),
+      .ecc_corr_o       (ecc_corr),
+      .ecc_uncorr_o     (ecc_uncorr),
+      .ue_evt_valid_o   (ue_evt_valid),
+      .ue_evt_o         (ue_evt)
   );
 
   // FAILURE AND WATCHDOG
@@ -336,6 +338,7 @@ module tb_flow_meter_bench
     color_e expect_color;
     bit expect_reserved;
     bit expect_cfg_ue;
+    bit expect_drop_yellow;
     bit window;  // counted by the accuracy measure
   } check_rec_t;
 
@@ -441,6 +444,7 @@ module tb_flow_meter_bench
       rec.expect_color = COLOR_GREEN;
       rec.expect_reserved = 1'b0;
       rec.expect_cfg_ue = 1'b0;
+      rec.expect_drop_yellow = 1'b0;
       result_q.push_back(rec);
       return;
     end
@@ -448,6 +452,7 @@ module tb_flow_meter_bench
       rec.expect_cfg_ue = 1'b1;
       rec.expect_reserved = 1'b0;
       rec.expect_color = COLOR_RED;
+      rec.expect_drop_yellow = 1'b0;
       result_q.push_back(rec);
       return;
     end
@@ -463,6 +468,7 @@ module tb_flow_meter_bench
     rec.expect_color = color;
     rec.expect_cfg_ue = 1'b0;
     rec.expect_reserved = 1'b0;
+    rec.expect_drop_yellow = color == COLOR_YELLOW && m_cfg[op.view][m].drop_yellow;
     if (applied && color == COLOR_GREEN) begin
       m_vc[m] = add_reserve(m_vc[m], rec.bytes);
       rec.expect_reserved = 1'b1;
@@ -617,6 +623,7 @@ module tb_flow_meter_bench
   int unsigned yellows = 0;
   int unsigned reds = 0;
   int unsigned reservations = 0;
+  int unsigned yellows_dropped = 0;
   int unsigned cfg_ue_results = 0;
 
   // Presents a check at the next cycle of phase check_phase. The phase moves in the
@@ -690,9 +697,10 @@ module tb_flow_meter_bench
         fail($sformatf("outcome of the check of cycle %0d came in %0d", rec.cycle, cyc));
       end
       if (res.cfg_ue !== rec.expect_cfg_ue || res.reserved !== rec.expect_reserved ||
+          res_drop_yellow !== rec.expect_drop_yellow ||
           (!rec.expect_cfg_ue && res.color !== rec.expect_color)) begin
         fail($sformatf(
-             "meter %0d view %0d dei %0d commit %0d test %0d: color %s reserved %0d cfg_ue %0d, model %s %0d %0d",
+             "meter %0d view %0d dei %0d commit %0d test %0d: color %s reserved %0d cfg_ue %0d drop_yellow %0d, model %s %0d %0d %0d",
              rec.meter,
              rec.view,
              rec.dei,
@@ -701,11 +709,14 @@ module tb_flow_meter_bench
              res.color.name(),
              res.reserved,
              res.cfg_ue,
+             res_drop_yellow,
              rec.expect_color.name(),
              rec.expect_reserved,
-             rec.expect_cfg_ue
+             rec.expect_cfg_ue,
+             rec.expect_drop_yellow
              ));
       end
+      if (res_drop_yellow) yellows_dropped++;
       checks_done++;
       if (rec.window && rec.meter < AccMeters && res.color == COLOR_GREEN) begin
         acc_bytes[rec.meter] += rec.bytes;
@@ -2051,7 +2062,9 @@ module tb_flow_meter_bench
           cover_sweep_meet == 0 || cover_apply_hit == 0 || cover_couple == 0) begin
         fail("a case of operations close together not covered");
       end
-      if (greens == 0 || yellows == 0 || reds == 0) fail("a color never given");
+      if (greens == 0 || yellows == 0 || reds == 0 || yellows_dropped == 0) begin
+        fail("a color or a yellow drop never given");
+      end
       $display("longest charge wait %0d cycles, longest sweep gap %0d ns", max_charge_wait,
                max_sweep_gap_ns);
       if (max_sweep_gap_ns > MeterSweepNs) fail("sweep gap above 2^20 ns");
