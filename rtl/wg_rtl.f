@@ -5,6 +5,7 @@ rtl/wg_hash_pkg.sv
 rtl/wg_policer_pkg.sv
 rtl/wg_trie_pkg.sv
 rtl/wg_meter_pkg.sv
+rtl/wg_gate_pkg.sv
 rtl/wg_secded_enc.sv
 rtl/wg_secded_dec.sv
 rtl/wg_fakeram_tile.sv
@@ -60,6 +61,13 @@ rtl/wg_filter_maint.sv
 rtl/wg_filter_counters.sv
 rtl/wg_filter_flags.sv
 rtl/wg_stream_filter.sv
+rtl/wg_gate_divider.sv
+rtl/wg_gate_records.sv
+rtl/wg_gate_sequencer.sv
+rtl/wg_gate_restart.sv
+rtl/wg_gate_lookup.sv
+rtl/wg_gate_maint.sv
+rtl/wg_stream_gate.sv
 rtl/wg_log_rec.sv
 rtl/wg_log_master.sv
 rtl/wg_host_pkg.sv
