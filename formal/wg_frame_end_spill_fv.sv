@@ -17,8 +17,12 @@ module wg_frame_end_spill_fv
     input logic dec_prev_i,  // names the entry's previous occupant
     input logic dec_charged_i,
     input logic dec_hit_i,
+    input logic dec_metered_i,
+    input logic dec_matched_i,
     input logic chg_ready_i,
-    input logic cnt_ready_i
+    input logic cnt_ready_i,
+    input logic mchg_ready_i,
+    input logic sdu_ready_i
 );
 
   localparam int unsigned GenW = HandleW - EntryW;
@@ -40,6 +44,8 @@ module wg_frame_end_spill_fv
     dec.port = dec_port_i;
     dec.charged = dec_charged_i;
     dec.desc.rule_hit = dec_hit_i;
+    dec.stream.meter_reserved = dec_metered_i;
+    dec.stream.matched = dec_matched_i;
     dec.handle[EntryW-1:0] = dec_entry_i;
     for (int p = 0; p < NumEth; p++) begin
       if (32'(dec_port_i) == p) begin
@@ -116,47 +122,67 @@ module wg_frame_end_spill_fv
   cnt_update_t cnt;
   logic [NumEth-1:0] fe_orphan;
   logic [NumEth-1:0] fe_missing;
+  logic mchg_valid;
+  meter_charge_t mchg;
+  logic sdu_valid;
+  filter_count_t sdu;
 
   wg_frame_end #(
       .Build(Build)
   ) u_dut (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .open_i        (1'b1),
-      .hdr_timeout_i (32'(hdr_timeout_i)),
-      .hdr_done_i    (hdr_done_i),
-      .lost_i        (lost),
-      .alloc_handle_i(alloc_handle),
-      .fe_valid_i    (fe_valid_i),
-      .fe_bytes_i    ('0),
-      .fe_fcs_ok_i   (fe_fcs_ok_i),
-      .dec_valid_i   (dec_valid_i),
-      .dec_i         (dec),
-      .release_i     (release_line),
-      .overrun_i     (overrun),
-      .chg_valid_o   (chg_valid),
-      .chg_ready_i   (chg_ready_i),
-      .chg_o         (chg),
-      .cnt_valid_o   (cnt_valid),
-      .cnt_ready_i   (cnt_ready_i),
-      .cnt_o         (cnt),
-      .fe_orphan_o   (fe_orphan),
-      .fe_missing_o  (fe_missing),
-      .fe_fcs_o      ()
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .open_i          (1'b1),
+      .hdr_timeout_i   (32'(hdr_timeout_i)),
+      .hdr_done_i      (hdr_done_i),
+      .lost_i          (lost),
+      .alloc_handle_i  (alloc_handle),
+      .fe_valid_i      (fe_valid_i),
+      .fe_bytes_i      ('0),
+      .fe_fcs_ok_i     (fe_fcs_ok_i),
+      .dec_valid_i     (dec_valid_i),
+      .dec_i           (dec),
+      .release_i       (release_line),
+      .overrun_i       (overrun),
+      .chg_valid_o     (chg_valid),
+      .chg_ready_i     (chg_ready_i),
+      .chg_o           (chg),
+      .cnt_valid_o     (cnt_valid),
+      .cnt_ready_i     (cnt_ready_i),
+      .cnt_o           (cnt),
+      .fe_orphan_o     (fe_orphan),
+      .fe_missing_o    (fe_missing),
+      .fe_fcs_o        (),
+      .end_valid_o     (),
+      .end_discard_o   (),
+      .blk_set_valid_o (),
+      .blk_set_filter_o(),
+      .mchg_valid_o    (mchg_valid),
+      .mchg_ready_i    (mchg_ready_i),
+      .mchg_o          (mchg),
+      .sdu_valid_o     (sdu_valid),
+      .sdu_ready_i     (sdu_ready_i),
+      .sdu_o           (sdu)
   );
 
   // STALLS
 
   logic [4:0] chg_stall_q;
   logic [4:0] cnt_stall_q;
+  logic [4:0] mchg_stall_q;
+  logic [4:0] sdu_stall_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chg_stall_q <= '0;
-      cnt_stall_q <= '0;
+      chg_stall_q  <= '0;
+      cnt_stall_q  <= '0;
+      mchg_stall_q <= '0;
+      sdu_stall_q  <= '0;
     end else begin
-      chg_stall_q <= (chg_valid && !chg_ready_i) ? chg_stall_q + 1'b1 : '0;
-      cnt_stall_q <= (cnt_valid && !cnt_ready_i) ? cnt_stall_q + 1'b1 : '0;
+      chg_stall_q  <= (chg_valid && !chg_ready_i) ? chg_stall_q + 1'b1 : '0;
+      cnt_stall_q  <= (cnt_valid && !cnt_ready_i) ? cnt_stall_q + 1'b1 : '0;
+      mchg_stall_q <= (mchg_valid && !mchg_ready_i) ? mchg_stall_q + 1'b1 : '0;
+      sdu_stall_q  <= (sdu_valid && !sdu_ready_i) ? sdu_stall_q + 1'b1 : '0;
     end
   end
 
@@ -168,15 +194,21 @@ module wg_frame_end_spill_fv
 
   logic [NumEth-1:0][7:0] chg_wait_q;
   logic [NumEth-1:0][7:0] cnt_wait_q;
+  logic [NumEth-1:0][7:0] mchg_wait_q;
+  logic [NumEth-1:0][7:0] sdu_wait_q;
 
   for (genvar p = 0; p < NumEth; p++) begin : gen_wait
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        chg_wait_q[p] <= '0;
-        cnt_wait_q[p] <= '0;
+        chg_wait_q[p]  <= '0;
+        cnt_wait_q[p]  <= '0;
+        mchg_wait_q[p] <= '0;
+        sdu_wait_q[p]  <= '0;
       end else begin
-        chg_wait_q[p] <= (u_dut.chg_req[p] && !u_dut.chg_grant[p]) ? chg_wait_q[p] + 1'b1 : '0;
-        cnt_wait_q[p] <= (u_dut.cnt_req[p] && !u_dut.cnt_grant[p]) ? cnt_wait_q[p] + 1'b1 : '0;
+        chg_wait_q[p]  <= (u_dut.chg_req[p] && !u_dut.chg_grant[p]) ? chg_wait_q[p] + 1'b1 : '0;
+        cnt_wait_q[p]  <= (u_dut.cnt_req[p] && !u_dut.cnt_grant[p]) ? cnt_wait_q[p] + 1'b1 : '0;
+        mchg_wait_q[p] <= (u_dut.mchg_req[p] && !u_dut.mchg_grant[p]) ? mchg_wait_q[p] + 1'b1 : '0;
+        sdu_wait_q[p]  <= (u_dut.sdu_req[p] && !u_dut.sdu_grant[p]) ? sdu_wait_q[p] + 1'b1 : '0;
       end
     end
   end
@@ -193,19 +225,20 @@ module wg_frame_end_spill_fv
 
   logic [NumEth-1:0] spill_free;
   logic [NumEth-1:0] late_free;
+  logic [NumEth-1:0] meter_late_free;
   logic [NumEth-1:0] pace_ok;
   logic [NumEth-1:0] spill_used;
   logic [NumEth-1:0] late_used;
-  logic spill_seen_q;  // port 0 moved a charge to its spill register
-  logic late_seen_q;  // port 1 held a late close
+  logic spill_seen_q;  // port 0 moved a charge and a meter charge to its spill register
+  logic late_seen_q;  // port 1 held a late close and a late meter close
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       spill_seen_q <= 1'b0;
-      late_seen_q <= 1'b0;
+      late_seen_q  <= 1'b0;
     end else begin
       spill_seen_q <= spill_seen_q || spill_used[0];
-      late_seen_q <= late_seen_q || late_used[1];
+      late_seen_q  <= late_seen_q || late_used[1];
     end
   end
 
@@ -227,6 +260,9 @@ module wg_frame_end_spill_fv
     logic dec_passed;
     logic [ReleaseDepth-1:0] want_chg;
     logic [ReleaseDepth-1:0] want_cnt;
+    logic [ReleaseDepth-1:0] want_mchg;
+    logic [ReleaseDepth-1:0] want_sdu;
+    logic [ReleaseDepth-1:0] want_any;
     logic [ReleaseDepth-1:0] want_next;
     logic [ReleaseDepth-1:0] open_known;  // decided and still open, with a send to come
     logic done;
@@ -244,15 +280,26 @@ module wg_frame_end_spill_fv
       assign want_cnt[s] = u_dut.gen_port[p].rec_q[s].busy && u_dut.gen_port[p].rec_q[s].known &&
           u_dut.gen_port[p].rec_q[s].ended && u_dut.gen_port[p].rec_q[s].counted &&
           u_dut.gen_port[p].rec_q[s].with_bytes;
+      assign want_mchg[s] = u_dut.gen_port[p].rec_q[s].busy && u_dut.gen_port[p].rec_q[s].known &&
+          u_dut.gen_port[p].rec_q[s].ended && u_dut.gen_port[p].rec_q[s].metered;
+      assign want_sdu[s] = u_dut.gen_port[p].rec_q[s].busy && u_dut.gen_port[p].rec_q[s].known &&
+          u_dut.gen_port[p].rec_q[s].ended && u_dut.gen_port[p].rec_q[s].sdu &&
+          u_dut.gen_port[p].rec_q[s].by_end;
       assign want_next[s] = u_dut.gen_port[p].rec_d[s].busy && u_dut.gen_port[p].rec_d[s].known &&
           u_dut.gen_port[p].rec_d[s].ended && (u_dut.gen_port[p].rec_d[s].charged ||
-          (u_dut.gen_port[p].rec_d[s].counted && u_dut.gen_port[p].rec_d[s].with_bytes));
+          (u_dut.gen_port[p].rec_d[s].counted && u_dut.gen_port[p].rec_d[s].with_bytes) ||
+          u_dut.gen_port[p].rec_d[s].metered ||
+          (u_dut.gen_port[p].rec_d[s].sdu && u_dut.gen_port[p].rec_d[s].by_end));
       assign open_known[s] = u_dut.gen_port[p].rec_q[s].busy && u_dut.gen_port[p].rec_q[s].known &&
           !u_dut.gen_port[p].rec_q[s].ended && (u_dut.gen_port[p].rec_q[s].charged ||
-          u_dut.gen_port[p].rec_q[s].counted);
+          u_dut.gen_port[p].rec_q[s].counted || u_dut.gen_port[p].rec_q[s].metered ||
+          u_dut.gen_port[p].rec_q[s].sdu);
     end
 
-    assign done = u_dut.gen_port[p].late_new || ((~(want_chg | want_cnt) & want_next) != '0);
+    // Both late closes of a port come from one decision, so they complete together
+    assign want_any = want_chg | want_cnt | want_mchg | want_sdu;
+    assign done = u_dut.gen_port[p].late_new || u_dut.gen_port[p].meter_late_new ||
+        ((~want_any & want_next) != '0);
 
     always_comb begin
       for (int e = 0; e < ReleaseDepth; e++) begin
@@ -269,7 +316,7 @@ module wg_frame_end_spill_fv
         passed_q <= '1;
         prev_passed_q <= '1;
       end else begin
-        since_dec_q <= gen_line[p].here ? AgeW'(1) : older(since_dec_q);
+        since_dec_q  <= gen_line[p].here ? AgeW'(1) : older(since_dec_q);
         since_done_q <= done ? AgeW'(1) : older(since_done_q);
         for (int e = 0; e < ReleaseDepth; e++) begin
           prev_age_q[e] <= older(prev_age_q[e]);
@@ -290,37 +337,51 @@ module wg_frame_end_spill_fv
         32'(dec_age) >= DecisionLat && 32'(dec_age) < 2 * (Delay + 1));
 
     assign spill_free[p] = !u_dut.gen_port[p].spill_conflict;
-    assign spill_used[p] = u_dut.gen_port[p].spill_q.chg_valid;
-    assign late_used[p] = u_dut.gen_port[p].late_valid_q;
+    assign spill_used[p] = u_dut.gen_port[p].spill_q.chg_valid &&
+        u_dut.gen_port[p].spill_q.mchg_valid;
+    assign late_used[p] = u_dut.gen_port[p].late_valid_q && u_dut.gen_port[p].meter_late_valid_q;
     assign late_free[p] = !(u_dut.gen_port[p].late_new && u_dut.gen_port[p].late_valid_q &&
         !(u_dut.chg_grant[p] && !u_dut.gen_port[p].spill_q.chg_valid));
+    assign meter_late_free[p] = !(u_dut.gen_port[p].meter_late_new &&
+        u_dut.gen_port[p].meter_late_valid_q &&
+        !(u_dut.mchg_grant[p] && !u_dut.gen_port[p].spill_q.mchg_valid));
 
     // HELPER INVARIANTS
 
     logic [3:0] sources;
     logic chg_pending;
     logic cnt_pending;
+    logic mchg_pending;
+    logic sdu_pending;
     logic one_source;
     logic waits_ok;
     logic late_ok;
 
+    // The two late-close registers count as one source, because one decision fills both
     always_comb begin
-      sources = 4'(u_dut.gen_port[p].spill_q.chg_valid || u_dut.gen_port[p].spill_q.cnt_valid) +
-          4'(u_dut.gen_port[p].late_valid_q);
+      sources = 4'(u_dut.gen_port[p].spill_q.chg_valid || u_dut.gen_port[p].spill_q.cnt_valid ||
+                   u_dut.gen_port[p].spill_q.mchg_valid || u_dut.gen_port[p].spill_q.sdu_valid) +
+          4'(u_dut.gen_port[p].late_valid_q || u_dut.gen_port[p].meter_late_valid_q);
       for (int s = 0; s < ReleaseDepth; s++) begin
-        sources = sources + 4'(want_chg[s] || want_cnt[s]);
+        sources = sources + 4'(want_any[s]);
       end
     end
 
     assign chg_pending = u_dut.gen_port[p].spill_q.chg_valid || u_dut.gen_port[p].late_valid_q ||
         want_chg != '0;
     assign cnt_pending = u_dut.gen_port[p].spill_q.cnt_valid || want_cnt != '0;
+    assign mchg_pending = u_dut.gen_port[p].spill_q.mchg_valid ||
+        u_dut.gen_port[p].meter_late_valid_q || want_mchg != '0;
+    assign sdu_pending = u_dut.gen_port[p].spill_q.sdu_valid || want_sdu != '0;
 
     // Every pending send is of the port's last completion and has waited since then
     assign one_source = sources <= 4'd1;
     assign waits_ok = (!chg_pending || 32'(chg_wait_q[p]) + 1 == 32'(since_done_q)) &&
-        (!cnt_pending || 32'(cnt_wait_q[p]) + 1 == 32'(since_done_q));
-    assign late_ok = !u_dut.gen_port[p].late_valid_q || since_dec_q == since_done_q;
+        (!cnt_pending || 32'(cnt_wait_q[p]) + 1 == 32'(since_done_q)) &&
+        (!mchg_pending || 32'(mchg_wait_q[p]) + 1 == 32'(since_done_q)) &&
+        (!sdu_pending || 32'(sdu_wait_q[p]) + 1 == 32'(since_done_q));
+    assign late_ok = (!u_dut.gen_port[p].late_valid_q || since_dec_q == since_done_q) &&
+        (!u_dut.gen_port[p].meter_late_valid_q || since_dec_q == since_done_q);
 
     logic [ReleaseDepth-1:0] order_bad;
     logic [ReleaseDepth-1:0] open_bad;
@@ -366,7 +427,8 @@ module wg_frame_end_spill_fv
           !u_dut.gen_port[p].rec_q[e].known;
       assign record_bad[e][4] = gen_line[p].decided_q[e] && !passed_q[e];
       assign record_bad[e][5] = u_dut.gen_port[p].rec_q[e].busy && !passed_q[e] &&
-          (u_dut.gen_port[p].rec_q[e].charged || u_dut.gen_port[p].rec_q[e].counted);
+          (u_dut.gen_port[p].rec_q[e].charged || u_dut.gen_port[p].rec_q[e].counted ||
+           u_dut.gen_port[p].rec_q[e].metered || u_dut.gen_port[p].rec_q[e].sdu);
 
       // Ages fall from the oldest occupant to the newest, previous occupants first
       assign age_bad[e][0] = prev_age_q[e] <= age && prev_age_q[e] != AgeMax;
@@ -406,8 +468,9 @@ module wg_frame_end_spill_fv
 
 `ifdef REACH
   // SCRIPTED RUN
-  // Port 0 moves a charge to its spill register in cycle 139, while the policer refuses the
-  // charge of port 1 for 12 cycles. Port 1 gets a late decision in cycle 191.
+  // Port 0 moves a charge and a meter charge to its spill register in cycle 139, while the
+  // policer and the meters refuse the charges of port 1 for 12 cycles. Port 1 gets a late
+  // decision in cycle 191.
 
   logic [7:0] cycle_q;
   logic script_ok;
@@ -422,7 +485,8 @@ module wg_frame_end_spill_fv
 
   always_comb begin
     script_ok = hdr_timeout_i == '0 && fe_valid_i == '0 && !dec_prev_i && !dec_hit_i &&
-        cnt_ready_i && chg_ready_i == !(cycle_q >= 8'd129 && cycle_q <= 8'd140);
+        !dec_matched_i && dec_metered_i == dec_charged_i && cnt_ready_i && sdu_ready_i &&
+        chg_ready_i == !(cycle_q >= 8'd129 && cycle_q <= 8'd140) && mchg_ready_i == chg_ready_i;
     case (cycle_q)
       8'd5: script_ok = script_ok && hdr_done_i == 2'b10;
       8'd6: script_ok = script_ok && hdr_done_i == 2'b10;
@@ -430,9 +494,9 @@ module wg_frame_end_spill_fv
       default: script_ok = script_ok && hdr_done_i == '0;
     endcase
     case (cycle_q)
-      8'd127: script_ok = script_ok && dec_valid_i && dec_port_i == 1 && dec_entry_i == 0;
-      8'd130: script_ok = script_ok && dec_valid_i && dec_port_i == 0 && dec_entry_i == 0;
-      8'd191: script_ok = script_ok && dec_valid_i && dec_port_i == 1 && dec_entry_i == 1;
+      8'd127:  script_ok = script_ok && dec_valid_i && dec_port_i == 1 && dec_entry_i == 0;
+      8'd130:  script_ok = script_ok && dec_valid_i && dec_port_i == 0 && dec_entry_i == 0;
+      8'd191:  script_ok = script_ok && dec_valid_i && dec_port_i == 1 && dec_entry_i == 1;
       default: script_ok = script_ok && !dec_valid_i;
     endcase
     script_ok = script_ok && (!dec_valid_i || dec_charged_i);
@@ -453,11 +517,15 @@ module wg_frame_end_spill_fv
 `endif
     assume (!(chg_valid && !chg_ready_i && 32'(chg_stall_q) == ChargeStall));
     assume (!(cnt_valid && !cnt_ready_i && 32'(cnt_stall_q) == CountStall));
+    assume (!(mchg_valid && !mchg_ready_i && 32'(mchg_stall_q) == ChargeStall));
+    assume (!(sdu_valid && !sdu_ready_i && 32'(sdu_stall_q) == CountStall));
     if (rst_ni) begin
 `ifdef SPILL_FREE
       for (int p = 0; p < NumEth; p++) begin
         assume (32'(chg_wait_q[p]) < ChargeWait);
         assume (32'(cnt_wait_q[p]) < CountWait);
+        assume (32'(mchg_wait_q[p]) < ChargeWait);
+        assume (32'(sdu_wait_q[p]) < CountWait);
       end
 `ifdef REACH
       assume (script_ok);
@@ -465,14 +533,19 @@ module wg_frame_end_spill_fv
 `else
       assert (spill_free == '1);
       assert (late_free == '1);
+      assert (meter_late_free == '1);
 `endif
 `else
       for (int p = 0; p < NumEth; p++) begin
         assert (32'(chg_wait_q[p]) < ChargeWait);
         assert (32'(cnt_wait_q[p]) < CountWait);
+        assert (32'(mchg_wait_q[p]) < ChargeWait);
+        assert (32'(sdu_wait_q[p]) < CountWait);
       end
       cover (32'(chg_wait_q[0]) == ChargeWait - 1);
       cover (32'(cnt_wait_q[1]) == CountWait - 1);
+      cover (32'(mchg_wait_q[1]) == ChargeWait - 1);
+      cover (32'(sdu_wait_q[0]) == CountWait - 1);
 `endif
     end
   end
