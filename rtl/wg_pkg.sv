@@ -809,9 +809,12 @@ package wg_pkg;
     logic block_oversize;
   } stream_res_t;
 
+  // The drop-eligible bit of the argument is no drop
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic stream_drop(stream_flags_t flags);
     return flags.filter_blocked || flags.gate_closed || flags.meter_drop;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Outcome of one traffic lookup, beside its release write in t0 + LookupLat
   typedef struct packed {
