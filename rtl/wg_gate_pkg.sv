@@ -50,6 +50,15 @@ package wg_gate_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // End of an interval. A base time close to 2^64 (a gate that never starts) saturates its end
+  // instead of wrapping.
+  function automatic logic [TimeW-1:0] interval_end(logic [TimeW-1:0] start,
+                                                    logic [IntervalW-1:0] interval);
+    logic [TimeW:0] sum;
+    sum = {1'b0, start} + (TimeW + 1)'(interval);
+    return sum[TimeW] ? '1 : sum[TimeW-1:0];
+  endfunction
+
   // SEQUENCER
   // The sequencer visits one record a cycle and an advance writes its record four cycles after
   // the visit, so a period below 8 cycles is padded with idle visits.

@@ -175,7 +175,7 @@ module wg_gate_records
                !busy_q[r] && !record_q[r].endless |->
                    record_q[r].prev_start <= record_q[r].cur_start &&
                    record_q[r].cur_start <= record_q[r].next_start &&
-                   record_q[r].next_start < record_q[r].stop)
+                   record_q[r].next_start <= record_q[r].stop)
   end
 `endif
 

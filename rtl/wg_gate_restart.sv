@@ -330,7 +330,7 @@ module wg_gate_restart
         end
 
         RS_STOP: begin
-          stop_q <= next_start_q + TimeW'(list_q[next_pos_q[EntryIdxW-1:0]].interval);
+          stop_q <= interval_end(next_start_q, list_q[next_pos_q[EntryIdxW-1:0]].interval);
         end
 
         default: ;

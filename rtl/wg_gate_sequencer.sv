@@ -158,7 +158,7 @@ module wg_gate_sequencer
         apply_record_q <= data_record_q;
         apply_phase_q <= entry_phase(list_rdata_i);
         apply_entry_q <= data_entry_q;
-        apply_stop_q <= data_stop_q + TimeW'(list_rdata_i.interval);
+        apply_stop_q <= interval_end(data_stop_q, list_rdata_i.interval);
       end
     end
   end
