@@ -895,7 +895,8 @@ module tb_stream_gate_bench
     else if (pick < 55)
       cfg.base = now > 64'd1 << 40 ? now - {$urandom(), $urandom()} % (64'd1 << 40) : 0;
     else if (pick < 90) cfg.base = now + $urandom_range(0, 300_000);
-    else if (pick < 95) cfg.base = 0;
+    else if (pick < 93) cfg.base = 0;
+    else if (pick < 95) cfg.base = 64'hFFFF_FFFF_FFFF_FFFF - $urandom_range(0, 1000);
     else cfg.base = now + ({$urandom(), $urandom()} >> 8);
     cfg.initial_open = $urandom_range(0, 1);
     cfg.restart_open = $urandom_range(0, 1);
