@@ -34,6 +34,10 @@ module wg_top
     output logic  [NumPorts-1:0] desc_valid_o,
     output desc_t [NumPorts-1:0] desc_o,
 
+    // End verdicts
+    output logic [NumEth-1:0] end_valid_o,
+    output logic [NumEth-1:0] end_discard_o,
+
     // AXI4-Lite slave
     input  logic [15:0] s_axil_awaddr_i,
     input  logic        s_axil_awvalid_i,
@@ -79,6 +83,7 @@ module wg_top
   localparam build_cfg_t Cfg = build_cfg(Build);
   localparam int unsigned NumTables = NumTableIds;
   localparam int unsigned NumWalks = TableCounter;  // rule counters have no checksum
+  localparam int unsigned NumStreamWalks = NumTableIds - TableStreamId;
 
   // RESET AND OPEN
 
@@ -101,6 +106,8 @@ module wg_top
   logic [NumPorts-1:0][HandleW-1:0] alloc_handle;
   logic [NumPorts-1:0] req_valid;
   lookup_req_t [NumPorts-1:0] req;
+  logic [TimeW-1:0] time_now;
+  logic [JumpGenW-1:0] jump_gen;
 
   for (genvar p = 0; p < NumEth; p++) begin : gen_parser
     wg_eth_parser #(
@@ -118,6 +125,8 @@ module wg_top
         .hdr_done_o    (hdr_done[p]),
         .alloc_ok_i    (alloc_ok[p]),
         .alloc_handle_i(alloc_handle[p]),
+        .time_lo_i     (time_now[31:0]),
+        .jump_gen_i    (jump_gen),
         .req_valid_o   (req_valid[p]),
         .req_o         (req[p])
     );
@@ -214,6 +223,7 @@ module wg_top
   logic trie_epoch;
   logic trie_res_valid;
   trie_res_t trie_res;
+  logic early_ue;
   logic ctx_valid;
   lookup_ctx_t ctx;
   acl_key_t ctx_key;
@@ -268,6 +278,7 @@ module wg_top
       .trie_family_o    (trie_family),
       .trie_addr_o      (trie_addr),
       .trie_epoch_o     (trie_epoch),
+      .early_ue_o       (early_ue),
       .pol_chk_valid_o  (pol_chk_valid),
       .pol_chk_o        (pol_chk),
       .ctx_valid_o      (ctx_valid),
@@ -289,6 +300,9 @@ module wg_top
   logic [NumWalks-1:0] walk_done;
   logic [NumWalks-1:0][CrcW-1:0] walk_crc;
   logic [NumWalks-1:0] walk_ue;
+  logic [NumStreamWalks-1:0] stream_walk_done;
+  logic [NumStreamWalks-1:0][CrcW-1:0] stream_walk_crc;
+  logic [NumStreamWalks-1:0] stream_walk_ue;
 
   // Uncorrectable words found by scrub, walks and commands, for the log
   logic [NumTableIds-1:0] ue_evt_valid;
@@ -520,6 +534,8 @@ module wg_top
   logic dec_valid;
   decision_t dec;
   logic res_wr_taken;
+  logic stream_valid;
+  stream_res_t stream_res;
 
   wg_resolve #(
       .Build(Build)
@@ -528,6 +544,8 @@ module wg_top
       .rst_ni          (rst_n),
       .pol_chk_valid_i (pol_chk_valid),
       .pol_chk_i       (pol_chk),
+      .stream_valid_i  (stream_valid),
+      .stream_i        (stream_res),
       .ctx_valid_i     (ctx_valid),
       .ctx_i           (ctx),
       .ctx_key_i       (ctx_key),
@@ -567,8 +585,8 @@ module wg_top
 
   // TIMEBASE AND EPOCH
 
-  logic [TimeW-1:0] time_now;
   logic [TimeW-1:0] time_next;
+  logic jump;
   logic [TimeW-1:0] incr;
   logic adjust_valid;
   logic [31:0] adjust;
@@ -590,6 +608,8 @@ module wg_top
   logic lock;
   logic hold;
   logic flip;
+  logic flip_clear;
+  logic flip_view;
   logic activated;
   logic disarmed;
   logic synced;
@@ -606,6 +626,8 @@ module wg_top
       .step_i        (step),
       .time_o        (time_now),
       .time_next_o   (time_next),
+      .jump_o        (jump),
+      .jump_gen_o    (jump_gen),
       .timer_cmp_i   (timer_cmp),
       .timer_irq_o   (timer_irq)
   );
@@ -633,11 +655,261 @@ module wg_top
       .lock_o         (lock),
       .hold_o         (hold),
       .flip_o         (flip),
+      .flip_clear_o   (flip_clear),
+      .flip_view_o    (flip_view),
       .activated_o    (activated),
       .disarmed_o     (disarmed),
       .synced_o       (synced),
       .reject_o       (reject),
       .reject_reason_o(reject_reason)
+  );
+
+  // STREAM STAGES
+
+  logic sid_valid;
+  logic [StreamKeyW-1:0] sid_key;
+  logic sid_epoch;
+  logic sid_res_valid;
+  hash_res_t sid_res;
+  logic fcfg_rd_valid;
+  logic fcfg_rd_view;
+  logic [FilterW-1:0] fcfg_rd_filter;
+  filter_cfg_t fcfg;
+  logic fcfg_ue;
+  logic gate_rd_valid;
+  logic gate_rd_view;
+  logic [GateW-1:0] gate_rd_gate;
+  logic [31:0] gate_rd_time_lo;
+  logic [JumpGenW-1:0] gate_rd_gen;
+  gate_res_t gate_res;
+  logic gate_closed_on_invalid;
+  logic [FilterW-1:0] blk_filter;
+  logic filter_blocked;
+  logic [GateW-1:0] closed_gate;
+  logic gate_closed;
+  logic gate_set_valid;
+  logic [GateW-1:0] gate_set_gate;
+  logic mtr_chk_valid;
+  meter_check_t mtr_chk;
+  logic mtr_commit;
+  logic mtr_res_valid;
+  meter_result_t mtr_res;
+  logic mtr_drop_yellow;
+  logic fcnt_valid;
+  filter_count_t fcnt;
+  logic [NumEth-1:0] blk_set_valid;
+  logic [NumEth-1:0][FilterW-1:0] blk_set_filter;
+  logic sdu_valid;
+  logic sdu_ready;
+  filter_count_t sdu;
+  logic mchg_valid;
+  logic mchg_ready;
+  meter_charge_t mchg;
+  logic [Cfg.num_filters-1:0] filter_blocked_vec;
+  logic block_rise;
+  logic [Cfg.num_gates-1:0] gate_closed_vec;
+  logic close_rise;
+  logic gate_restart;
+  logic [Cfg.num_meters-1:0] meter_red_vec;
+
+  wg_stream_stage #(
+      .Build(Build)
+  ) u_stream_stage (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_n),
+      .phase_i                 (phase),
+      .disp_valid_i            (disp_valid),
+      .disp_req_i              (disp_req),
+      .disp_epoch_i            (disp_epoch),
+      .disp_test_i             (disp_test),
+      .globals_i               (globals),
+      .max_frame_i             (max_frame),
+      .sid_lkp_valid_o         (sid_valid),
+      .sid_lkp_key_o           (sid_key),
+      .sid_lkp_epoch_o         (sid_epoch),
+      .sid_res_valid_i         (sid_res_valid),
+      .sid_res_i               (sid_res),
+      .fcfg_rd_valid_o         (fcfg_rd_valid),
+      .fcfg_rd_view_o          (fcfg_rd_view),
+      .fcfg_rd_filter_o        (fcfg_rd_filter),
+      .fcfg_i                  (fcfg),
+      .fcfg_ue_i               (fcfg_ue),
+      .gate_rd_valid_o         (gate_rd_valid),
+      .gate_rd_view_o          (gate_rd_view),
+      .gate_rd_gate_o          (gate_rd_gate),
+      .gate_rd_time_lo_o       (gate_rd_time_lo),
+      .gate_rd_gen_o           (gate_rd_gen),
+      .gate_res_i              (gate_res),
+      .gate_closed_on_invalid_i(gate_closed_on_invalid),
+      .blk_filter_o            (blk_filter),
+      .blocked_i               (filter_blocked),
+      .closed_gate_o           (closed_gate),
+      .closed_i                (gate_closed),
+      .gate_set_valid_o        (gate_set_valid),
+      .gate_set_gate_o         (gate_set_gate),
+      .mtr_chk_valid_o         (mtr_chk_valid),
+      .mtr_chk_o               (mtr_chk),
+      .mtr_commit_o            (mtr_commit),
+      .mtr_res_valid_i         (mtr_res_valid),
+      .mtr_res_i               (mtr_res),
+      .mtr_drop_yellow_i       (mtr_drop_yellow),
+      .acl_valid_i             (acl_res_valid),
+      .acl_res_i               (acl_res),
+      .early_ue_i              (early_ue),
+      .cnt_valid_o             (fcnt_valid),
+      .cnt_o                   (fcnt),
+      .res_valid_o             (stream_valid),
+      .res_o                   (stream_res)
+  );
+
+  wg_hash_table #(
+      .Build  (Build),
+      .KeyW   (StreamKeyW),
+      .ResW   (FilterW),
+      .Buckets(Cfg.stream_buckets)
+  ) u_stream_id (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .epoch_i       (epoch),
+      .lkp_valid_i   (sid_valid),
+      .lkp_key_i     (sid_key),
+      .lkp_epoch_i   (sid_epoch),
+      .res_valid_o   (sid_res_valid),
+      .res_o         (sid_res),
+      .cmd_valid_i   (cmd_valid[TableStreamId]),
+      .cmd_ready_o   (cmd_ready[TableStreamId]),
+      .cmd_i         (cmd),
+      .rsp_valid_o   (rsp_valid[TableStreamId]),
+      .rsp_o         (rsp[TableStreamId]),
+      .scrub_en_i    (scrub_en),
+      .walk_start_i  (walk_start),
+      .walk_done_o   (stream_walk_done[0]),
+      .walk_crc_o    (stream_walk_crc[0]),
+      .walk_ue_o     (stream_walk_ue[0]),
+      .init_done_o   (init_done[TableStreamId]),
+      .ecc_corr_o    (ecc_corr[TableStreamId]),
+      .ecc_uncorr_o  (ecc_uncorr[TableStreamId]),
+      .ue_evt_valid_o(ue_evt_valid[TableStreamId]),
+      .ue_evt_o      (ue_evt[TableStreamId])
+  );
+
+  wg_stream_filter #(
+      .Build(Build)
+  ) u_stream_filter (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .epoch_i       (epoch),
+      .rd_valid_i    (fcfg_rd_valid),
+      .rd_view_i     (fcfg_rd_view),
+      .rd_filter_i   (fcfg_rd_filter),
+      .rd_cfg_o      (fcfg),
+      .rd_ue_o       (fcfg_ue),
+      .blk_filter_i  (blk_filter),
+      .blocked_o     (filter_blocked),
+      .set_valid_i   (blk_set_valid),
+      .set_filter_i  (blk_set_filter),
+      .flip_clear_i  (flip_clear),
+      .flip_view_i   (flip_view),
+      .blocked_vec_o (filter_blocked_vec),
+      .block_rise_o  (block_rise),
+      .cnt_valid_i   (fcnt_valid),
+      .cnt_i         (fcnt),
+      .sdu_valid_i   (sdu_valid),
+      .sdu_ready_o   (sdu_ready),
+      .sdu_i         (sdu),
+      .cmd_valid_i   (cmd_valid[TableFilter]),
+      .cmd_ready_o   (cmd_ready[TableFilter]),
+      .cmd_i         (cmd),
+      .rsp_valid_o   (rsp_valid[TableFilter]),
+      .rsp_o         (rsp[TableFilter]),
+      .scrub_en_i    (scrub_en),
+      .walk_start_i  (walk_start),
+      .walk_done_o   (stream_walk_done[TableFilter-TableStreamId]),
+      .walk_crc_o    (stream_walk_crc[TableFilter-TableStreamId]),
+      .walk_ue_o     (stream_walk_ue[TableFilter-TableStreamId]),
+      .init_done_o   (init_done[TableFilter]),
+      .ecc_corr_o    (ecc_corr[TableFilter]),
+      .ecc_uncorr_o  (ecc_uncorr[TableFilter]),
+      .ue_evt_valid_o(ue_evt_valid[TableFilter]),
+      .ue_evt_o      (ue_evt[TableFilter])
+  );
+
+  wg_stream_gate #(
+      .Build(Build)
+  ) u_stream_gate (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_n),
+      .epoch_i               (epoch),
+      .time_i                (time_now),
+      .jump_i                (jump),
+      .jump_gen_i            (jump_gen),
+      .rd_valid_i            (gate_rd_valid),
+      .rd_view_i             (gate_rd_view),
+      .rd_gate_i             (gate_rd_gate),
+      .rd_time_lo_i          (gate_rd_time_lo),
+      .rd_gen_i              (gate_rd_gen),
+      .rd_res_o              (gate_res),
+      .rd_closed_on_invalid_o(gate_closed_on_invalid),
+      .closed_gate_i         (closed_gate),
+      .closed_o              (gate_closed),
+      .set_valid_i           (gate_set_valid),
+      .set_gate_i            (gate_set_gate),
+      .flip_clear_i          (flip_clear),
+      .flip_view_i           (flip_view),
+      .closed_vec_o          (gate_closed_vec),
+      .close_rise_o          (close_rise),
+      .restart_busy_o        (gate_restart),
+      .cmd_valid_i           (cmd_valid[TableGate]),
+      .cmd_ready_o           (cmd_ready[TableGate]),
+      .cmd_i                 (cmd),
+      .rsp_valid_o           (rsp_valid[TableGate]),
+      .rsp_o                 (rsp[TableGate]),
+      .scrub_en_i            (scrub_en),
+      .walk_start_i          (walk_start),
+      .walk_done_o           (stream_walk_done[TableGate-TableStreamId]),
+      .walk_crc_o            (stream_walk_crc[TableGate-TableStreamId]),
+      .walk_ue_o             (stream_walk_ue[TableGate-TableStreamId]),
+      .init_done_o           (init_done[TableGate]),
+      .ecc_corr_o            (ecc_corr[TableGate]),
+      .ecc_uncorr_o          (ecc_uncorr[TableGate]),
+      .ue_evt_valid_o        (ue_evt_valid[TableGate]),
+      .ue_evt_o              (ue_evt[TableGate])
+  );
+
+  wg_flow_meter #(
+      .Build(Build)
+  ) u_flow_meter (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_n),
+      .epoch_i          (epoch),
+      .time_i           (time_now),
+      .chk_valid_i      (mtr_chk_valid),
+      .chk_i            (mtr_chk),
+      .commit_i         (mtr_commit),
+      .res_valid_o      (mtr_res_valid),
+      .res_o            (mtr_res),
+      .res_drop_yellow_o(mtr_drop_yellow),
+      .chg_valid_i      (mchg_valid),
+      .chg_ready_o      (mchg_ready),
+      .chg_i            (mchg),
+      .flip_clear_i     (flip_clear),
+      .flip_view_i      (flip_view),
+      .red_vec_o        (meter_red_vec),
+      .cmd_valid_i      (cmd_valid[TableMeter]),
+      .cmd_ready_o      (cmd_ready[TableMeter]),
+      .cmd_i            (cmd),
+      .rsp_valid_o      (rsp_valid[TableMeter]),
+      .rsp_o            (rsp[TableMeter]),
+      .scrub_en_i       (scrub_en),
+      .walk_start_i     (walk_start),
+      .walk_done_o      (stream_walk_done[TableMeter-TableStreamId]),
+      .walk_crc_o       (stream_walk_crc[TableMeter-TableStreamId]),
+      .walk_ue_o        (stream_walk_ue[TableMeter-TableStreamId]),
+      .init_done_o      (init_done[TableMeter]),
+      .ecc_corr_o       (ecc_corr[TableMeter]),
+      .ecc_uncorr_o     (ecc_uncorr[TableMeter]),
+      .ue_evt_valid_o   (ue_evt_valid[TableMeter]),
+      .ue_evt_o         (ue_evt[TableMeter])
   );
 
   // POLICERS, FRAME ENDS AND RULE COUNTERS
@@ -687,29 +959,39 @@ module wg_top
   wg_frame_end #(
       .Build(Build)
   ) u_frame_end (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .open_i        (open),
-      .hdr_timeout_i (hdr_timeout),
-      .hdr_done_i    (hdr_done[NumEth-1:0]),
-      .lost_i        (lost[NumEth-1:0]),
-      .alloc_handle_i(alloc_handle[NumEth-1:0]),
-      .fe_valid_i    (eth_fe_valid_i),
-      .fe_bytes_i    (eth_fe_bytes_i),
-      .fe_fcs_ok_i   (eth_fe_fcs_ok_i),
-      .dec_valid_i   (dec_valid),
-      .dec_i         (dec),
-      .release_i     (desc_valid_o[NumEth-1:0]),
-      .overrun_i     (overrun[NumEth-1:0]),
-      .chg_valid_o   (chg_valid),
-      .chg_ready_i   (chg_ready),
-      .chg_o         (chg),
-      .cnt_valid_o   (cnt_valid),
-      .cnt_ready_i   (cnt_ready),
-      .cnt_o         (cnt),
-      .fe_orphan_o   (fe_orphan),
-      .fe_missing_o  (fe_missing),
-      .fe_fcs_o      (fe_fcs)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .open_i          (open),
+      .hdr_timeout_i   (hdr_timeout),
+      .hdr_done_i      (hdr_done[NumEth-1:0]),
+      .lost_i          (lost[NumEth-1:0]),
+      .alloc_handle_i  (alloc_handle[NumEth-1:0]),
+      .fe_valid_i      (eth_fe_valid_i),
+      .fe_bytes_i      (eth_fe_bytes_i),
+      .fe_fcs_ok_i     (eth_fe_fcs_ok_i),
+      .dec_valid_i     (dec_valid),
+      .dec_i           (dec),
+      .release_i       (desc_valid_o[NumEth-1:0]),
+      .overrun_i       (overrun[NumEth-1:0]),
+      .chg_valid_o     (chg_valid),
+      .chg_ready_i     (chg_ready),
+      .chg_o           (chg),
+      .cnt_valid_o     (cnt_valid),
+      .cnt_ready_i     (cnt_ready),
+      .cnt_o           (cnt),
+      .fe_orphan_o     (fe_orphan),
+      .fe_missing_o    (fe_missing),
+      .fe_fcs_o        (fe_fcs),
+      .end_valid_o     (end_valid_o),
+      .end_discard_o   (end_discard_o),
+      .blk_set_valid_o (blk_set_valid),
+      .blk_set_filter_o(blk_set_filter),
+      .mchg_valid_o    (mchg_valid),
+      .mchg_ready_i    (mchg_ready),
+      .mchg_o          (mchg),
+      .sdu_valid_o     (sdu_valid),
+      .sdu_ready_i     (sdu_ready),
+      .sdu_o           (sdu)
   );
 
   // A CAN decision counts only when it reaches its release entry in time
@@ -806,6 +1088,9 @@ module wg_top
       .walk_done_i        (walk_done),
       .walk_crc_i         (walk_crc),
       .walk_ue_i          (walk_ue),
+      .stream_walk_done_i (stream_walk_done),
+      .stream_walk_crc_i  (stream_walk_crc),
+      .stream_walk_ue_i   (stream_walk_ue),
       .walk_done_o        (walk_all_done),
       .walk_ok_o          (walk_ok),
       .walk_ue_o          (walk_any_ue),
@@ -849,6 +1134,11 @@ module wg_top
       .log_buserr_i       (log_buserr),
       .log_drop_i         ({log_master_drop, log_rec_drop}),
       .log_pend_o         (log_pend),
+      .filter_blocked_i   (filter_blocked_vec),
+      .gate_closed_i      (gate_closed_vec),
+      .meter_red_i        (meter_red_vec),
+      .gate_restart_i     (gate_restart),
+      .jump_gen_i         (jump_gen),
       .irq_set_o          (irq_set),
       .irq_clear_o        (irq_clear),
       .irq_enable_o       (irq_enable),
@@ -862,14 +1152,16 @@ module wg_top
   end
 
   wg_irq u_irq (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_n),
-      .set_i   (irq_set),
-      .level_i (irq_level),
-      .clear_i (irq_clear),
-      .enable_i(irq_enable),
-      .status_o(irq_status),
-      .irq_o   (irq_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .set_i       (irq_set),
+      .level_i     (irq_level),
+      .clear_i     (irq_clear),
+      .enable_i    (irq_enable),
+      .block_rise_i(block_rise),
+      .close_rise_i(close_rise),
+      .status_o    (irq_status),
+      .irq_o       (irq_o)
   );
 
   // LOG
@@ -960,6 +1252,10 @@ module wg_top
   `WG_ASSERT(AclStartOnTime_A, disp_valid |-> ##(OfsAclStart) acl_start)
   `WG_ASSERT(AclOnTime_A, disp_valid |-> ##(OfsAclStart+AclLat) acl_res_valid)
   `WG_ASSERT(TrieOnTime_A, trie_start |-> ##(TrieLat) trie_res_valid)
+  `WG_ASSERT(StreamIdOnTime_A, sid_valid |-> ##(HashLat) sid_res_valid)
+  `WG_ASSERT(StreamKeyFromDispatch_A, sid_valid |-> $past(disp_valid, OfsStreamKey))
+  `WG_ASSERT(MeterOnTime_A, mtr_chk_valid |-> ##(OfsMeterResult-OfsMeterCheck) mtr_res_valid)
+  `WG_ASSERT(StreamOutcomeOnTime_A, disp_valid |-> ##(OfsStreamCount) stream_valid)
   `WG_ASSERT(TrieFromDispatch_A, trie_start |-> disp_valid)
   `WG_ASSERT(ContextOnTime_A, disp_valid |-> ##(OfsTrieStart+TrieLat) ctx_valid)
   `WG_ASSERT(ReleaseWriteOnTime_A, disp_valid && !disp_test |-> ##(LookupLat) res_wr_valid)
@@ -982,10 +1278,16 @@ module wg_top
   `WG_ASSERT(FdbView_A, fdb_valid |-> $past(disp_valid) && fdb_epoch == $past(disp_epoch))
   `WG_ASSERT(CanRouteView_A, canrt_valid |-> $past(disp_valid) && canrt_epoch == $past(disp_epoch))
   `WG_ASSERT(TrieView_A, trie_start |-> trie_epoch == disp_epoch)
+  `WG_ASSERT(StreamIdView_A, sid_valid |-> sid_epoch == $past(disp_epoch, OfsStreamKey))
+  `WG_ASSERT(FilterReadView_A, fcfg_rd_valid |-> fcfg_rd_view == $past(disp_epoch, OfsFilterRead))
+  `WG_ASSERT(GateReadView_A, gate_rd_valid |-> gate_rd_view == $past(disp_epoch, OfsGateRead))
   `WG_ASSERT(AclView_A, acl_start |-> acl_epoch == $past(disp_epoch, OfsAclStart))
   // These look back over the lookup latency, which costs only simulation time
   /* verilator lint_off TICKCOUNT */
   `WG_ASSERT(CheckView_A, pol_chk_valid |-> pol_chk.view == $past(disp_epoch, OfsPolCheck))
+  `WG_ASSERT(MeterCheckView_A, mtr_chk_valid |-> mtr_chk.view == $past(disp_epoch, OfsMeterCheck))
+  `WG_ASSERT(NoFlagForTests_A, gate_set_valid || mtr_commit |-> !$past(disp_test, OfsStreamCommit))
+  `WG_ASSERT(NoCountForTests_A, fcnt_valid |-> !$past(disp_test, OfsStreamCount))
   `WG_ASSERT(ContextView_A, ctx_valid |-> ctx.epoch == $past(disp_epoch, OfsTrieStart + TrieLat))
   `WG_ASSERT(ContextTest_A, ctx_valid |-> ctx.test == $past(disp_test, OfsTrieStart + TrieLat))
   `WG_ASSERT(WriteView_A, res_wr_valid |-> res_wr.desc.epoch == $past(disp_epoch, LookupLat))
