@@ -387,6 +387,15 @@ module tb_stream_gate_bench
   longint unsigned edge_at = 0;  // exact verdicts at e
   longint unsigned edge_after = 0;  // exact verdicts at e + 1
 
+  // Wraps of the low time word seen while reads run
+  int unsigned wraps = 0;
+  logic [31:0] time_lo_seen = '0;
+
+  always @(negedge clk) begin
+    if (reads_on && !jump && time_ns[31:0] < time_lo_seen) wraps++;
+    time_lo_seen = time_ns[31:0];
+  end
+
   function automatic gate_res_t verdict_of(input phase_m_t phase);
     return '{open: phase.open, ipv_en: phase.ipv_en, ipv: 3'(phase.ipv), schedule: 1'b1};
   endfunction
@@ -1213,6 +1222,10 @@ module tb_stream_gate_bench
     check_banks();
     walk(1'b0);
     run(20_000);
+    step(((time_ns >> 32) + 1 << 32) - 64'($urandom_range(1_000, 10_000)));
+    measure_restart("step before a wrap");
+    run(10_000);
+    if (wraps == 0) fail("time low word never wrapped under reads");
   endtask
 
   task automatic random_event();
@@ -1254,7 +1267,7 @@ module tb_stream_gate_bench
       end
       10: begin
         // Close the time low word to a wrap of 2^32 ns
-        step(((time_ns >> 32) + 1 << 32) - 64'($urandom_range(1_000, 60_000)));
+        step(((time_ns >> 32) + 1 << 32) - 64'($urandom_range(1_000, 10_000)));
       end
       11: walk(1'b0);
       12: begin
@@ -1549,6 +1562,7 @@ module tb_stream_gate_bench
              reads_busy, reads_outside);
     $display("exact verdicts at an edge: %0d at e - 1, %0d at e, %0d at e + 1", edge_before,
              edge_at, edge_after);
+    $display("time: %0d wraps of the low word under reads", wraps);
     $display("flags: %0d sets, %0d clears, %0d rises, %0d sets beside a clear", flag_sets,
              flag_clears, flag_rises, set_with_clear);
     $display("restart: %0d cycles for every record after a jump, %0d for one record (bound %0d)",
