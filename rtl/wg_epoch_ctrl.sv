@@ -230,11 +230,9 @@ module wg_epoch_ctrl
   `WG_ASSERT(WalkOnlyEnginesIdle_A,
              state_q == EPOCH_HELD && state_d == EPOCH_WALK |-> engines_idle_i)
   `WG_ASSERT(ClearEveryFlip_A, flip_o |-> ##FlipClearDelay flip_clear_o)
-  `WG_ASSERT(
-      ClearOnlyInDrain_A,
-      flip_clear_o |-> state_q == EPOCH_DRAIN && drain_q == DrainW'(DrainCycles - 1 - FlipClearDelay))
-  `WG_ASSERT(
-      ArmedOnlyAfterWalk_A,
-      state_d == EPOCH_ARMED && state_q != EPOCH_ARMED |-> state_q == EPOCH_WALK && walk_done_i && walk_ok_i)
+  `WG_ASSERT(ClearOnlyInDrain_A,
+             flip_clear_o |-> state_q == EPOCH_DRAIN && drain_q == DrainBeforeClear - 1'b1)
+  `WG_ASSERT(ArmedOnlyAfterWalk_A, state_d == EPOCH_ARMED && state_q != EPOCH_ARMED |->
+                                   state_q == EPOCH_WALK && walk_done_i && walk_ok_i)
 
 endmodule

@@ -645,8 +645,9 @@ module tb_epoch_ctrl;
       if (seen_disarm[i] == 0) fail($sformatf("no disarm in %s", epoch_state_e'(i)));
     end
     if (seen_late_held == 0 || seen_late_walk == 0 || seen_late_with_done == 0 ||
-        seen_checksum == 0 || seen_walk_ue == 0 || seen_decision_disarm == 0 || seen_step_forward == 0 ||
-        seen_step_back == 0 || seen_synced == 0 || !stepped_back || seen_clears != seen_flips) begin
+        seen_checksum == 0 || seen_walk_ue == 0 || seen_decision_disarm == 0 ||
+        seen_step_forward == 0 || seen_step_back == 0 || seen_synced == 0 || !stepped_back ||
+        seen_clears != seen_flips) begin
       fail($sformatf(
            "a case was never reached: %0d %0d %0d %0d %0d %0d %0d %0d %0d",
            seen_late_held,
@@ -660,9 +661,8 @@ module tb_epoch_ctrl;
            stepped_back
            ));
     end
-    $display(
-        "%0d sweep activations, %0d flips and %0d flag clears in all, %0d late in HELD, %0d late in WALK",
-        sweep_cases, seen_flips, seen_clears, seen_late_held, seen_late_walk);
+    $display("%0d sweep activations, %0d flips and %0d flag clears, %0d late in HELD, %0d in WALK",
+             sweep_cases, seen_flips, seen_clears, seen_late_held, seen_late_walk);
     $display("TEST PASSED");
     $finish;
   end

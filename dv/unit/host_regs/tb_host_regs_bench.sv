@@ -1,4 +1,4 @@
-// Register file bench: the address map, access types and stream registers against the interface note.
+// Register file bench: address map, access types and stream registers against the interface note.
 module tb_host_regs_bench
   import wg_pkg::*;
 #(
@@ -1057,7 +1057,8 @@ module tb_host_regs_bench
     end
     if (test_req !== lookup_req_t'(want[ReqBits-1:0]) || test_view !== 1'b1)
       fail("test request differs from TEST_REQ");
-    if (test_req.jump_gen !== want[668:661] || test_req.time_lo !== want[660:629] || test_req.dei !== want[628]) begin
+    if (test_req.jump_gen !== want[668:661] || test_req.time_lo !== want[660:629] ||
+        test_req.dei !== want[628]) begin
       fail("stream fields of the test request misplaced");
     end
     test_take <= 1'b1;
