@@ -29,13 +29,16 @@ SYNTH_UNITS := wg_eth_parser wg_can_keygen wg_calendar wg_release \
   wg_hash_table_k128 wg_hash_table_k35 wg_acl_scan wg_trie wg_timebase \
   wg_secded_dec wg_lookup_ctl wg_resolve wg_epoch_ctrl wg_host_regs \
   wg_rst_sync wg_irq wg_log_rec wg_log_master wg_frame_end wg_policer \
-  wg_rule_counters
+  wg_rule_counters wg_stream_stage wg_hash_table_k67 wg_stream_filter \
+  wg_stream_gate wg_flow_meter
 
 synth_top = $(or $(SYNTH_TOP_$1),$1)
 SYNTH_TOP_wg_hash_table_k128 := wg_hash_table
 SYNTH_PARAMS_wg_hash_table_k128 := KeyW=128 ResW=8
 SYNTH_TOP_wg_hash_table_k35 := wg_hash_table
 SYNTH_PARAMS_wg_hash_table_k35 := KeyW=35 ResW=43 Buckets=1024
+SYNTH_TOP_wg_hash_table_k67 := wg_hash_table
+SYNTH_PARAMS_wg_hash_table_k67 := KeyW=67 ResW=8 Buckets=256
 SYNTH_PARAMS_wg_secded_dec := DataW=273
 SYNTH_SDC_wg_secded_dec := syn/wg_secded_dec.sdc
 
