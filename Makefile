@@ -28,6 +28,9 @@ LINT_TOPS := \
   wg_acl_scan \
   wg_trie \
   wg_policer \
+  wg_stream_filter \
+  wg_stream_gate \
+  wg_flow_meter \
   wg_stream_stage \
   wg_resolve \
   wg_release \
