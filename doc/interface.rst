@@ -1489,6 +1489,11 @@ Each table counts its ECC events as follows.
 * Rule counters: every read of a counter word by an update, a command or
   scrub counts, except a read whose word is replaced by a newer write
   already in flight. A corrected word is written back.
+* Stream identity table: as the other hashed tables.
+* Stream filters, gates and meters: a configuration or list word counts
+  when scrub reads it, once per word and pass. A filter counter word counts
+  as a rule counter word does, and a meter state word as a policer state
+  word does.
 * Policers: a configuration word counts when scrub reads it, once per word
   and pass. A state word counts each time a check, charge, close, sweep step
   or host read takes it from the RAM. A repair counts nothing. A state word
@@ -2398,8 +2403,9 @@ are set by traffic only:
 A lookup reads every flag in ``t0 + 35`` and sees a flag set in an earlier
 cycle. Flags therefore act in dispatch order: a lookup dispatched after
 another sees the flags that the other set, whatever the completion order of
-their headers. ``IRQ_STREAM`` is raised in every cycle in which a filter's
-blocked flag or a gate's closed flag goes from 0 to 1.
+their headers. The condition of ``IRQ_STREAM`` holds in the first cycle in
+which a filter's blocked flag or a gate's closed flag reads 1 after reading
+0 (a flag set in cycle ``s`` reads 1 from ``s + 1``).
 
 A flip at boundary ``b`` clears, in cycle ``b + 34``, the flag of every
 filter, gate and meter whose configuration in the newly active view has
@@ -2556,7 +2562,9 @@ the event (16,384, 4,096 and 1,024 cycles in the three builds) unless a
 later event touches it again. ``STREAM_STATUS.GATE_RESTART`` reads 1 while
 any record is restarting. A record whose list holds an entry below
 ``length`` with an interval under ``GateMinNs`` (only possible for entries
-never written since reset) stays in the restart state. Both views' records
+never written since reset), or whose configuration or list word is
+uncorrectable, stays in the restart state until a write, repair, SYNC or
+jump touches it again. Both views' records
 run all the time, so a flip changes the schedule in force at the boundary
 with no restart. The host should wait for ``GATE_RESTART`` to read 0 before
 it arms an activation that changes a gate.
@@ -2637,7 +2645,9 @@ committed tokens ``Tc`` [63:0] and excess tokens ``Te`` [127:64] (signed,
 * An uncorrectable state word is repaired to empty buckets (all four values
   0, ``U = t``) before use, so that check gives red. An uncorrectable
   configuration word read by a check makes the decision safe, and the check
-  changes nothing. A charge, close or sweep step whose configuration word is
+  changes nothing.
+* A meter index at or beyond the build's count is never checked, and a
+  charge of such an index is ignored. A charge, close or sweep step whose configuration word is
   uncorrectable skips the refill and the caps, sets ``U = t`` and applies
   the rest.
 * A burst of 2^31 bytes or more acts as 2^31 - 1 bytes.
