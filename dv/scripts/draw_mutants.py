@@ -26,6 +26,8 @@ TEST_OF = [
     (r"wg_frame_end", "frame_end"), (r"wg_rule_counters", "rule_counters"),
     (r"wg_log_rec", "log_rec"), (r"wg_log_master|wg_host_log", "log_master"),
     (r"wg_rr_arbiter", "rr_arbiter"),
+    (r"wg_gate_|wg_stream_gate", "stream_gate"), (r"wg_meter_|wg_flow_meter", "flow_meter"),
+    (r"wg_filter_|wg_stream_filter", "stream_filter"), (r"wg_stream_stage", "stream_stage"),
 ]
 
 # OPERATORS
