@@ -33,6 +33,15 @@ those two units still finds its statement, M32 included, because the valid
 register of the count output stays in ``wg_frame_end``, so no row left the
 table.
 
+Rows M51 to M62 were drawn with seed 8021 from the files of the stream
+filters, stream gates, flow meters and the stream stage (``wg_stream_*.sv``,
+``wg_gate_*.sv``, ``wg_meter_*.sv``, ``wg_filter_*.sv`` and
+``wg_flow_meter.sv``, the gate and meter packages included), six lines of
+each class (``--control 6 --data 6``). The draw chose among 325 control and
+454 data lines. Each row names the unit test of its unit (``stream_gate``,
+``flow_meter`` or ``stream_filter``), and no line of the stream stage was
+drawn.
+
 The fault on each line is a seeded choice among the line's operators, with
 these replacements:
 
@@ -635,3 +644,99 @@ Table
      - ``localparam int unsigned DrainCycles = LookupLat - 16;``
      - ``cex_drain_hold``
      - killed
+   * - M51
+     - ``wg_filter_counters.sv``
+     - 468
+     - data
+     - ``ue_evt_q <= read_double && s2_q.op inside {OP_READ, OP_SCRUB};``
+     - ``ue_evt_q <= read_double || s2_q.op inside {OP_READ, OP_SCRUB};``
+     - ``stream_filter``
+     - not run
+   * - M52
+     - ``wg_filter_counters.sv``
+     - 480
+     - control
+     - ``if (s2_q.op == OP_READ) begin``
+     - ``if (s2_q.op != OP_READ) begin``
+     - ``stream_filter``
+     - not run
+   * - M53
+     - ``wg_flow_meter.sv``
+     - 119
+     - control
+     - ``red_read_q <= chk_op_q.in_range && red_q[IndexW'(chk_op_q.meter)];``
+     - ``red_read_q <= chk_op_q.in_range || red_q[IndexW'(chk_op_q.meter)];``
+     - ``flow_meter``
+     - not run
+   * - M54
+     - ``wg_gate_lookup.sv``
+     - 135
+     - data
+     - ``verdict = '{open: s2_restart_open_q, ipv_en: 1'b0, ipv: '0, schedule: 1'b0};``
+     - ``verdict = '{open: s2_restart_open_q, ipv_en: 1'b0, ipv: '0, schedule: 1'b1};``
+     - ``stream_gate``
+     - not run
+   * - M55
+     - ``wg_gate_maint.sv``
+     - 491
+     - control
+     - ``assign list_req_o = (state_q == SEQ_INIT) || (access && target_q == TargetList);``
+     - ``assign list_req_o = (state_q == SEQ_INIT) || (access || target_q == TargetList);``
+     - ``stream_gate``
+     - not run
+   * - M56
+     - ``wg_gate_records.sv``
+     - 92
+     - control
+     - ``busy_q[r] <= 1'b1;``
+     - ``busy_q[r] <= 1'b0;``
+     - ``stream_gate``
+     - not run
+   * - M57
+     - ``wg_gate_restart.sv``
+     - 253
+     - data
+     - ``endless_q <= 1'b0;``
+     - ``endless_q <= 1'b1;``
+     - ``stream_gate``
+     - not run
+   * - M58
+     - ``wg_gate_restart.sv``
+     - 322
+     - data
+     - ``prev_initial_q <= pos_q == '0 && first_cycle_q;``
+     - ``prev_initial_q <= pos_q == '0 || first_cycle_q;``
+     - ``stream_gate``
+     - not run
+   * - M59
+     - ``wg_meter_maint.sv``
+     - 102
+     - control
+     - ``cmd_pending_q <= 1'b1;``
+     - ``cmd_pending_q <= 1'b0;``
+     - ``flow_meter``
+     - not run
+   * - M60
+     - ``wg_meter_maint.sv``
+     - 202
+     - control
+     - ``issue_write = 1'b1;``
+     - ``issue_write = 1'b0;``
+     - ``flow_meter``
+     - not run
+   * - M61
+     - ``wg_meter_pipe.sv``
+     - 187
+     - data
+     - ``limits2.ebs = cfg_i.ebs[BurstW-1] ? BurstMax : cfg_i.ebs;``
+     - ``limits2.ebs = cfg_i.ebs[BurstW+1] ? BurstMax : cfg_i.ebs;``
+     - ``flow_meter``
+     - not run
+   * - M62
+     - ``wg_stream_gate.sv``
+     - 375
+     - data
+     - ``assign closed_o = (32'(closed_gate_i) < NumGates) && closed_q[closed_gate_i[GateIdxW-1:0]];``
+     - ``assign closed_o = (32'(closed_gate_i) <= NumGates) && closed_q[closed_gate_i[GateIdxW-1:0]];``
+     - ``stream_gate``
+     - not run
