@@ -1,4 +1,4 @@
-// Transaction-level model of the two-rate three-color flow meters with reservations and frame-end charges.
+// Transaction-level model of the flow meters, with reservations and frame-end charges.
 package wg_ref_meter_pkg;
   import wg_pkg::*;
   import wg_ref_stream_pkg::MeterHook;
@@ -79,12 +79,6 @@ package wg_ref_meter_pkg;
     return b;
   endfunction
 
-  function automatic color_e color_of(bucket_t b, bit yellow_in);
-    if (!yellow_in && b.committed > (token_t'(b.committed_reserved) <<< 32)) return COLOR_GREEN;
-    if (b.excess > (token_t'(b.excess_reserved) <<< 32)) return COLOR_YELLOW;
-    return COLOR_RED;
-  endfunction
-
   // EVENTS
 
   typedef enum int {
@@ -104,7 +98,7 @@ package wg_ref_meter_pkg;
     longint unsigned t_early;  // check time, or the bounds of a charge or repair time
     longint unsigned t_late;
     bit yellow_in;  // color-aware check of a frame with DEI 1
-    bit test;  // host test lookup: refill only
+    bit test;  // host test lookup: judged, changes nothing
     int reserve;  // bytes a passing check reserves, or a charge releases
     int bytes;  // frame-end byte count of a charge
     bit with_bytes;  // charge; clear for a close
@@ -337,7 +331,13 @@ package wg_ref_meter_pkg;
         count_red(e.filter, taken);
       end
       judged.push_back(e);
-      if (unknown[m] || e.test) return;
+      if (e.test) return;
+
+      // A red frame of a meter with mark_all_red sets its flag
+      if (e.cfg.mark_all_red && taken[COLOR_RED] && red_flag[m] != 1) begin
+        red_flag[m] = (taken == color_bit(COLOR_RED)) ? 1 : 2;
+      end
+      if (unknown[m]) return;
       late[m]  = refill(late[m], e.cfg, e.t_early);
       early[m] = refill(early[m], e.cfg, e.t_early);
 
@@ -362,10 +362,6 @@ package wg_ref_meter_pkg;
             late[m].excess = excess_ceiling;
           end
         end
-      end
-      // A red frame of a meter with mark_all_red sets its flag
-      if (e.cfg.mark_all_red && taken[COLOR_RED] && red_flag[m] != 1) begin
-        red_flag[m] = (taken == color_bit(COLOR_RED)) ? 1 : 2;
       end
       passes = e.judged == COLOR_GREEN || (e.judged == COLOR_YELLOW && !e.cfg.drop_yellow);
       if (!passes || $countones(taken) > 1) return;
@@ -413,6 +409,15 @@ package wg_ref_meter_pkg;
           end
         endcase
       end
+    endfunction
+
+    function void add_unknown(int m, longint at);
+      MeterEvent e = new();
+      e.kind = MTR_UNKNOWN;
+      e.key = at;
+      e.meter = m;
+      e.what = $sformatf("meter %0d state unknown", m);
+      add(e);
     endfunction
 
     function void flush();

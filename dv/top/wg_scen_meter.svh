@@ -403,6 +403,9 @@
     while (cycle + 2 < stop_at && !trains_stop) begin
       int index = list[n%list.size()];
       start_frame(port, index, next, 0);
+
+      // The frame-end byte count of the MAC model, which start_frame leaves as it was
+      mac_bytes[port] = frames[index].frame_bytes;
       next = mac_start[port] + wire_cycles(port, frames[index].frame_bytes + 20);
       while (mac_busy[port]) @(posedge clk);
       n++;

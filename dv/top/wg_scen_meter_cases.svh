@@ -402,10 +402,10 @@
 
   task automatic meter_police_rounds(int rounds);
     for (int round = 0; round < rounds; round++) begin
-      longint stop_at = cycle + 2000 + $urandom_range(8000);
+      longint stop_at = cycle + 10000 + $urandom_range(20000);
       for (int p = 0; p < 4; p++) begin
         int list[$];
-        stream_mix((p == 2) ? 2 : 1, 16, list);
+        stream_mix((p == 2) ? 2 : 1, 24, list);
         fork
           automatic int port = p;
           automatic int chosen[$] = list;
@@ -431,7 +431,7 @@
     meter_after_flip();
     foreach (meters[k]) meter_repair(meters[k]);
     run_until(cycle + 40000);
-    meter_police_rounds(16);
+    meter_police_rounds(12);
     meter_settle();
     police_state_check();
 

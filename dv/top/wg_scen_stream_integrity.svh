@@ -354,15 +354,24 @@
       end
     end
     if (invalid[0] || invalid[1]) fail($sformatf("%s: filter 1 invalid after its clear", what));
-    table_cmd(TableMeter, TBL_REPAIR, 1, LockMeter, 0, 0, {320{1'b1}}, 8, resp, status, rsp);
-    if (resp != RespOkay || status != ST_OK) begin
-      fail($sformatf("%s: meter state repair: response %0d status %0d", what, resp, status));
-    end
-    meter_state_read(LockMeter, state, status);
-    if (status != ST_OK || state.committed_tokens != 0 || state.excess_tokens != 0 ||
-        state.committed_reserved != 0 || state.excess_reserved != 0) begin
-      fail($sformatf("%s: meter %0d state after its repair: status %0d %h", what, LockMeter,
-                     status, state));
+    begin
+      longint unsigned issued = time_at(cycle);
+      meter_cfg_t cfg = model.meter_at(epoch_at(cycle), LockMeter);
+      bit [127:0] most;
+      table_cmd(TableMeter, TBL_REPAIR, 1, LockMeter, 0, 0, {320{1'b1}}, 8, resp, status, rsp);
+      if (resp != RespOkay || status != ST_OK) begin
+        fail($sformatf("%s: meter state repair: response %0d status %0d", what, resp, status));
+      end
+
+      // Empty buckets from a last update within the command, refilled since by the sweep
+      meter_state_read(LockMeter, state, status);
+      most = 128'(cfg.cir > cfg.eir ? cfg.cir : cfg.eir) * 128'(time_at(cycle) - issued);
+      if (status != ST_OK || state.committed_reserved != 0 || state.excess_reserved != 0 ||
+          state.last < issued || 128'(state.committed_tokens) > most ||
+          128'(state.excess_tokens) > most) begin
+        fail($sformatf("%s: meter %0d state after its repair: status %0d %h", what, LockMeter,
+                       status, state));
+      end
     end
   endtask
 
@@ -980,24 +989,26 @@
   endfunction
 
   // One bit (bit 0) or two (bits 1:0) of a stored word, at a falling edge
+  bit [1:0] ecc_bits;
+
   always @(negedge clk) begin
     if (ecc_ram >= 0) begin
-      bit [1:0] flip = ecc_double ? 2'b11 : 2'b01;
+      ecc_bits = ecc_double ? 2'b11 : 2'b01;
       case (ecc_ram)
-        0: u_dut.u_stream_id.gen_way[0].gen_col[0].u_ram.u_ram.mem[ecc_addr][1:0] ^= flip;
-        1: u_dut.u_stream_id.gen_way[0].gen_col[1].u_ram.u_ram.mem[ecc_addr][1:0] ^= flip;
-        2: u_dut.u_stream_id.gen_way[0].gen_col[2].u_ram.u_ram.mem[ecc_addr][1:0] ^= flip;
-        3: u_dut.u_stream_id.gen_way[0].gen_col[3].u_ram.u_ram.mem[ecc_addr][1:0] ^= flip;
-        4: u_dut.u_stream_id.gen_way[1].gen_col[0].u_ram.u_ram.mem[ecc_addr][1:0] ^= flip;
-        5: u_dut.u_stream_id.gen_way[1].gen_col[1].u_ram.u_ram.mem[ecc_addr][1:0] ^= flip;
-        6: u_dut.u_stream_id.gen_way[1].gen_col[2].u_ram.u_ram.mem[ecc_addr][1:0] ^= flip;
-        7: u_dut.u_stream_id.gen_way[1].gen_col[3].u_ram.u_ram.mem[ecc_addr][1:0] ^= flip;
-        EccFilterCfg: u_dut.u_stream_filter.u_cfg_ram.u_ram.mem[ecc_addr][1:0] ^= flip;
-        EccCounters: u_dut.u_stream_filter.u_counters.u_ram.u_ram.mem[ecc_addr][1:0] ^= flip;
-        EccGateCfg: u_dut.u_stream_gate.u_cfg_ram.u_ram.mem[ecc_addr][1:0] ^= flip;
-        EccGateList: u_dut.u_stream_gate.u_list_ram.u_ram.mem[ecc_addr][1:0] ^= flip;
-        EccMeterCfg: u_dut.u_flow_meter.u_cfg_ram.u_ram.mem[ecc_addr][1:0] ^= flip;
-        default: u_dut.u_flow_meter.u_state_ram.u_ram.mem[ecc_addr][1:0] ^= flip;
+        0: u_dut.u_stream_id.gen_way[0].gen_col[0].u_ram.u_ram.mem[ecc_addr][1:0] ^= ecc_bits;
+        1: u_dut.u_stream_id.gen_way[0].gen_col[1].u_ram.u_ram.mem[ecc_addr][1:0] ^= ecc_bits;
+        2: u_dut.u_stream_id.gen_way[0].gen_col[2].u_ram.u_ram.mem[ecc_addr][1:0] ^= ecc_bits;
+        3: u_dut.u_stream_id.gen_way[0].gen_col[3].u_ram.u_ram.mem[ecc_addr][1:0] ^= ecc_bits;
+        4: u_dut.u_stream_id.gen_way[1].gen_col[0].u_ram.u_ram.mem[ecc_addr][1:0] ^= ecc_bits;
+        5: u_dut.u_stream_id.gen_way[1].gen_col[1].u_ram.u_ram.mem[ecc_addr][1:0] ^= ecc_bits;
+        6: u_dut.u_stream_id.gen_way[1].gen_col[2].u_ram.u_ram.mem[ecc_addr][1:0] ^= ecc_bits;
+        7: u_dut.u_stream_id.gen_way[1].gen_col[3].u_ram.u_ram.mem[ecc_addr][1:0] ^= ecc_bits;
+        EccFilterCfg: u_dut.u_stream_filter.u_cfg_ram.u_ram.mem[ecc_addr][1:0] ^= ecc_bits;
+        EccCounters: u_dut.u_stream_filter.u_counters.u_ram.u_ram.mem[ecc_addr][1:0] ^= ecc_bits;
+        EccGateCfg: u_dut.u_stream_gate.u_cfg_ram.u_ram.mem[ecc_addr][1:0] ^= ecc_bits;
+        EccGateList: u_dut.u_stream_gate.u_list_ram.u_ram.mem[ecc_addr][1:0] ^= ecc_bits;
+        EccMeterCfg: u_dut.u_flow_meter.u_cfg_ram.u_ram.mem[ecc_addr][1:0] ^= ecc_bits;
+        default: u_dut.u_flow_meter.u_state_ram.u_ram.mem[ecc_addr][1:0] ^= ecc_bits;
       endcase
       ecc_ram = -1;
     end
@@ -1057,32 +1068,34 @@
 
   // Port 0: stream 1 to filter 1 and the green meter 0, stream 2 to filter 2, stream 3 to
   // filter 3 and meter 1, stream 4 to filter 4 behind gate 0. Port 1: stream 1 to filter 5
-  // and meter 2, whose rates the second policy sets to 0 so that it keeps a full bucket.
-  task automatic ecc_policy(bit full, output ecc_place_t places[string]);
-    ecc_place_t place;
+  // and meter 2, whose rates the second policy sets to 0 so that it keeps its tokens, and
+  // stream 3 to filter 6. No other key shares a home bucket with port 0's stream 1, because
+  // a lookup that reads an uncorrectable word anywhere in its bucket pair is safe.
+  task automatic ecc_policy(bit fill, output ecc_place_t places[string]);
     gate_entry_t list[$];
     meter_cfg_t m = meter_of(1000, 500000, 1000, 500000);
     stream_policy(methods_of('{0, 1}, METHOD_NULL));
-    ecc_mark(EccMeterCfg, EccMeterCfg);
     meter_put(0, m);
-    ecc_locate(EccMeterCfg, EccMeterCfg, ecc_before, "meter 0 configuration", places["meter0"]);
     ecc_mark(EccMeterCfg, EccMeterCfg);
     meter_put(1, m);
     ecc_locate(EccMeterCfg, EccMeterCfg, ecc_before, "meter 1 configuration", places["meter1"]);
-    if (!full) begin
+    m.cbs = 32'd300000;
+    m.ebs = 32'd300000;
+    if (!fill) begin
       m.cir = 0;
       m.eir = 0;
     end
     meter_put(2, m);
-    ecc_mark(EccFilterCfg, EccFilterCfg);
     filter_put(1, filter_of(-1, 0));
-    ecc_locate(EccFilterCfg, EccFilterCfg, ecc_before, "filter 1 configuration", places["filter1"]);
     ecc_mark(EccFilterCfg, EccFilterCfg);
     filter_put(2, filter_of(-1, -1));
     ecc_locate(EccFilterCfg, EccFilterCfg, ecc_before, "filter 2 configuration", places["filter2"]);
     filter_put(3, filter_of(-1, 1));
     filter_put(4, filter_of(0, -1));
     filter_put(5, filter_of(-1, 2));
+    ecc_mark(EccFilterCfg, EccFilterCfg);
+    filter_put(6, filter_of(-1, -1));
+    ecc_locate(EccFilterCfg, EccFilterCfg, ecc_before, "filter 6 configuration", places["filter6"]);
     list = '{entry_of(4096, 1, 1, 3), entry_of(4096, 1, 0, 0)};
     ecc_mark(EccGateList, EccGateList);
     entry_put(0, 0, list[0]);
@@ -1096,6 +1109,7 @@
     ecc_locate(0, 7, ecc_before, "identity entry of stream 1", places["ident1"]);
     for (int k = 2; k <= 4; k++) ident_put(0, METHOD_NULL, 12'd100, stream_mac(k, 0), k);
     ident_put(1, METHOD_NULL, 12'd100, stream_mac(1, 0), 5);
+    ident_put(1, METHOD_NULL, 12'd100, stream_mac(3, 0), 6);
   endtask
 
   function automatic lookup_req_t ecc_request(int port, int stream, int dei);
@@ -1112,6 +1126,29 @@
     meter_settle();
   endtask
 
+  // The word of the meter state RAM that holds a 64-bit value at any bit offset, or -1
+  function automatic int ecc_find_state(bit [63:0] value);
+    int found = -1;
+    for (int a = 0; a < ecc_depth(EccMeterState); a++) begin
+      bit [EccWordW-1:0] word = ecc_word(EccMeterState, a);
+      for (int b = 0; b + 64 <= EccWordW; b++) begin
+        if (word[b+:64] == value) begin
+          if (found >= 0 && found != a) return -2;
+          found = a;
+        end
+      end
+    end
+    return found;
+  endfunction
+
+  task automatic red_count(input int filter, output longint unsigned count);
+    bit [1:0] resp;
+    tbl_status_e status;
+    bit [319:0] rsp;
+    table_cmd(TableFilter, TBL_READ, 2, filter, 0, 0, '0, 0, resp, status, rsp);
+    count = rsp[191:128];
+  endtask
+
   task automatic scenario_integrity_ecc();
     ecc_place_t first[string];
     ecc_place_t second[string];
@@ -1122,9 +1159,11 @@
     bit [1:0] resp;
     tbl_status_e status;
     bit [319:0] rsp;
-    longint accept;
+    longint unsigned reds;
+    longint unsigned reds_after;
     bit [StreamKeyW-1:0] key = StreamModel::stream_key(0, METHOD_NULL, 12'd100, stream_mac(1, 0));
     meter_state_t state;
+    bit [EccWordW-1:0] second_word_filter6;
     meter_start();
 
     // View 1 with meter 2 filling, then view 0 with its rates at 0
@@ -1138,15 +1177,17 @@
     for (int m = 0; m < 2; m++) meter_repair(m);
     run_until(cycle + 2000);
 
-    // Identity entry: one bit corrected on the test lookup's read, scrub off
+    second_word_filter6 = ecc_word(second["filter6"].ram, second["filter6"].addr);
+
+    // Identity entry: one bit, corrected on the read of one test lookup with scrub off
     wr(RegCtrl, 32'h0);
     run_until(cycle + 2000);
-    wr(RegEccCorr + 4 * TableStreamId, 32'h0);
-    wr(RegEccUncorr + 4 * TableStreamId, 32'h0);
+    wr(RegEccCorr + 16'(4 * TableStreamId), 32'h0);
+    wr(RegEccUncorr + 16'(4 * TableStreamId), 32'h0);
     ecc_flip(second["ident1"].ram, second["ident1"].addr, 0);
     run_until(cycle + 2000);
     ecc_count(TableStreamId, corrected, uncorrectable);
-    if (corrected != 0) fail($sformatf("ECC_CORR[9] = %0d before any read of the flipped bit", corrected));
+    if (corrected != 0) fail($sformatf("ECC_CORR[9] = %0d before a read of the flipped bit", corrected));
     probe_lookup(ecc_request(0, 1, 0), 0);
     ecc_count(TableStreamId, corrected, uncorrectable);
     $display("identity entry, one bit: ECC_CORR[9] %0d, ECC_UNCORR[9] %0d", corrected, uncorrectable);
@@ -1156,7 +1197,7 @@
     end
     ecc_flip(second["ident1"].ram, second["ident1"].addr, 0);
 
-    // Two bits: the lookups of the key are safe, a repair poisons the word for the active view
+    // Two bits: the key's lookups are safe, and a repair poisons the word for the active view
     ecc_flip(second["ident1"].ram, second["ident1"].addr, 1);
     model.ident_ue[0][key] = 1;
     probe_lookup(ecc_request(0, 1, 0), 0);
@@ -1171,82 +1212,99 @@
     $display("repair of the identity slot: response %0d status %0d", resp, status);
     if (resp != RespOkay || status != ST_OK) fail($sformatf("identity repair: status %0d", status));
     table_cmd(TableStreamId, TBL_READ, 0, ecc_slot(second["ident1"]), 0, 0, '0, 0, resp, status, rsp);
-    if (status != ST_OK || rsp[StreamKeyW-1:0] != key || rsp[194:192] != 3'b110) begin
-      fail($sformatf("identity slot after the repair: status %0d bits %b", status, rsp[195:192]));
+    if (status != ST_OK || rsp[StreamKeyW-1:0] != key || rsp[195:192] != 4'b0110) begin
+      fail($sformatf("identity slot after the repair: status %0d bits %b, 0110 expected", status,
+                     rsp[195:192]));
     end
     model.ident[1][key] = 8'd1;
     probe_lookup(ecc_request(0, 1, 0), 0);
     wr(RegCtrl, 32'h1);
 
-    // Filter configuration of the active view: the lookups of its stream are safe
+    // One bit of filter 6's configuration, corrected; its stream keeps its stages
     ecc_count(TableFilter, corrected, uncorrectable);
+    ecc_frame(1, 3);
+    ecc_flip(second["filter6"].ram, second["filter6"].addr, 0);
+    ecc_frame(1, 3);
+    run_until(cycle + 40000);
+    $display("filter 6 configuration word %s after a scrub pass",
+             (ecc_word(second["filter6"].ram, second["filter6"].addr) ==
+              second_word_filter6) ? "written back" : "still with its flipped bit");
+    ecc_frame(1, 3);
+    ecc_count(TableFilter, value, uncorrectable);
+    $display("filter 6 configuration, one bit: ECC_CORR[10] %0d to %0d", corrected, value);
+    if (value == corrected) fail("no corrected filter configuration word counted");
+
+    // Filter 2's configuration in the active view: the lookups of its stream are safe
     ecc_flip(second["filter2"].ram, second["filter2"].addr, 1);
     model.filter_ue[0][2] = 1;
     probe_lookup(ecc_request(0, 2, 0), 0);
     ecc_frame(0, 2);
     run_until(cycle + 40000);
-    ecc_count(TableFilter, value, uncorrectable);
+    ecc_count(TableFilter, corrected, uncorrectable);
     $display("filter 2 configuration, two bits: ECC_UNCORR[10] %0d", uncorrectable);
     if (uncorrectable == 0) fail("no uncorrectable filter configuration word counted");
 
-    // One bit of filter 1's configuration, corrected by scrub; its stream keeps its stages
-    ecc_flip(second["filter1"].ram, second["filter1"].addr, 0);
-    run_until(cycle + 40000);
-    ecc_frame(0, 1);
-    ecc_count(TableFilter, value, uncorrectable);
-    $display("filter 1 configuration, one bit: ECC_CORR[10] %0d to %0d", corrected, value);
-    if (value == corrected) fail("no corrected filter configuration word counted");
-
-    // Counter word of filter 1: zeroed and flagged, then counted from zero
-    run_until(cycle + 2000);
+    // Filter 6's counter word: zeroed and flagged, then counted from zero
     ecc_mark(EccCounters, EccCounters);
-    filter_counters_clear(1, 1);
-    ecc_locate(EccCounters, EccCounters, ecc_before, "filter 1 counters", place);
+    filter_counters_clear(6, 1);
+    ecc_locate(EccCounters, EccCounters, ecc_before, "filter 6 counters", place);
     ecc_flip(place.ram, place.addr, 1);
-    table_cmd(TableFilter, TBL_READ, 1, 1, 0, 0, '0, 0, resp, status, rsp);
-    $display("filter 1 counters after two flipped bits: status %0d invalid %0d", status, rsp[192]);
+    table_cmd(TableFilter, TBL_READ, 1, 6, 0, 0, '0, 0, resp, status, rsp);
+    $display("filter 6 counters after two flipped bits: status %0d invalid %0d", status, rsp[192]);
     if (status != ST_UE || rsp[192] != 1 || rsp[191:0] != 0) begin
-      fail($sformatf("filter 1 counters with two flipped bits: status %0d, %h", status, rsp[192:0]));
+      fail($sformatf("filter 6 counters with two flipped bits: status %0d, %h", status, rsp[192:0]));
     end
-    model.counters_clear(1);
-    ecc_frame(0, 1);
-    ecc_frame(0, 1);
-    table_cmd(TableFilter, TBL_READ, 1, 1, 0, 0, '0, 0, resp, status, rsp);
-    if (status != ST_OK || rsp[192] != 1 || rsp[63:0] != model.count_lo[1][CntMatching]) begin
-      fail($sformatf("filter 1 counters after two frames: status %0d invalid %0d matching %0d, model %0d",
-                     status, rsp[192], rsp[63:0], model.count_lo[1][CntMatching]));
+    model.counters_clear(6);
+    ecc_frame(1, 3);
+    ecc_frame(1, 3);
+    table_cmd(TableFilter, TBL_READ, 1, 6, 0, 0, '0, 0, resp, status, rsp);
+    if (status != ST_OK || rsp[192] != 1 || rsp[63:0] != model.count_lo[6][CntMatching] ||
+        rsp[63:0] == 0) begin
+      fail($sformatf("filter 6 counters after two frames: status %0d invalid %0d matching %0d, model %0d",
+                     status, rsp[192], rsp[63:0], model.count_lo[6][CntMatching]));
     end
-    filter_counters_clear(1, 1);
+    filter_counters_clear(6, 1);
+    filter_counters_clear(6, 2);
 
-    // Meter configuration of the active view: a check that reads it makes the decision safe
-    ecc_count(TableMeter, corrected, uncorrectable);
+    // Meter 1's configuration in the active view: a check that reads it makes the decision safe
     ecc_flip(second["meter1"].ram, second["meter1"].addr, 1);
     meter_cfg_bad[0][1] = 1;
     ecc_frame(0, 3);
-    ecc_count(TableMeter, value, uncorrectable);
-    $display("meter 1 configuration, two bits: ECC_UNCORR[12] %0d", uncorrectable);
+    run_until(cycle + 40000);
+    ecc_count(TableMeter, corrected, uncorrectable);
+    $display("meter 1 configuration, two bits: ECC_UNCORR[12] %0d, %0d safe decisions", uncorrectable,
+             meter_safe_seen);
     if (meter_safe_seen == 0) fail("no decision met the uncorrectable meter configuration");
 
-    // Meter 2's state with a full bucket and no refill: emptied at its next use, so red
-    ecc_mark(EccMeterState, EccMeterState);
-    meter_repair(2);
-    ecc_locate(EccMeterState, EccMeterState, ecc_before, "meter 2 state", place);
+    // Meter 2's state holds tokens that no refill adds to: emptied at its next use, so red
     meter_state_read(2, state, status);
-    $display("meter 2 before its state word fails: committed %0d excess %0d", state.committed_tokens >> 32,
-             state.excess_tokens >> 32);
-    ecc_frame(1, 1);
-    ecc_flip(place.ram, place.addr, 1);
-    ecc_frame(1, 1);
-    meter_state_read(2, state, status);
-    $display("meter 2 after its state word failed: status %0d, %h", status, state);
-    if (state.committed_tokens != 0 || state.excess_tokens != 0 || state.committed_reserved != 0 ||
-        state.excess_reserved != 0) begin
-      fail($sformatf("meter 2 state after an uncorrectable word: %h, empty buckets expected", state));
+    mtr.sync(2, state);
+    begin
+      int word = ecc_find_state(state.committed_tokens);
+      $display("meter 2 state: committed %0d bytes, in word %0d", state.committed_tokens >> 32, word);
+      if (word < 0 || state.committed_tokens == 0) begin
+        fail("the word of meter 2's state is not found by its tokens");
+      end else begin
+        ecc_frame(1, 1);
+        red_count(5, reds);
+        ecc_flip(EccMeterState, word, 1);
+        mtr.add_unknown(2, cycle);
+        ecc_frame(1, 1);
+        red_count(5, reds_after);
+        meter_state_read(2, state, status);
+        $display("meter 2 after its state word failed: status %0d, red count %0d to %0d, %h", status,
+                 reds, reds_after, state);
+        if (reds_after != reds + 1) fail("the frame after meter 2's state word failed was not red");
+        if (state.committed_tokens != 0 || state.excess_tokens != 0 || state.committed_reserved != 0 ||
+            state.excess_reserved != 0) begin
+          fail($sformatf("meter 2 state after an uncorrectable word: %h, empty buckets expected", state));
+        end
+        ecc_count(TableMeter, value, uncorrectable);
+        $display("meter 2 state, two bits: ECC_UNCORR[12] %0d", uncorrectable);
+      end
     end
-    ecc_count(TableMeter, value, uncorrectable);
-    $display("meter 2 state, two bits: ECC_UNCORR[12] %0d", uncorrectable);
 
-    // Gate configuration, one bit, and list entry, two bits, in the shadow: the walk rejects
+    // Gate 0's configuration, one bit, and list entry, two bits, in the shadow: the walk rejects
     ecc_count(TableGate, corrected, uncorrectable);
     ecc_flip(first["gate0"].ram, first["gate0"].addr, 0);
     ecc_flip(first["entry0"].ram, first["entry0"].addr, 1);
@@ -1267,7 +1325,6 @@
       end
     end
 
-    // Corrected and uncorrectable counts of every stream table
     for (int t = TableStreamId; t <= TableMeter; t++) begin
       ecc_count(t, corrected, uncorrectable);
       $display("ECC_CORR[%0d] %0d, ECC_UNCORR[%0d] %0d", t, corrected, t, uncorrectable);
