@@ -55,7 +55,7 @@ module tb_top_smoke;
   localparam logic [15:0] RegTestStatus = 16'h0588;
   localparam logic [15:0] RegTestResult = 16'h0590;
   localparam logic [15:0] RegIrqStatus = 16'h0600;
-  localparam logic [15:0] RegUnmapped = 16'h0800;
+  localparam logic [15:0] RegUnmapped = 16'h0900;
 
   // Policy of the test
   localparam logic [47:0] RouterMac = 48'h02_00_00_00_00_01;
