@@ -35,7 +35,9 @@ module wg_top_cmd_fv
 );
 
   localparam int unsigned NumTables = NumTableIds;
-  localparam int unsigned NumShadow = TablePolicer + 1;  // tables with two views, ids 0 up
+  localparam int unsigned NumFirst = TablePolicer + 1;  // tables with two views, ids 0 up
+  localparam int unsigned NumStream = NumTableIds - TableStreamId;  // the same from id 9 up
+  localparam int unsigned NumShadow = NumFirst + NumStream;
   localparam int unsigned FlipW = $clog2(DrainCycles + 1);
   localparam logic [15:0] AddrGo = 16'h0418;
 
@@ -67,7 +69,7 @@ module wg_top_cmd_fv
   assign walk_start = u_dut.u_epoch_ctrl.walk_start_q;
   assign ready = u_dut.cmd_ready;
   assign rsp_valid = u_dut.rsp_valid;
-  assign walk_done = u_dut.walk_done;
+  assign walk_done = {u_dut.stream_walk_done, u_dut.walk_done};
 
   // What each table instance receives, by table id
   logic [NumTables-1:0] valid;
@@ -76,6 +78,10 @@ module wg_top_cmd_fv
   logic [NumShadow-1:0] table_walk_start;
 
   assign valid = {
+    u_dut.u_flow_meter.cmd_valid_i,
+    u_dut.u_stream_gate.cmd_valid_i,
+    u_dut.u_stream_filter.cmd_valid_i,
+    u_dut.u_stream_id.cmd_valid_i,
     u_dut.u_rule_counters.cmd_valid_i,
     u_dut.u_policer.cmd_valid_i,
     u_dut.u_trie.cmd_valid_i,
@@ -87,6 +93,10 @@ module wg_top_cmd_fv
     u_dut.u_acl.cmd_valid_i
   };
   assign cmd = {
+    u_dut.u_flow_meter.cmd_i,
+    u_dut.u_stream_gate.cmd_i,
+    u_dut.u_stream_filter.cmd_i,
+    u_dut.u_stream_id.cmd_i,
     u_dut.u_rule_counters.cmd_i,
     u_dut.u_policer.cmd_i,
     u_dut.u_trie.cmd_i,
@@ -98,6 +108,10 @@ module wg_top_cmd_fv
     u_dut.u_acl.cmd_i
   };
   assign table_epoch = {
+    u_dut.u_flow_meter.epoch_i,
+    u_dut.u_stream_gate.epoch_i,
+    u_dut.u_stream_filter.epoch_i,
+    u_dut.u_stream_id.epoch_i,
     u_dut.u_policer.epoch_i,
     u_dut.u_trie.epoch_i,
     u_dut.u_can_route.epoch_i,
@@ -108,6 +122,10 @@ module wg_top_cmd_fv
     u_dut.u_acl.epoch_i
   };
   assign table_walk_start = {
+    u_dut.u_flow_meter.walk_start_i,
+    u_dut.u_stream_gate.walk_start_i,
+    u_dut.u_stream_filter.walk_start_i,
+    u_dut.u_stream_id.walk_start_i,
     u_dut.u_policer.walk_start_i,
     u_dut.u_trie.walk_start_i,
     u_dut.u_can_route.walk_start_i,
@@ -129,6 +147,7 @@ module wg_top_cmd_fv
   logic engines_idle;
   logic [2:0] eng_state;
   logic [3:0] eng_table;
+  logic [3:0] eng_target;
   tbl_op_e eng_op;
 
   assign go = u_dut.u_host_regs.u_cmd.go_i;
@@ -141,10 +160,19 @@ module wg_top_cmd_fv
   assign engines_idle = u_dut.u_host_regs.u_cmd.engines_idle_o;
   assign eng_state = u_dut.u_host_regs.u_cmd.state_q;
   assign eng_table = u_dut.u_host_regs.u_cmd.table_q;
+  assign eng_target = u_dut.u_host_regs.u_cmd.target_q;
   assign eng_op = u_dut.u_host_regs.u_cmd.op_q;
 
   function automatic logic writer_op(input tbl_op_e op);
     writer_op = op inside {TBL_WRITE, TBL_FILL, TBL_INSERT, TBL_DELETE, TBL_REPAIR, TBL_SYNC};
+  endfunction
+
+  // Shadow state of a table and target: not the rule counters, filter counters or meter state
+  function automatic logic shadow_target(input logic [3:0] table_id, input logic [3:0] target);
+    shadow_target = (32'(table_id) <= TablePolicer ||
+                     (32'(table_id) >= TableStreamId && 32'(table_id) < NumTables)) &&
+        !(32'(table_id) == TableFilter && target inside {4'd1, 4'd2}) &&
+        !(32'(table_id) == TableMeter && target == 4'd1);
   endfunction
 
   // HISTORY
@@ -182,7 +210,10 @@ module wg_top_cmd_fv
     end else begin
       in_flight_q <= take | (in_flight_q & ~rsp_valid);
       for (int t = 0; t < NumTables; t++) begin
-        if (take[t]) writer_q[t] <= writer_op(cmd[t].op);
+        if (take[t]) begin
+          writer_q[t] <= cmd[t].op == TBL_SYNC ||
+              (writer_op(cmd[t].op) && shadow_target(4'(t), cmd[t].target));
+        end
       end
       if (go) begin
         open_q <= 1'b1;
@@ -232,7 +263,7 @@ module wg_top_cmd_fv
         end else begin
           route_ok &= open_q && 32'(go_table_q) == t && cmd[t].op == go_op_q &&
               cmd[t].view == go_view_q && cmd[t] == u_dut.u_host_regs.cmd_o &&
-              !(go_lock_q && 32'(t) <= TablePolicer &&
+              !(go_lock_q && shadow_target(4'(t), cmd[t].target) &&
                 go_op_q inside {TBL_WRITE, TBL_FILL, TBL_INSERT, TBL_DELETE, TBL_REPAIR});
         end
       end
@@ -242,8 +273,8 @@ module wg_top_cmd_fv
   // A command that may write is taken only with the shadow unlocked, or in SYNC for SYNC
   always_comb begin
     writer_ok = 1'b1;
-    for (int t = 0; t < NumShadow; t++) begin
-      if (take[t] && writer_op(cmd[t].op)) begin
+    for (int t = 0; t < NumTables; t++) begin
+      if (take[t] && writer_op(cmd[t].op) && shadow_target(4'(t), cmd[t].target)) begin
         writer_ok &= (cmd[t].op == TBL_SYNC) ? state == EPOCH_SYNC :
             state inside {EPOCH_IDLE, EPOCH_HELD};
       end
@@ -256,7 +287,7 @@ module wg_top_cmd_fv
   // At a flip no command that may write is in flight at any table, every table's walk has
   // ended, and the flip before was at least a drain earlier
   assign flip_ok = !flip ||
-      ((in_flight_q[NumShadow-1:0] & writer_q[NumShadow-1:0]) == '0 && &walk_done &&
+      ((in_flight_q & writer_q) == '0 && &walk_done &&
        since_flip_q == FlipW'(DrainCycles));
 
   // The block opens only with every table initialized, and the host port takes no write before
@@ -290,7 +321,8 @@ module wg_top_cmd_fv
       (eng_state != EngWait || in_flight_q == NumTables'(1) << eng_table) &&
       (!(eng_state inside {EngIdle, EngRefuse}) || in_flight_q == '0) &&
       (!(eng_state inside {EngIssue, EngWait}) ||
-       (eng_op != TBL_SYNC && !(go_lock_q && 32'(eng_table) <= TablePolicer && writer_op(eng_op))))
+       (eng_op != TBL_SYNC &&
+        !(go_lock_q && shadow_target(eng_table, eng_target) && writer_op(eng_op))))
       && (state != EPOCH_SYNC || !open_q) &&
       (eng_state == EngSync || (u_dut.u_host_regs.u_cmd.sync_issue_q == '0 &&
                                 u_dut.u_host_regs.u_cmd.sync_wait_q == '0)) &&
@@ -301,8 +333,8 @@ module wg_top_cmd_fv
       (!u_dut.u_epoch_ctrl.sync_start_q || (state == EPOCH_SYNC && eng_state == EngIdle)) &&
       (state != EPOCH_SYNC || eng_state == EngSync || u_dut.u_epoch_ctrl.sync_start_q) &&
       (!(state inside {EPOCH_WALK, EPOCH_ARMED, EPOCH_DRAIN}) ||
-       ((in_flight_q[NumShadow-1:0] & writer_q[NumShadow-1:0]) == '0 &&
-        !(eng_state inside {EngIssue, EngWait} && 32'(eng_table) <= TablePolicer &&
+       ((in_flight_q & writer_q) == '0 &&
+        !(eng_state inside {EngIssue, EngWait} && shadow_target(eng_table, eng_target) &&
           writer_op(eng_op)))) &&
       (!walk_start || (state == EPOCH_WALK && !u_dut.u_host_regs.u_walk.result_q)) &&
       (!u_dut.u_host_regs.u_walk.result_q || &walk_done) &&
