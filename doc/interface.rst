@@ -1703,7 +1703,8 @@ Status:
   pointer beyond its pool in the write data, or a label of 0 given to an
   insert. Nothing changes.
 * ``ST_PROTECT``: the command would change the content of an item in the
-  active view, write an active root, or write policer state. Only the
+  active view, write an active root, or write or fill policer or meter
+  state. Only the
   item's shadow bit may change. A fill checks its whole range first and
   writes nothing if any item is protected.
 * ``ST_LOCKED``: a command that changes shadow state while the shadow is
@@ -2554,13 +2555,15 @@ value and never setting the sticky flag, when its record is restarting, when
 its request's ``jump_gen`` differs from the record's, or when the rebuilt
 time falls outside the record's three intervals. ``JUMP_GEN`` (8 bits,
 0 after reset) is incremented in the cycle in which a ``STEP`` or
-``ADJUST`` changes the timebase (``w + 5``), so a header that completes in
+``ADJUST`` changes the timebase (``w + 5``), whatever the value written
+(an ``ADJUST`` of 0 included), so a header that completes in
 that cycle carries the new value. A request completed before a jump is
 therefore always judged by the restart state. Every record that an event
 touches has restarted within ``2 * NumGates * GateRestartCycles`` cycles of
 the event (16,384, 4,096 and 1,024 cycles in the three builds) unless a
 later event touches it again. ``STREAM_STATUS.GATE_RESTART`` reads 1 while
-any record is restarting. A record whose list holds an entry below
+any record is restarting, so also from the open cycle until every record
+has started. A record whose list holds an entry below
 ``length`` with an interval under ``GateMinNs`` (only possible for entries
 never written since reset), or whose configuration or list word is
 uncorrectable, stays in the restart state until a write, repair, SYNC or
