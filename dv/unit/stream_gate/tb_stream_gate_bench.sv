@@ -581,6 +581,10 @@ module tb_stream_gate_bench
 
   // STICKY FLAGS
   // closed_o is read for a random gate in every cycle and compared with the flags of the cycle.
+  // Where the port has room, the draw includes the first index past the gates, which acts as no
+  // gate, so closed_o must read 0 whatever the flag of gate 0.
+
+  localparam int unsigned ClosedGateTop = (NumGates < 2 ** GateW) ? NumGates : NumGates - 1;
 
   bit m_closed[NumGates];
   bit flags_on = 1'b0;
@@ -589,12 +593,20 @@ module tb_stream_gate_bench
   int unsigned flag_clears = 0;
   int unsigned flag_rises = 0;
   int unsigned set_with_clear = 0;
+  int unsigned beyond_reads = 0;  // past the gates, while the gate of the same low bits is closed
 
   always @(negedge clk) begin
     bit next_closed[NumGates];
     bit rise;
+    bit closed_want;
     if (rst_n) begin
-      if (closed !== m_closed[closed_gate]) fail($sformatf("closed_o of gate %0d", closed_gate));
+      closed_want = 1'b0;
+      if (32'(closed_gate) < NumGates) begin
+        closed_want = m_closed[closed_gate];
+      end else if (m_closed[32'(closed_gate) % NumGates]) begin
+        beyond_reads++;
+      end
+      if (closed !== closed_want) fail($sformatf("closed_o of gate %0d", closed_gate));
       for (int g = 0; g < NumGates; g++) begin
         if (closed_vec[g] !== m_closed[g]) fail($sformatf("closed_vec_o bit %0d", g));
       end
@@ -632,7 +644,7 @@ module tb_stream_gate_bench
       if (rise) flag_rises++;
       rise_expected = rise;
       m_closed = next_closed;
-      closed_gate = GateW'($urandom_range(0, NumGates - 1));
+      closed_gate = GateW'($urandom_range(0, ClosedGateTop));
     end
   end
 
@@ -1565,11 +1577,15 @@ module tb_stream_gate_bench
     $display("time: %0d wraps of the low word under reads", wraps);
     $display("flags: %0d sets, %0d clears, %0d rises, %0d sets beside a clear", flag_sets,
              flag_clears, flag_rises, set_with_clear);
+    if (ClosedGateTop == NumGates) begin
+      $display("flags: %0d reads past the gates with the aliased gate closed", beyond_reads);
+    end
     $display("restart: %0d cycles for every record after a jump, %0d for one record (bound %0d)",
              worst_all_jump, worst_record, RestartBound);
     $display("restart: %0d restarts measured", restarts_measured);
     if (edge_before == 0 || edge_at == 0 || edge_after == 0) fail("edges not read on both sides");
     if (set_with_clear == 0) fail("no set beside a clear");
+    if (ClosedGateTop == NumGates && beyond_reads == 0) fail("no read past the gates");
     $display("TEST PASSED");
     $finish;
   end
