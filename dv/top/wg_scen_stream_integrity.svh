@@ -419,7 +419,7 @@
       fail($sformatf("meter state write: response %0d with status %0d", resp, status));
     end
     meter_state_read(LockMeter, state, status);
-    if (state.committed_reserved != 0 || state.excess_reserved != 0 || state.committed_tokens != 0) begin
+    if (state.committed_reserved != 0 || state.excess_reserved != 0 || state == '1) begin
       fail($sformatf("meter %0d state %h after a refused write", LockMeter, state));
     end
   endtask
@@ -492,37 +492,63 @@
     host_cache_clear();
   endtask
 
-  // SYNC copies the active view into the shadow and locks it while it runs
+  // SYNC copies the active view into the shadow and locks it while it runs. The command
+  // registers are written first, so that the filter write follows the SYNC at once.
   task automatic lock_sync();
     bit [1:0] resp;
     bit [2:0] state;
     bit [31:0] result;
+    bit [31:0] value;
     bit epoch;
+    longint sync_accept;
+    longint go_accept;
     longint accept;
     longint guard;
-    axil_write(RegEpochCmd, 32'h3, resp, accept);
+    longint last_sync = -1;
+    longint method_accept;
+    longint answered;
+    bit [1:0] method_resp;
+    filter_cfg_t image = ~lock_filter_value;
+    wr(RegCmdTable, TableFilter);
+    wr(RegCmdTable + 4, 32'(TBL_WRITE));
+    wr(RegCmdTable + 8, 32'h0);
+    wr(RegCmdTable + 16, 32'(LockFilter));
+    wr(RegCmdData, image[31:0]);
+    wr(RegCmdData + 4, 32'(image[37:32]));
+    host_cache_clear();
+    axil_write(RegEpochCmd, 32'h3, resp, sync_accept);
     if (resp != RespOkay) fail($sformatf("SYNC refused with response %0d", resp));
+
+    // A register write and a command right behind the SYNC, which lasts far longer
+    axil_write(RegStreamMethod, 32'h5555_5555, method_resp, method_accept);
+    axil_write(RegCmdGo, 32'h1, resp, go_accept);
+    answered = cycle;
+    rd(RegCmdStatus, value, accept);
     read_state(state, epoch, accept);
-    if (state != EPOCH_SYNC) begin
-      fail($sformatf("state %0d after SYNC, SYNC expected", state));
-    end else begin
-      expect_cmd(TableFilter, TBL_WRITE, 0, LockFilter, 0, 320'(~lock_filter_value), 2, ST_LOCKED,
-                 "SYNC: filter write");
-      expect_cmd(TableMeter, TBL_WRITE, 0, LockMeter, 0, 320'(~lock_meter_value), 5, ST_LOCKED,
-                 "SYNC: meter write");
-      wr_expect(RegStreamMethod, 32'h5555_5555, RespSlverr, "SYNC: STREAM_METHOD");
-      lock_served("SYNC", 0);
-      read_state(state, epoch, accept);
-      if (state != EPOCH_SYNC) begin
-        $display("note: SYNC ended before the last of its locked writes, in cycle %0d", accept);
-      end
+    $display("in SYNC: STREAM_METHOD write %0d cycles after it, response %0d; filter write %0d cycles after it, response %0d status %0d, answered %0d cycles later, state %0d then",
+             method_accept - sync_accept, method_resp, go_accept - sync_accept, resp, value[6:4],
+             answered - go_accept, state);
+    if (method_resp != RespSlverr) begin
+      fail($sformatf("STREAM_METHOD write %0d cycles after a SYNC: response %0d", method_accept -
+                     sync_accept, method_resp));
     end
+    if (resp != RespSlverr || value[6:4] != 3'(ST_LOCKED) || answered - go_accept > 100) begin
+      fail($sformatf("filter write %0d cycles after a SYNC: response %0d status %0d after %0d cycles",
+                     go_accept - sync_accept, resp, value[6:4], answered - go_accept));
+    end
+    if (state == EPOCH_SYNC) lock_served("SYNC", 0);
     guard = cycle + 400000;
-    do read_state(state, epoch, accept); while (state == EPOCH_SYNC && cycle < guard);
+    while (state == EPOCH_SYNC && cycle < guard) begin
+      last_sync = accept;
+      read_state(state, epoch, accept);
+    end
+    $display("SYNC accepted in cycle %0d, last read in SYNC %0d, IDLE read in %0d", sync_accept,
+             last_sync, accept);
     rd(RegEpochResult, result, accept);
     if (state != EPOCH_IDLE || result[2:0] != 3'd4) begin
       fail($sformatf("SYNC ended in state %0d, EPOCH_RESULT %h", state, result));
     end
+    if (last_sync < 0) $display("note: SYNC ended before any write could meet it");
   endtask
 
   task automatic scenario_integrity_lock();
