@@ -205,8 +205,9 @@ module wg_host_cmd_fv
       (open_q && !refuse_q && !taken_q && cmd_valid == NumTables'(1) << go_fields_q.table_id &&
        cmd == expect_cmd);
 
-  // A command refused at the engine reaches no table and ends with SLVERR
-  assign refuse_ok = !(open_q && refuse_q) || (cmd_valid == '0 && (!go_done || go_error));
+  // A command refused at the engine reaches no table and ends with SLVERR, also during SYNC
+  assign refuse_ok = !(open_q && refuse_q) ||
+      ((cmd_valid == '0 || (sync_q && cmd.op == TBL_SYNC)) && (!go_done || go_error));
 
   // SYNC goes once to every table and ends only when every table has answered
   assign sync_ok = (!sync_q || cmd_valid == '0 ||
@@ -241,7 +242,8 @@ module wg_host_cmd_fv
 
   assign eng_state = u_dut.state_q;
   assign invariant_ok = eng_state <= EngSync && sync_q == (eng_state == EngSync) &&
-      open_q == (eng_state inside {EngIssue, EngWait, EngRefuse}) &&
+      open_q == (eng_state inside {EngIssue, EngWait, EngRefuse} || u_dut.sync_refuse_q) &&
+      (!u_dut.sync_refuse_q || (refuse_q && eng_state inside {EngIdle, EngSync})) &&
       (eng_state != EngRefuse || refuse_q) &&
       (!(eng_state inside {EngIssue, EngWait}) || !refuse_q) &&
       (eng_state != EngIssue || (!taken_q && in_flight_q == '0)) &&
@@ -283,6 +285,7 @@ module wg_host_cmd_fv
              rsp_i[TableGate].status == ST_BAD_VALUE);
       cover (take[TablePolicer] && cmd.op == TBL_WRITE);
       cover (sync_done);
+      cover (open_q && refuse_q && sync_q && go_done && lock_i);
     end
   end
 

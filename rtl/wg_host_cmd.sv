@@ -141,6 +141,13 @@ module wg_host_cmd
   end
 
   // SEQUENCER
+  // A command refused at the register file is answered during SYNC too, because the shadow is
+  // locked there, and holding it would perform it once SYNC ends.
+
+  logic sync_refuse;
+  logic sync_refuse_q;
+
+  assign sync_refuse = state_q == CMD_SYNC && (!listed || (shadow && lock_i));
 
   always_comb begin
     state_d = state_q;
@@ -182,8 +189,10 @@ module wg_host_cmd
       state_q <= CMD_IDLE;
       sync_issue_q <= '0;
       sync_wait_q <= '0;
+      sync_refuse_q <= 1'b0;
     end else begin
       state_q <= state_d;
+      sync_refuse_q <= sync_refuse && go_i;
       sync_issue_q <= (state_d == CMD_SYNC) ? sync_issue_d : '0;
       sync_wait_q <= (state_d == CMD_SYNC) ? sync_wait_d : '0;
     end
@@ -196,7 +205,7 @@ module wg_host_cmd
       done_q <= 1'b0;
       rsp_data_q <= '0;
     end else begin
-      if (state_q == CMD_IDLE && go_i && !sync_start_i) begin
+      if ((state_q == CMD_IDLE && go_i && !sync_start_i) || (sync_refuse && go_i)) begin
         done_q <= 1'b0;
         if (!listed) begin
           status_q <= ST_BAD_INDEX;
@@ -204,7 +213,7 @@ module wg_host_cmd
           status_q <= ST_LOCKED;
         end
       end
-      if (state_q == CMD_REFUSE) begin
+      if (state_q == CMD_REFUSE || sync_refuse_q) begin
         done_q <= 1'b1;
       end
       if (state_q == CMD_WAIT && rsp_hit) begin
@@ -263,16 +272,16 @@ module wg_host_cmd
     end
   end
 
-  assign go_wait_o = state_q != CMD_IDLE || sync_start_i || (shadow && hold_i);
-  assign go_done_o = state_q == CMD_REFUSE || (state_q == CMD_WAIT && rsp_hit);
-  assign go_error_o = state_q == CMD_REFUSE ||
+  assign go_wait_o = (state_q != CMD_IDLE && !sync_refuse) || sync_start_i || (shadow && hold_i);
+  assign go_done_o = state_q == CMD_REFUSE || sync_refuse_q || (state_q == CMD_WAIT && rsp_hit);
+  assign go_error_o = state_q == CMD_REFUSE || sync_refuse_q ||
       rsp_sel.status inside {ST_PROTECT, ST_LOCKED, ST_BAD_VALUE};
   assign busy_o = state_q inside {CMD_ISSUE, CMD_WAIT};
   assign done_irq_o = state_q == CMD_WAIT && rsp_hit;
   assign sync_done_o = state_q == CMD_SYNC && state_d == CMD_IDLE;
   // Scrub keeps a table's ready low for a few cycles at a time and never blocks a command, so
   // only a host command in flight holds the arm.
-  assign engines_idle_o = state_q == CMD_IDLE;
+  assign engines_idle_o = state_q == CMD_IDLE && !sync_refuse_q;
 
   // READ
 
@@ -310,6 +319,8 @@ module wg_host_cmd
   `WG_ASSERT(
       LockedShadowRefused_A,
       state_q == CMD_IDLE && go_i && !sync_start_i && shadow && lock_i |-> state_d == CMD_REFUSE)
+  `WG_ASSERT(RefusedInSync_A,
+             sync_refuse && go_i |=> go_done_o && go_error_o && state_q != CMD_ISSUE)
   `WG_ASSERT(IssueOnlyUnlocked_A,
              state_q == CMD_IDLE && state_d == CMD_ISSUE |-> listed && !(shadow && lock_i))
   `WG_ASSERT(FieldsHeldInFlight_A, wr_valid_i |-> state_q inside {CMD_IDLE, CMD_SYNC})
