@@ -1,6 +1,8 @@
 -f rtl/wg_rtl.f
 +incdir+dv/top
 dv/model/wg_ref_pkg.sv
+dv/model/wg_ref_stream_pkg.sv
+dv/model/wg_ref_meter_pkg.sv
 dv/model/wg_ref_log_pkg.sv
 dv/model/wg_ref_police_pkg.sv
 dv/top/wg_tb_pkg.sv

@@ -89,7 +89,7 @@
     corner_time_check("before the arm");
     wr(RegActLo, act[31:0]);
     wr(RegActHi, act[63:32]);
-    for (int k = 0; k < 9; k++) wr(RegExpCrc + 16'(4 * k), model.checksum(k, shadow));
+    for (int k = 0; k < NumChecksums; k++) wr(RegExpCrc + 16'(4 * k), model.checksum(k, shadow));
     axil_write(RegEpochCmd, 32'h1, resp, arm_accept);
     if (resp != RespOkay) fail($sformatf("ARM refused with response %0d", resp));
   endtask
@@ -652,6 +652,8 @@
     reg_row(16'h0018, AccRo, is_large ? 32'h0100_0800 : 32'h0040_0200, 0, "POOLS");
     reg_row(16'h001C, AccRo, is_large ? 32'h00A0_0140 : 32'h0000_00C0, 0, "DELAY_ETH");
     reg_row(16'h0020, AccRo, is_large ? 32'h0000_1040 : 32'h0000_0440, 0, "DELAY_CAN");
+    reg_row(16'h0028, AccRo, is_large ? 32'h0100_0100 : 32'h0040_0040, 0, "STREAM_SIZE");
+    reg_row(16'h002C, AccRo, is_large ? 32'h0080_1020 : 32'h0020_1008, 0, "GATE_SIZE");
     reg_row(16'h0040, AccRw, 32'h1, 32'h1, "CTRL");
     reg_row(16'h0044, AccRo, 32'h1, 0, "STATUS");
     reg_row(16'h0050, AccRw, 32'd1522, 32'hFFFF, "MAX_FRAME");
@@ -663,7 +665,7 @@
     reg_row(16'h0110, AccRo, 0, 0, "EPOCH_RESULT");
     reg_row(16'h0114, AccRo, 0, 0, "FLIP_TIME_LO");
     reg_row(16'h0118, AccRo, 0, 0, "FLIP_TIME_HI");
-    for (int k = 0; k < 9; k++) begin
+    for (int k = 0; k < NumChecksums; k++) begin
       reg_row(16'h0140 + 16'(4 * k), AccRw, 0, 32'hFFFF_FFFF, $sformatf("EXP_CRC[%0d]", k));
       reg_row(16'h0180 + 16'(4 * k), AccRo, 0, 0, $sformatf("WALK_CRC[%0d]", k));
     end
@@ -682,6 +684,7 @@
     reg_row(16'h0314, AccRw, 0, 32'h7FF, "SAFE_ROUTE_INFO");
     reg_row(16'h0318, AccPair, 0, 0, "ROUTER_MAC_LO");
     reg_row(16'h031C, AccPair, 0, 0, "ROUTER_MAC_HI");
+    reg_row(16'h0320, AccRw, 0, (32'h1 << (2 * NumEth)) - 1, "STREAM_METHOD");
     reg_row(16'h0400, AccRw, 0, 32'hF, "CMD_TABLE");
     reg_row(16'h0404, AccRw, 0, 32'hF, "CMD_OP");
     reg_row(16'h0408, AccRw, 0, 32'hF, "CMD_TARGET");
@@ -694,8 +697,8 @@
       reg_row(16'h0440 + 16'(4 * k), AccRw, 0, 32'hFFFF_FFFF, $sformatf("CMD_DATA[%0d]", k));
       reg_row(16'h0480 + 16'(4 * k), AccRo, 0, 0, $sformatf("CMD_RSP[%0d]", k));
     end
-    for (int k = 0; k < 20; k++) begin
-      reg_row(16'h0500 + 16'(4 * k), AccRw, 0, (k == 19) ? 32'h000F_FFFF : 32'hFFFF_FFFF, $sformatf(
+    for (int k = 0; k < 21; k++) begin
+      reg_row(16'h0500 + 16'(4 * k), AccRw, 0, (k == 20) ? 32'h1FFF_FFFF : 32'hFFFF_FFFF, $sformatf(
               "TEST_REQ[%0d]", k));
     end
     reg_row(16'h0580, AccRw, 0, 32'h1, "TEST_VIEW");
@@ -704,7 +707,7 @@
     for (int k = 0; k < 3; k++)
     reg_row(16'h0590 + 16'(4 * k), AccRo, 0, 0, $sformatf("TEST_RESULT[%0d]", k));
     reg_row(16'h0600, AccW1c, 0, 0, "IRQ_STATUS");
-    reg_row(16'h0604, AccRw, 0, 32'h3FF, "IRQ_ENABLE");
+    reg_row(16'h0604, AccRw, 0, 32'h7FF, "IRQ_ENABLE");
     reg_row(16'h0608, AccRo, 0, 0, "IRQ_PENDING");
     reg_row(16'h0700, AccPair, 0, 0, "LOG_BASE_LO");
     reg_row(16'h0704, AccPair, 0, 0, "LOG_BASE_HI");
@@ -714,6 +717,11 @@
     reg_row(16'h0714, AccPair, 0, 0, "LOG_CTRL");
     reg_row(16'h0718, AccRo, 0, 0, "LOG_STATUS");
     reg_row(16'h071C, AccWc, 0, 0, "LOG_OVF");
+    for (int k = 0; 32 * k < int'(Cfg.num_filters); k++)
+    reg_row(16'h0800 + 16'(4 * k), AccRo, 0, 0, $sformatf("FILTER_BLOCKED[%0d]", k));
+    reg_row(16'h0820, AccRo, 0, 0, "GATE_CLOSED");
+    for (int k = 0; 32 * k < int'(Cfg.num_meters); k++)
+    reg_row(16'h0830 + 16'(4 * k), AccRo, 0, 0, $sformatf("METER_RED[%0d]", k));
     for (int p = 0; p < NumPorts; p++) begin
       reg_row(16'h1000 + 16'(4 * p), AccWc, 0, 0, $sformatf("KEYQ_OVF[%0d]", p));
       reg_row(16'h1080 + 16'(4 * p), AccWc, 0, 0, $sformatf("OVERRUN[%0d]", p));
@@ -723,7 +731,7 @@
       reg_row(16'h1180 + 16'(4 * p), AccWc, 0, 0, $sformatf("FE_ORPHAN[%0d]", p));
       reg_row(16'h1200 + 16'(4 * p), AccWc, 0, 0, $sformatf("FE_MISSING[%0d]", p));
     end
-    for (int t = 0; t < 9; t++) begin
+    for (int t = 0; t < NumTableIds; t++) begin
       reg_row(16'h1280 + 16'(4 * t), AccWc, 0, 0, $sformatf("ECC_CORR[%0d]", t));
       reg_row(16'h12C0 + 16'(4 * t), AccWc, 0, 0, $sformatf("ECC_UNCORR[%0d]", t));
     end
@@ -814,30 +822,34 @@
     bit [15:0] holes[$];
     holes = '{
         16'h0002,
-        16'h0028,
+        16'h0030,
         16'h0041,
         16'h0048,
         16'h0058,
         16'h011C,
-        16'h0164,
-        16'h01A4,
+        16'h0174,
+        16'h01B4,
         16'h0214,
         16'h0228,
-        16'h0320,
+        16'h0324,
         16'h0418 + 16'h8,
         16'h0468,
         16'h04A8,
-        16'h0550,
+        16'h0554,
         16'h058C,
         16'h059C,
         16'h060C,
         16'h0720,
-        16'h12A4,
-        16'h12E4,
+        16'h0824,
+        16'h0844,
+        16'h12B4,
+        16'h12F4,
         16'h1304,
         16'h2000,
         16'hFFFC
     };
+    if (32 * 8 > int'(Cfg.num_filters)) holes.push_back(16'h0800 + 16'(Cfg.num_filters / 8));
+    if (32 * 4 > int'(Cfg.num_meters)) holes.push_back(16'h0830 + 16'(Cfg.num_meters / 8));
     if (NumPorts < 32) begin
       holes.push_back(16'h1000 + 16'(4 * NumPorts));
       holes.push_back(16'h1080 + 16'(4 * NumPorts));
@@ -993,9 +1005,9 @@
     expect_read(AddrIrqPending, 32'h0, RespOkay, "IRQ_PENDING after the W1C");
 
     // A refused command sets DONE and its status without IRQ_CMD_DONE
-    table_cmd(9, TBL_READ, 0, 0, 0, 0, '0, 0, resp, status, rsp);
+    table_cmd(NumTableIds, TBL_READ, 0, 0, 0, 0, '0, 0, resp, status, rsp);
     if (resp != RespSlverr || status != ST_BAD_INDEX) begin
-      fail($sformatf("command to table 9: response %0d status %0d", resp, status));
+      fail($sformatf("command to table 13: response %0d status %0d", resp, status));
     end
     table_cmd(1, TBL_SYNC, 0, 0, 0, 0, '0, 0, resp, status, rsp);
     if (resp != RespSlverr || status != ST_BAD_INDEX) begin
@@ -1593,7 +1605,7 @@
     rd(AddrIrqStatus, value, accept);
     if (value[IrqCmdDone] || value[IrqArmReject] || value[0])
       fail($sformatf("%s: IRQ_STATUS %h", what, value));
-    for (int k = 0; k < 9; k++)
+    for (int k = 0; k < NumChecksums; k++)
       expect_read(RegWalkCrc + 16'(4 * k), 32'h0, RespOkay, {what, ": WALK_CRC"});
     table_cmd(6, TBL_READ, 0, int'(Cfg.trie_nodes) / 2 + 7, 0, 0, '0, 0, resp, status, rsp);
     if (resp != RespOkay || status != ST_OK || rsp != '0) begin
@@ -1633,7 +1645,7 @@
     act = act_time_at(0, arm_lead);
     wr(RegActLo, act[31:0]);
     wr(RegActHi, act[63:32]);
-    for (int k = 0; k < 9; k++) wr(RegExpCrc + 16'(4 * k), model.checksum(k, 0));
+    for (int k = 0; k < NumChecksums; k++) wr(RegExpCrc + 16'(4 * k), model.checksum(k, 0));
     wr(RegEpochCmd, 32'h1);
     do read_state(state, epoch, accept); while (state == EPOCH_HELD);
     if (state != EPOCH_WALK) fail($sformatf("state %0d after the arm, WALK expected", state));

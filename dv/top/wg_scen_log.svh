@@ -1196,7 +1196,7 @@
     irq_cause(IRQ_ARM_REJECT, 1, "ARM_REJECT");
     wr(RegActLo, act_time_at(0, arm_lead) & 64'hFFFF_FFFF);
     wr(RegActHi, act_time_at(0, arm_lead) >> 32);
-    for (int k = 0; k < 9; k++) begin
+    for (int k = 0; k < NumChecksums; k++) begin
       wr(RegExpCrc + 16'(4 * k), model.checksum(k, 0) ^ 32'(k == 0));
     end
     wr(RegEpochCmd, 32'h1);

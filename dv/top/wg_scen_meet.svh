@@ -55,7 +55,7 @@
     if (value[IrqArmReject]) fail($sformatf("IRQ_STATUS %h before the arm", value));
     wr(RegActLo, act[31:0]);
     wr(RegActHi, act[63:32]);
-    for (int k = 0; k < 9; k++) wr(RegExpCrc + 16'(4 * k), model.checksum(k, shadow));
+    for (int k = 0; k < NumChecksums; k++) wr(RegExpCrc + 16'(4 * k), model.checksum(k, shadow));
     wr(RegEpochCmd, 32'h1);
     guard = cycle + 200000;
     do begin
@@ -76,7 +76,7 @@
       fail($sformatf(
            "EPOCH_RESULT %h after an arm over a wrong trie entry, expected %h", value, want));
     end
-    for (int k = 0; k < 9; k++) begin
+    for (int k = 0; k < NumChecksums; k++) begin
       bit [31:0] expected = (k == 6) ? wrong_crc : model.checksum(k, shadow);
       rd(RegWalkCrc + 16'(4 * k), value, accept);
       if (value != expected) fail($sformatf("WALK_CRC[%0d] %h, model %h", k, value, expected));
@@ -334,7 +334,7 @@
     longint target;
     wr(RegActLo, act[31:0]);
     wr(RegActHi, act[63:32]);
-    for (int k = 0; k < 9; k++) wr(RegExpCrc + 16'(4 * k), model.checksum(k, s));
+    for (int k = 0; k < NumChecksums; k++) wr(RegExpCrc + 16'(4 * k), model.checksum(k, s));
     target = round_start_after(cycle + 100) + 7;
     write_at(target, RegEpochCmd, 32'h1, accept);
     if (accept != target) fail($sformatf("ARM accepted in %0d, offered for %0d", accept, target));

@@ -2,6 +2,7 @@
 package wg_tb_pkg;
   import wg_pkg::*;
   import wg_ref_pkg::*;
+  import wg_ref_stream_pkg::*;
 
   // SCENARIOS
 
@@ -45,6 +46,19 @@ package wg_tb_pkg;
   localparam int unsigned ScenDrainHold = 53;
   localparam int unsigned ScenDrainCommand = 54;
 
+  // Per-stream filtering and gating
+  localparam int unsigned ScenStreamIdent = 60;
+  localparam int unsigned ScenStreamGate = 61;
+  localparam int unsigned ScenStreamFlip = 62;
+  localparam int unsigned ScenStreamJump = 63;
+  localparam int unsigned ScenStreamSticky = 64;
+  localparam int unsigned ScenStreamOversize = 65;
+  localparam int unsigned ScenStreamLoad = 66;
+
+  // Scenarios of the meter and integrity files, which pick their own by the name
+  localparam int unsigned ScenMeter = 70;
+  localparam int unsigned ScenStreamIntegrity = 71;
+
   // Scenario of a +scenario= plusarg, given by name or number, or ScenUnknown
   localparam int unsigned ScenUnknown = 32'hFFFF_FFFF;
 
@@ -83,11 +97,28 @@ package wg_tb_pkg;
       "rearm": return ScenRearm;
       "drain_hold": return ScenDrainHold;
       "drain_command": return ScenDrainCommand;
-      default: return ScenUnknown;
+      "stream_ident": return ScenStreamIdent;
+      "stream_gate": return ScenStreamGate;
+      "stream_flip": return ScenStreamFlip;
+      "stream_jump": return ScenStreamJump;
+      "stream_sticky": return ScenStreamSticky;
+      "stream_oversize": return ScenStreamOversize;
+      "stream_load": return ScenStreamLoad;
+      default: begin
+        if (name.substr(0, 4) == "meter") return ScenMeter;
+        if (name.substr(0, 15) == "stream_integrity") return ScenStreamIntegrity;
+        return ScenUnknown;
+      end
     endcase
   endfunction
 
   // RUN SETTINGS
+
+  function automatic string scenario_text();
+    string text = "";
+    void'($value$plusargs("scenario=%s", text));
+    return text;
+  endfunction
 
   function automatic int unsigned scenario_setting(int unsigned fallback);
     string text;
@@ -100,6 +131,13 @@ package wg_tb_pkg;
   function automatic longint unsigned number_setting(string name, longint unsigned fallback);
     longint unsigned value;
     if ($value$plusargs({name, "=%d"}, value)) return value;
+    return fallback;
+  endfunction
+
+  // A text setting, +NAME=TEXT
+  function automatic string text_setting(string name, string fallback);
+    string value;
+    if ($value$plusargs({name, "=%s"}, value)) return value;
     return fallback;
   endfunction
 
@@ -226,6 +264,7 @@ package wg_tb_pkg;
       f.req.eth.tcp_flags = tcp_flags[5:0];
       f.req.eth.length_hint = length_hint;
       f.req.eth.length_exact = length_exact[0];
+      if (vlan_count > 0 && f.snoop.size() > 14) f.req.dei = f.snoop[14][4];
       frames.push_back(f);
     end
     $fclose(fd);
@@ -280,6 +319,11 @@ package wg_tb_pkg;
     bit late;  // result after the due cycle
     bit evaluated;
     desc_t predicted;
+    longint unsigned time_full;  // time(c)
+    StreamResult stream;  // stream stages, judged in t0 + 40
+    longint closed_at;  // closed without a frame end
+    int end_bytes = -1;  // frame end of a late lookup whose verdict came before its stages
+    longint end_at;
   endclass
 
   // POLICY

@@ -2,6 +2,7 @@
 module wg_top_harness
   import wg_pkg::*;
   import wg_ref_pkg::*;
+  import wg_ref_stream_pkg::*;
   import wg_tb_pkg::*;
 #(
     parameter build_e Build = BUILD_SMALL
@@ -12,6 +13,7 @@ module wg_top_harness
   // of a build. A variable initializer runs before any process, so no process sees a default.
 
   int unsigned scenario = scenario_setting(ScenE2e);
+  string scenario_name = scenario_text();
   longint unsigned traffic_cycles = number_setting("traffic_cycles", 60000);
   int unsigned can_gap = int'(number_setting("can_gap", 18800));
   bit [31:0] eth_ports = mask_setting("eth_ports", 32'hFFFF_FFFF);  // active Ethernet ports
@@ -20,6 +22,8 @@ module wg_top_harness
   longint unsigned watchdog = number_setting("watchdog", 400000);
   bit log_on = number_setting("log_on", 0) != 0;  // log every scenario into a ring nobody reads
   longint arm_lead = longint'(number_setting("arm_lead", 42000));  // arm to activation, 100 us or more
+  string frame_file = text_setting("frame_file", "dv/tests/cases/top_frames.txt");
+  bit stream_debug = $test$plusargs("stream_debug");
 
   localparam build_cfg_t Cfg = build_cfg(Build);
   localparam int NumEth = int'(num_eth(Build));
@@ -28,7 +32,6 @@ module wg_top_harness
   localparam int NumSlots = int'(Cfg.num_slots);
   localparam int NumRules = int'(num_rules(Build));
   localparam longint RoundCycles = longint'(NumSlots) * SlotCycles;
-  localparam string FrameFile = "dv/tests/cases/top_frames.txt";
   localparam longint unsigned StepTime = 64'h0000_0001_FFFF_0000;
   localparam bit [63:0] IncrReset = 64'h2_8000_0000;
   localparam int MaxErrors = 12;
@@ -85,6 +88,8 @@ module wg_top_harness
   can_fields_t [NumCan-1:0] can_rec = '0;
   logic [NumPorts-1:0] desc_valid;
   desc_t [NumPorts-1:0] desc;
+  logic [NumEth-1:0] end_valid;
+  logic [NumEth-1:0] end_discard;
   logic [3:0] m_awid;
   logic [63:0] m_awaddr;
   logic [7:0] m_awlen;
@@ -127,6 +132,8 @@ module wg_top_harness
       .can_rec_i(can_rec),
       .desc_valid_o(desc_valid),
       .desc_o(desc),
+      .end_valid_o(end_valid),
+      .end_discard_o(end_discard),
       .s_axil_awaddr_i(u_axil.awaddr),
       .s_axil_awvalid_i(u_axil.awvalid),
       .s_axil_awready_o(u_axil.awready),
@@ -166,9 +173,10 @@ module wg_top_harness
   // TESTBENCH STATE
 
   int errors = 0;
-  Model model;
+  StreamModel model;
   Frame frames[$];
   Pending pend[NumPorts][$];
+  Pending late_items[$];  // overrun before its stages were judged in t0 + 40
   bit traffic_on = 0;
   bit port_open;
   longint open_cycle = -1;
@@ -237,7 +245,8 @@ module wg_top_harness
 
   function automatic string desc_text(desc_t d);
     return $sformatf(
-        "permit=%0d egress=%h tunnel=%0d queue=%0d remark=%0d/%0d mirror=%0d log=%0d epoch=%0d hit=%0d rule=%0d reason=%b",
+        "stream=%b permit=%0d egress=%h tunnel=%0d queue=%0d remark=%0d/%0d mirror=%0d log=%0d epoch=%0d hit=%0d rule=%0d reason=%b",
+        d.stream,
         d.permit,
         d.egress,
         d.tunnel,
@@ -312,23 +321,34 @@ module wg_top_harness
       lost_expected[port]++;
       log_lost(port);
       police_header(port, null);
+      end_header(port, null);
       return;
     end
     item = new();
     item.port = port;
     item.req = req;
     item.req.port = PortW'(port);
+    if (port < NumEth && time_known) begin
+      item.time_full = log_time_at(cycle);
+      item.req.time_lo = item.time_full[31:0];
+      item.req.jump_gen = model.jump_gen_at(cycle);
+    end
     item.name = name;
     item.complete = cycle;
     item.written = cycle + ((port < NumEth) ? ParserLat : CanKeyLat);
     item.dispatch = -1;
     pend[port].push_back(item);
     police_header(port, item);
+    end_header(port, item);
   endfunction
 
   // Dispatch and expected decision of each pending header, in port order
   function automatic void scoreboard_step();
     if (!aligned) return;
+    while (late_items.size() > 0 && cycle >= late_items[0].dispatch + 40) begin
+      Pending item = late_items.pop_front();
+      stream_evaluate(item, model.decide(item.req, epoch_at(item.dispatch)));
+    end
     for (int p = 0; p < NumPorts; p++) begin
       longint last_dispatch = -1;
       foreach (pend[p][i]) begin
@@ -353,9 +373,15 @@ module wg_top_harness
         if (!item.dropped) last_dispatch = item.dispatch;
         if (!item.dropped && !item.late && !item.evaluated && cycle >= item.dispatch + 40) begin
           item.predicted = model.decide(item.req, epoch_at(item.dispatch));
+          stream_evaluate(item, item.predicted);
           item.evaluated = 1;
           log_evaluated(item);
           police_evaluated(item);
+        end
+
+        // A late lookup still runs its stages and counts in t0 + 41
+        if (!item.dropped && item.late && item.stream == null && cycle >= item.dispatch + 40) begin
+          stream_evaluate(item, model.decide(item.req, epoch_at(item.dispatch)));
         end
       end
     end
@@ -387,6 +413,7 @@ module wg_top_harness
     if (delay > delay_max[cls]) delay_max[cls] = delay;
     decisions[cls]++;
     if (item.dropped || item.late) begin
+      if (item.late && item.stream == null) late_items.push_back(item);
       predicted = model.overrun(epoch_at(cycle - 1));
       overruns_expected++;
       overrun_expected[port]++;
@@ -394,9 +421,15 @@ module wg_top_harness
       fail($sformatf("port %0d: descriptor before the model evaluated its lookup", port));
       return;
     end else begin
-      predicted = item.predicted;
+      predicted = stream_choose(item, got);
     end
+`ifdef WG_METER_SCENARIOS
+    meter_desc_hook(port, item, predicted, got);
+`endif
     police_predict(port, item, predicted, got);
+
+    // A decision that turns safe after the stages carries no stream flag
+    if (predicted.reason.safe) predicted.stream = '0;
     log_decision(port, item, predicted, item.dropped || item.late);
     if (got.rule_hit) hits++;
     if (got !== predicted) begin
@@ -414,6 +447,7 @@ module wg_top_harness
            )
            ));
       if (!item.dropped && !item.late) explain(item, got);
+      if (item.stream != null) $display("  %s", stream_text(item));
     end
     if (scenario == ScenRandomInit) begin
       if (got.permit || got.egress != 0 || !got.reason.no_match || !got.reason.default_route ||
@@ -464,6 +498,7 @@ module wg_top_harness
       abandoned += pend[p].size();
       pend[p].delete();
     end
+    late_items.delete();
     flip_at.delete();
     flip_epoch.delete();
     for (int p = 0; p < NumPorts; p++) begin
@@ -476,6 +511,7 @@ module wg_top_harness
     model.boot();
     log_scoreboard_reset();
     police_reset();
+    end_reset();
   endfunction
 
   // ETHERNET MAC MODELS
@@ -491,9 +527,14 @@ module wg_top_harness
   int mac_beats[NumEth];
   longint mac_start[NumEth];
   longint mac_next[NumEth];
+  int mac_bytes[NumEth];  // frame-end byte count of a directed frame, 0 for the frame's own
   int mac_order[NumEth];
   longint held_accept[NumPorts];
   int minimum_list[$];
+  int port_pool[NumEth][$];  // frames the MAC model picks from, all frames when empty
+  longint direct_at[NumEth][$];  // first beat of each directed frame
+  int direct_frame[NumEth][$];
+  int direct_bytes[NumEth][$];  // frame-end byte count, 0 for the frame's own
 
   function automatic longint wire_cycles(int port, int bytes);
     if (port_class(Build, port) == CLASS_25G) return longint'(bytes) * 32 / 25;
@@ -509,6 +550,7 @@ module wg_top_harness
   endfunction
 
   function automatic int pick_frame(int port);
+    if (port_pool[port].size() > 0) return port_pool[port][$urandom_range(port_pool[port].size()-1)];
     if (minimum_only || burst_left[port] > 0)
       return minimum_list[$urandom_range(minimum_list.size()-1)];
     mac_order[port] = (mac_order[port] + 1) % frames.size();
@@ -523,6 +565,7 @@ module wg_top_harness
     mac_busy[port]  = 1;
     mac_snoop[port] = 1;
     mac_fast[port]  = 0;
+    mac_bytes[port] = 0;
     mac_next[port]  = start + wire_cycles(port, frames[mac_frame[port]].frame_bytes + 20);
   endfunction
 
@@ -537,7 +580,8 @@ module wg_top_harness
     Frame   f;
     eth_fe_valid[port] <= 1'b0;
     eth_tvalid[port]   <= 1'b0;
-    if (!mac_busy[port] && burst_left[port] > 0 && next >= burst_at[port] && eth_tready[port]) begin
+    if (!mac_busy[port] && direct_start(port, next)) begin
+    end else if (!mac_busy[port] && burst_left[port] > 0 && next >= burst_at[port] && eth_tready[port]) begin
       mac_start_frame(port, next);
       mac_fast[port] = 1;
       burst_left[port]--;
@@ -565,7 +609,8 @@ module wg_top_harness
     end
     if (!mac_snoop[port] && next == frame_end_time(port)) begin
       eth_fe_valid[port]  <= 1'b1;
-      eth_fe_bytes[port]  <= 16'(f.frame_bytes);
+      eth_fe_bytes[port]  <= 16'((mac_bytes[port] > 0) ? mac_bytes[port] : f.frame_bytes);
+      mac_bytes[port] = 0;
       eth_fe_fcs_ok[port] <= 1'b1;
       mac_busy[port] = 0;
     end
@@ -650,6 +695,7 @@ module wg_top_harness
     for (int p = 0; p < NumEth; p++) mac_sample(p);
     for (int k = 0; k < NumCan; k++) can_step(k);
     police_cycle();
+    end_cycle();
 
     // A reset net that starts low in a random initial state sees no falling edge, so its
     // flops clear only at the first clock edge. Outputs of cycle 0 are not checked.
@@ -793,6 +839,7 @@ module wg_top_harness
 
   task automatic write_globals(globals_t g, bit shadow);
     globals_put(g);
+    g.stream_method = model.method[shadow];
     model.view[shadow].globals = g;
   endtask
 
@@ -1048,7 +1095,7 @@ module wg_top_harness
   task automatic compare_walk(bit shadow, bit check);
     bit [31:0] value;
     longint accept;
-    for (int k = 0; k < 9; k++) begin
+    for (int k = 0; k < NumChecksums; k++) begin
       rd(RegWalkCrc + 16'(4 * k), value, accept);
       if (value != model.checksum(k, shadow)) begin
         if (check) begin
@@ -1082,7 +1129,7 @@ module wg_top_harness
 
     wr(RegActLo, act[31:0]);
     wr(RegActHi, act[63:32]);
-    for (int k = 0; k < 9; k++) wr(RegExpCrc + 16'(4 * k), model.checksum(k, shadow));
+    for (int k = 0; k < NumChecksums; k++) wr(RegExpCrc + 16'(4 * k), model.checksum(k, shadow));
     wr(RegEpochCmd, 32'h1);
     arm_cycle = cycle;
 
@@ -1118,6 +1165,7 @@ module wg_top_harness
     end
     flip_at.push_back(boundary);
     flip_epoch.push_back(shadow);
+    model.flip(boundary, shadow);
 
     // Epoch bit and state around the flip, reported once
     guard = boundary + 4000;
@@ -1484,7 +1532,7 @@ module wg_top_harness
     program_policy(p, 0);
     wr(RegActLo, act_time_at(0, arm_lead) & 64'hFFFF_FFFF);
     wr(RegActHi, act_time_at(0, arm_lead) >> 32);
-    for (int k = 0; k < 9; k++) wr(RegExpCrc + 16'(4 * k), model.checksum(k, 0));
+    for (int k = 0; k < NumChecksums; k++) wr(RegExpCrc + 16'(4 * k), model.checksum(k, 0));
     wr(RegEpochCmd, 32'h1);
     do rd(RegEpochState, value, accept); while (value[2:0] inside {EPOCH_HELD, EPOCH_WALK});
     if (value[2:0] != EPOCH_ARMED) fail($sformatf("second arm ended in state %0d", value[2:0]));
@@ -1604,16 +1652,20 @@ module wg_top_harness
   // HOST TEST LOOKUPS
 
   task automatic test_lookup(lookup_req_t req, bit view);
-    bit [639:0] image = 640'(req);
+    bit [671:0] image = 672'(req);
     bit [95:0] result;
     bit [31:0] value;
+    bit [1:0] resp;
     longint accept;
+    longint go_accept;
     longint guard;
     desc_t want;
     desc_t got;
-    for (int k = 0; k < 20; k++) wr(RegTestReq + 16'(4 * k), image[32*k+:32]);
+    StreamResult r;
+    int picks[$];
+    for (int k = 0; k < 21; k++) wr(RegTestReq + 16'(4 * k), image[32*k+:32]);
     wr(RegTestView, 32'(view));
-    wr(RegTestGo, 32'h1);
+    axil_write(RegTestGo, 32'h1, resp, go_accept);
     guard = cycle + 4000;
     do begin
       rd(RegTestStatus, value, accept);
@@ -1626,9 +1678,13 @@ module wg_top_harness
       rd(RegTestResult + 16'(4 * k), value, accept);
       result[32*k+:32] = value;
     end
-    got  = desc_t'(result[71:0]);
+    got = desc_t'(result[75:0]);
     want = model.decide(req, view);
-    if (got !== want || result[95:72] != 0) begin
+    r = stream_test(req, view, want, go_accept, model.jump_gen_at(go_accept));
+    stream_errors();
+    stream_matches(r, got, picks);
+    want = r.outcomes[(picks.size() == 0) ? 0 : picks[0]].desc;
+    if (got !== want || result[95:76] != 0) begin
       fail($sformatf(
            "test lookup kind %0d port %0d view %0d: got %s (upper bits %h), expected %s",
            req.kind,
@@ -1637,11 +1693,21 @@ module wg_top_harness
            desc_text(
                got
            ),
-           result[95:72],
+           result[95:76],
            desc_text(
                want
            )
            ));
+      if (r.has_stream) begin
+        $display("  filter %0d gate %0d meter %0d (%0d traffic checks), dispatched near %0d, %0d outcomes",
+                 r.filter, r.gate, r.meter,
+                 model.meter_checks.exists(r.meter) ? model.meter_checks[r.meter] : 0, r.t0,
+                 r.outcomes.size());
+      end
+    end
+    if (stream_debug && r.meter >= 0) begin
+      $display("test lookup port %0d view %0d dei %0d meter %0d: got %b, model %b", req.port, view,
+               req.dei, r.meter, got.stream, want.stream);
     end
     if (got.rule_hit) test_hits++;
   endtask
@@ -1902,6 +1968,19 @@ module wg_top_harness
   `include "wg_scen_police.svh"
   `include "dv/top/wg_scen_meet.svh"
   `include "dv/top/wg_scen_arm.svh"
+  `include "dv/top/wg_scen_stream.svh"
+  `include "dv/top/wg_scen_stream_ident.svh"
+  `include "dv/top/wg_scen_stream_gate.svh"
+  `include "dv/top/wg_scen_stream_flip.svh"
+  `include "dv/top/wg_scen_stream_jump.svh"
+  `include "dv/top/wg_scen_stream_sticky.svh"
+  `include "dv/top/wg_scen_stream_oversize.svh"
+  `include "dv/top/wg_scen_stream_load.svh"
+
+  // Meter and integrity scenarios. A file that holds scenarios defines WG_METER_SCENARIOS
+  // or WG_STREAM_INTEGRITY_SCENARIOS and its dispatch task, which picks by scenario_name.
+  `include "dv/top/wg_scen_meter.svh"
+  `include "dv/top/wg_scen_stream_integrity.svh"
 
   // First open cycle after the last reset
   always @(posedge clk) begin
@@ -1909,6 +1988,9 @@ module wg_top_harness
     else if (eth_tready[0] === 1'b1 && !was_open) begin
       was_open <= 1;
       open_reset_cycle <= cycle;
+
+      // The end of initialization starts every gate record
+      model.restart(-1, -1, 0, cycle);
     end
   end
 
@@ -1940,14 +2022,14 @@ module wg_top_harness
     for (int k = 0; k < NumCan; k++) can_next[k] = $urandom_range(can_gap);
 
     model = new(Build);
-    load_frames(FrameFile, frames, error);
+    load_frames(frame_file, frames, error);
     if (error != "") begin
       $display("TEST FAILED: %s", error);
       $fatal(1);
     end
     foreach (frames[i]) if (frames[i].minimum) minimum_list.push_back(i);
     if (minimum_only && minimum_list.size() == 0) begin
-      $display("TEST FAILED: no minimum-size frame in %s", FrameFile);
+      $display("TEST FAILED: no minimum-size frame in %s", frame_file);
       $fatal(1);
     end
     harvest();
@@ -1983,10 +2065,24 @@ module wg_top_harness
       ScenWalkTop, ScenArmEngine, ScenRearm, ScenDrainHold, ScenDrainCommand:
       scenario_arm_dispatch();
       ScenReset: `WG_SCENARIO(scenario_reset())
-      default: fail($sformatf("no scenario %0d", scenario));
+      ScenStreamIdent: `WG_SCENARIO(scenario_stream_ident())
+      ScenStreamGate: `WG_SCENARIO(scenario_stream_gate())
+      ScenStreamFlip: `WG_SCENARIO(scenario_stream_flip())
+      ScenStreamJump: `WG_SCENARIO(scenario_stream_jump())
+      ScenStreamSticky: `WG_SCENARIO(scenario_stream_sticky())
+      ScenStreamOversize: `WG_SCENARIO(scenario_stream_oversize())
+      ScenStreamLoad: `WG_SCENARIO(scenario_stream_load())
+`ifdef WG_METER_SCENARIOS
+      ScenMeter: scenario_meter_dispatch();
+`endif
+`ifdef WG_STREAM_INTEGRITY_SCENARIOS
+      ScenStreamIntegrity: scenario_stream_integrity_dispatch();
+`endif
+      default: fail($sformatf("no scenario %0d (%s) in this testbench", scenario, scenario_name));
     endcase
     log_final();
     police_final();
+    stream_final();
     if (!traffic_free) report();
     if (errors == 0) $display("TEST PASSED");
     else begin
