@@ -1,4 +1,4 @@
-// Pairs every Ethernet frame end with its header's decision, gives its end verdict and sends its charges and counts.
+// Pairs Ethernet frame ends with their decisions, gives end verdicts and sends charges and counts.
 module wg_frame_end
   import wg_pkg::*;
 #(
@@ -233,6 +233,8 @@ module wg_frame_end
     logic [EntryW-1:0] cnt_slot;
     logic [EntryW-1:0] mchg_slot;
     logic [EntryW-1:0] sdu_slot;
+    pol_charge_t rec_charge;
+    meter_charge_t rec_meter_charge;
     logic spill_conflict;
 
     logic pair_open;
@@ -302,17 +304,15 @@ module wg_frame_end
       end
     end
 
+    assign rec_charge = charge_of(rec_q[chg_slot]);
+    assign rec_meter_charge = meter_charge_of(rec_q[mchg_slot]);
     assign chg_req[p] = spill_q.chg_valid || late_valid_q || (rec_chg != '0);
-    assign chg_data[p] = spill_q.chg_valid ? spill_q.chg : (late_valid_q ? late_q : charge_of(
-        rec_q[chg_slot]
-    ));
+    assign chg_data[p] = spill_q.chg_valid ? spill_q.chg : (late_valid_q ? late_q : rec_charge);
     assign cnt_req[p] = spill_q.cnt_valid || (rec_cnt != '0);
     assign cnt_data[p] = spill_q.cnt_valid ? spill_q.cnt : count_of(rec_q[cnt_slot]);
     assign mchg_req[p] = spill_q.mchg_valid || meter_late_valid_q || (rec_mchg != '0);
     assign mchg_data[p] = spill_q.mchg_valid ? spill_q.mchg :
-        (meter_late_valid_q ? meter_late_q : meter_charge_of(
-        rec_q[mchg_slot]
-    ));
+        (meter_late_valid_q ? meter_late_q : rec_meter_charge);
     assign sdu_req[p] = spill_q.sdu_valid || (rec_sdu != '0);
     assign sdu_data[p] = spill_q.sdu_valid ? spill_q.sdu : sdu_count_of(rec_q[sdu_slot]);
 
