@@ -206,13 +206,17 @@
   endtask
 
   // SCENARIO: ACCURACY OVER 1 MS
+  // The committed bucket has the first claim on every frame, so the excess bucket of a blind
+  // meter sees frames only while the committed one is empty, and tokens it refills beyond its
+  // burst in between are lost. A bucket is therefore measured where it takes every frame:
+  // the committed bucket of a blind meter and the excess bucket of a color-aware meter fed
+  // frames with DEI 1. The other bucket of each meter is only held to its limit.
 
   typedef struct {
     int meter;
+    bit aware;  // DEI 1 frames, the excess bucket measured
     int cir_mbps;
     int eir_mbps;
-    int cbs;
-    int ebs;
     bit [31:0] ports;
   } accuracy_meter_t;
 
@@ -220,10 +224,9 @@
   real accuracy_worst = 0.0;
   string accuracy_worst_text = "none";
 
-  function automatic accuracy_meter_t accuracy_meter(int meter, int cir_mbps, int eir_mbps,
-                                                     bit [31:0] ports);
-    return '{meter: meter, cir_mbps: cir_mbps, eir_mbps: eir_mbps, cbs: 3000, ebs: 4000,
-             ports: ports};
+  function automatic accuracy_meter_t accuracy_meter(int meter, bit aware, int cir_mbps,
+                                                     int eir_mbps, bit [31:0] ports);
+    return '{meter: meter, aware: aware, cir_mbps: cir_mbps, eir_mbps: eir_mbps, ports: ports};
   endfunction
 
   // Stream 1 of each port of a meter leads to a filter of that port and the meter
@@ -232,7 +235,9 @@
     foreach (set[k]) for (int p = 0; p < NumEth; p++) if (set[k].ports[p]) methods[2*p+:2] = METHOD_NULL;
     stream_policy(methods);
     foreach (set[k]) begin
-      meter_put(set[k].meter, meter_of(set[k].cir_mbps, set[k].cbs, set[k].eir_mbps, set[k].ebs));
+      meter_cfg_t m = meter_of(set[k].cir_mbps, 3000, set[k].eir_mbps, 4000);
+      m.color_aware = set[k].aware;
+      meter_put(set[k].meter, m);
       for (int p = 0; p < NumEth; p++) begin
         if (!set[k].ports[p]) continue;
         filter_put(40 + p, filter_of(-1, set[k].meter));
@@ -241,11 +246,65 @@
     end
   endtask
 
+  // One bucket's admitted bytes against rate times the window's time plus the bucket at its
+  // start. An unmeasured bucket is held to that limit from above only.
+  function automatic void accuracy_bucket(accuracy_meter_t set, bit excess, string trim,
+                                          meter_cfg_t cfg, longint unsigned start_ns,
+                                          longint unsigned end_ns);
+    string name = excess ? "excess" : "committed";
+    int m = set.meter;
+    int mbps = excess ? set.eir_mbps : set.cir_mbps;
+    bit measured = excess == set.aware;
+    real rate = real'(excess ? cfg.eir : cfg.cir) / 4294967296.0;
+    real burst = real'(excess ? cfg.ebs : cfg.cbs);
+    real full = rate * real'(start_ns - meter_repair_ns[m]);
+    real limit;
+    real tolerance;
+    real error;
+    real share;
+    longint admitted = excess ? yellow_bytes[m] : green_bytes[m];
+    longint count = excess ? yellow_frames[m] : green_frames[m];
+    if (full > burst) full = burst;
+    limit = rate * real'(end_ns - start_ns) + full;
+    tolerance = (limit * 0.001 > 1518.0) ? limit * 0.001 : 1518.0;
+    error = real'(admitted) - limit;
+    share = ((error < 0.0) ? -error : error) / tolerance;
+    $display(
+        "meter %0d %s bucket at %0d Mb/s, %s, %s: %0d bytes in %0d frames over %0d ns, limit %0.1f (bucket %0.1f at the start), error %0.1f bytes (%0.3f%%), tolerance %0.1f",
+        m, name, mbps, trim, measured ? "measured" : "limit only", admitted, count,
+        end_ns - start_ns, limit, full, error, 100.0 * error / limit, tolerance);
+    if (!measured) begin
+      if (error > tolerance) begin
+        fail($sformatf("meter %0d %s bucket, %s: admitted %0d bytes, more than %0.1f", m, name,
+                       trim, admitted, limit));
+      end
+      if (set.aware && admitted != 0) begin
+        fail($sformatf("meter %0d admitted %0d bytes green from frames with DEI 1", m, admitted));
+      end
+      return;
+    end
+    if (share > accuracy_worst) begin
+      accuracy_worst = share;
+      accuracy_worst_text = $sformatf(
+          "meter %0d %s bucket at %0d Mb/s, %s: error %0.1f bytes (%0.3f%% of %0.1f), %0.2f of the tolerance",
+          m, name, mbps, trim, error, 100.0 * error / limit, limit, share);
+    end
+    if (share > 1.0) begin
+      fail($sformatf("meter %0d %s bucket, %s: admitted %0d bytes, limit %0.1f", m, name, trim,
+                     admitted, limit));
+    end
+    if (count == 0) fail($sformatf("meter %0d admitted no frame in its %s bucket", m, name));
+  endfunction
+
   task automatic meter_accuracy_window(string trim, accuracy_meter_t set[$], bit view);
     longint unsigned start_ns;
     longint unsigned end_ns;
-    int list[$];
-    foreach (StreamSizes[k]) list.push_back(stream_frame_of(1, 0, StreamSizes[k]));
+    int blind[$];
+    int aware[$];
+    foreach (StreamSizes[k]) begin
+      blind.push_back(stream_frame_of(1, 0, StreamSizes[k]));
+      aware.push_back(stream_frame_of(1, 1, StreamSizes[k]));
+    end
     meter_after_flip();
     foreach (set[k]) begin
       longint issued = cycle;
@@ -259,92 +318,70 @@
     run_until(cycle + 60000);
     meter_window_start = cycle;
     meter_window_end = cycle + 400000;
-    for (int p = 0; p < NumEth; p++) begin
-      bit used = 0;
-      foreach (set[k]) used |= set[k].ports[p];
-      if (!used) continue;
-      fork
-        automatic int port = p;
-        stream_train(port, list, meter_window_end);
-      join_none
+    foreach (set[k]) begin
+      for (int p = 0; p < NumEth; p++) begin
+        if (!set[k].ports[p]) continue;
+        fork
+          automatic int port = p;
+          automatic int list[$] = set[k].aware ? aware : blind;
+          stream_train(port, list, meter_window_end);
+        join_none
+      end
     end
     run_until(cycle + 2);
     trains_wait();
     meter_settle();
     start_ns = time_at(meter_window_start);
     end_ns = time_at(meter_window_end);
-
     foreach (set[k]) begin
-      int m = set[k].meter;
-      meter_cfg_t cfg = model.meter_at(view, m);
-      for (int bucket = 0; bucket < 2; bucket++) begin
-        string name = bucket ? "excess" : "committed";
-        int mbps = bucket ? set[k].eir_mbps : set[k].cir_mbps;
-        real rate = real'(bucket ? cfg.eir : cfg.cir) / 4294967296.0;
-        real burst = real'(bucket ? cfg.ebs : cfg.cbs);
-        real full = rate * real'(start_ns - meter_repair_ns[m]);
-        real limit;
-        real tolerance;
-        real error;
-        real share;
-        longint admitted = bucket ? yellow_bytes[m] : green_bytes[m];
-        longint count = bucket ? yellow_frames[m] : green_frames[m];
-        if (full > burst) full = burst;
-        limit = rate * real'(end_ns - start_ns) + full;
-        tolerance = (limit * 0.001 > 1518.0) ? limit * 0.001 : 1518.0;
-        error = real'(admitted) - limit;
-        share = ((error < 0.0) ? -error : error) / tolerance;
-        $display(
-            "meter %0d %s bucket at %0d Mb/s, %s: %0d bytes in %0d frames over %0d ns, limit %0.1f (bucket %0.1f at the start), error %0.1f bytes (%0.3f%%), tolerance %0.1f",
-            m, name, mbps, trim, admitted, count, end_ns - start_ns, limit, full, error,
-            100.0 * error / limit, tolerance);
-        if (share > accuracy_worst) begin
-          accuracy_worst = share;
-          accuracy_worst_text = $sformatf(
-              "meter %0d %s bucket at %0d Mb/s, %s: error %0.1f bytes (%0.3f%% of %0.1f), %0.2f of the tolerance",
-              m, name, mbps, trim, error, 100.0 * error / limit, limit, share);
-        end
-        if (share > 1.0) begin
-          fail($sformatf("meter %0d %s bucket, %s: admitted %0d bytes, limit %0.1f", m, name, trim,
-                         admitted, limit));
-        end
-        if (count == 0) fail($sformatf("meter %0d admitted no frame in its %s bucket", m, name));
-      end
+      meter_cfg_t cfg = model.meter_at(view, set[k].meter);
+      accuracy_bucket(set[k], 0, trim, cfg, start_ns, end_ns);
+      accuracy_bucket(set[k], 1, trim, cfg, start_ns, end_ns);
     end
     meter_window_start = -1;
     meter_window_end = -1;
   endtask
 
-  // Offered load exceeds the sum of both rates of each meter: a 2.5G port carries 2 Gb/s, and
-  // two or three 1G ports share a meter where one port would not
+  // Each measured rate of 1 Gb/s takes a 2.5G port, or two or three 1G ports
   task automatic scenario_meter_accuracy();
     accuracy_meter_t up[$];
     accuracy_meter_t down[$];
     if (Build == BUILD_LARGE) begin
       up = '{
-          accuracy_meter(10, 1000, 1000, 32'h100),
-          accuracy_meter(11, 500, 300, 32'h1),
-          accuracy_meter(12, 100, 10, 32'h2),
-          accuracy_meter(13, 1, 1, 32'h4),
-          accuracy_meter(14, 10, 100, 32'h8),
-          accuracy_meter(15, 1, 1000, 32'h200),
-          accuracy_meter(16, 1000, 1, 32'h30)
+          accuracy_meter(10, 1, 200, 1000, 32'h100),
+          accuracy_meter(11, 0, 1000, 200, 32'h200),
+          accuracy_meter(12, 0, 500, 300, 32'h1),
+          accuracy_meter(13, 1, 100, 300, 32'h2),
+          accuracy_meter(14, 0, 100, 10, 32'h4),
+          accuracy_meter(15, 1, 10, 100, 32'h8),
+          accuracy_meter(16, 0, 10, 1, 32'h10),
+          accuracy_meter(17, 1, 1, 10, 32'h20),
+          accuracy_meter(18, 0, 1, 1, 32'h40),
+          accuracy_meter(19, 1, 1, 1, 32'h80)
       };
       down = '{
-          accuracy_meter(10, 1000, 500, 32'h100),
-          accuracy_meter(11, 10, 1, 32'h1),
-          accuracy_meter(12, 1, 10, 32'h2),
-          accuracy_meter(13, 200, 200, 32'h4),
-          accuracy_meter(14, 50, 500, 32'h8)
+          accuracy_meter(10, 0, 1000, 500, 32'h100),
+          accuracy_meter(11, 1, 500, 1000, 32'h200),
+          accuracy_meter(12, 1, 10, 500, 32'h1),
+          accuracy_meter(13, 0, 300, 10, 32'h2),
+          accuracy_meter(14, 1, 1, 100, 32'h4),
+          accuracy_meter(15, 0, 100, 1, 32'h8),
+          accuracy_meter(16, 1, 100, 10, 32'h10),
+          accuracy_meter(17, 0, 10, 100, 32'h20),
+          accuracy_meter(18, 1, 10, 1, 32'h40),
+          accuracy_meter(19, 0, 1, 10, 32'h80)
       };
     end else begin
       up = '{
-          accuracy_meter(10, 500, 300, 32'h1),
-          accuracy_meter(11, 100, 10, 32'h2),
-          accuracy_meter(12, 1, 1, 32'h4),
-          accuracy_meter(13, 10, 100, 32'h8)
+          accuracy_meter(10, 0, 500, 300, 32'h1),
+          accuracy_meter(11, 1, 100, 300, 32'h2),
+          accuracy_meter(12, 0, 1, 10, 32'h4),
+          accuracy_meter(13, 1, 10, 10, 32'h8)
       };
-      down = '{accuracy_meter(10, 1000, 1000, 32'h7), accuracy_meter(11, 1, 10, 32'h8)};
+      down = '{
+          accuracy_meter(10, 0, 1000, 100, 32'h3),
+          accuracy_meter(11, 1, 100, 1000, 32'hC)
+      };
     end
     meter_start();
 
@@ -365,7 +402,7 @@
     wr(RegIncrLo, IncrReset[31:0]);
     timebase_write(RegIncrHi, IncrReset[63:32], 0, IncrReset, "INCR 2.5 ns");
     meter_report();
-    $display("meter accuracy, worst: %s", accuracy_worst_text);
+    $display("meter accuracy, worst measured bucket: %s", accuracy_worst_text);
   endtask
 
   // SCENARIO: METERS BESIDE POLICERS

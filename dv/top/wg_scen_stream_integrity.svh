@@ -1101,7 +1101,9 @@
     gate_entry_t list[$];
     meter_cfg_t m = meter_of(1000, 500000, 1000, 500000);
     stream_policy(methods_of('{0, 1}, METHOD_NULL));
+    ecc_mark(EccMeterCfg, EccMeterCfg);
     meter_put(0, m);
+    ecc_locate(EccMeterCfg, EccMeterCfg, ecc_before, "meter 0 configuration", places["meter0"]);
     ecc_mark(EccMeterCfg, EccMeterCfg);
     meter_put(1, m);
     ecc_locate(EccMeterCfg, EccMeterCfg, ecc_before, "meter 1 configuration", places["meter1"]);
@@ -1152,13 +1154,15 @@
     meter_settle();
   endtask
 
-  // The word of the meter state RAM that holds a 64-bit value at any bit offset, or -1
-  function automatic int ecc_find_state(bit [63:0] value);
+  // The word of the meter state RAM that holds the two token values one after the other at
+  // some bit offset, or -1 (-2 when several words do)
+  function automatic int ecc_find_state(bit [63:0] committed, bit [63:0] excess);
     int found = -1;
     for (int a = 0; a < ecc_depth(EccMeterState); a++) begin
       bit [EccWordW-1:0] word = ecc_word(EccMeterState, a);
-      for (int b = 0; b + 64 <= EccWordW; b++) begin
-        if (word[b+:64] == value) begin
+      for (int b = 0; b + 128 <= EccWordW; b++) begin
+        if (word[b+:64] == committed && word[b+64+:64] == excess) begin
+          $display("meter state tokens in word %0d at bit %0d", a, b);
           if (found >= 0 && found != a) return -2;
           found = a;
         end
@@ -1302,11 +1306,19 @@
              meter_safe_seen);
     if (meter_safe_seen == 0) fail("no decision met the uncorrectable meter configuration");
 
+    // One bit of meter 0's configuration, corrected when scrub reads it
+    ecc_count(TableMeter, corrected, uncorrectable);
+    ecc_flip(second["meter0"].ram, second["meter0"].addr, 0);
+    run_until(cycle + 40000);
+    ecc_count(TableMeter, value, uncorrectable);
+    $display("meter 0 configuration, one bit: ECC_CORR[12] %0d to %0d", corrected, value);
+    if (value == corrected) fail("no corrected meter configuration word counted");
+
     // Meter 2's state holds tokens that no refill adds to: emptied at its next use, so red
     meter_state_read(2, state, status);
     mtr.sync(2, state);
     begin
-      int word = ecc_find_state(state.committed_tokens);
+      int word = ecc_find_state(state.committed_tokens, state.excess_tokens);
       $display("meter 2 state: committed %0d bytes, in word %0d", state.committed_tokens >> 32, word);
       if (word < 0 || state.committed_tokens == 0) begin
         fail("the word of meter 2's state is not found by its tokens");
