@@ -45,6 +45,7 @@ module wg_irq_cov
   `WG_IRQ_COVER(IRQ_DEC_FAULT, DecFault)
   `WG_IRQ_COVER(IRQ_CMD_DONE, CmdDone)
   `WG_IRQ_COVER(IRQ_TIMER, Timer)
+  `WG_IRQ_COVER(IRQ_STREAM, Stream)
 
   `undef WG_IRQ_COVER
 

@@ -47,6 +47,7 @@ module wg_top_cov
   `WG_COVER(RecordOverrun_C, record && log_rec.cause == LOG_OVERRUN)
   `WG_COVER(RecordLost_C, record && log_rec.cause == LOG_LOST)
   `WG_COVER(RecordUe_C, record && log_rec.cause == LOG_UE)
+  `WG_COVER(RecordStream_C, record && log_rec.cause == LOG_STREAM)
 
   // HOST PORT AND RESET
 
