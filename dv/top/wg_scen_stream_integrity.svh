@@ -568,6 +568,7 @@
     lock_policy();
     stream_arm(1);
     lock_frames();
+    lock_served("IDLE", 1);
     lock_shadow_writes();
 
     // WALK and ARMED over view 0
