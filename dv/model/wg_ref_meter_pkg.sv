@@ -112,7 +112,7 @@ package wg_ref_meter_pkg;
   endclass
 
   // METERS
-  // The charge of a frame end is applied at a cycle the specification leaves open, so each
+  // The charge of a frame end is applied at some cycle of a 256-cycle window, so each
   // meter keeps two runs of its state. The run "late" applies every committed charge at its
   // latest time and every excess charge at its earliest, and the run "early" does the
   // reverse. A charge applied later leaves fewer committed tokens and, with coupling, more

@@ -61,7 +61,7 @@
 
   // SCENARIO: CHECKSUM WALKS OF THE STREAM TABLES
   // The image and every expected checksum come from dv/scripts/gen_stream_walk.py, which
-  // serializes the tables by the specification and takes zlib's CRC-32. The image goes into
+  // serializes the tables item by item and takes zlib's CRC-32. The image goes into
   // view 1 after reset, so every other table is still the boot image there.
 
   bit [31:0] image_crc[NumChecksums];
@@ -600,7 +600,7 @@
     lock_served("ARMED", 1);
     lock_frames();
 
-    // The flip by the rule of the specification
+    // The flip lands at the first boundary whose time reaches the activation time
     boundary = next_boundary(accept - SlotCycles);
     while (time_at(boundary) < act) boundary += SlotCycles;
     if (boundary < cycle + 200) begin
