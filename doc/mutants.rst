@@ -179,6 +179,38 @@ Survivors
   has left bucket 0, and M45 fails the first delete case (delay 1) on
   seeds 1, 2 and 3.
 
+Of rows M51 to M62, nine were killed at their first run, and M57, M60 and
+M62 survived with their tests run to the end.
+
+* M62 survived ``stream_gate``, whose bench read ``closed_o`` only for the
+  build's own gates. The mutant answers the first index past them (8 in the
+  small build) with the flag of gate 0. A gate index at or beyond the
+  build's number of gates acts as no gate (Interface specification,
+  section Stages), so the bench now includes that index in its draw where
+  the 5-bit gate index can name it, and expects 0 there. M62 fails that
+  check at gate 8 on seed 1. The 32 gates of the large build fill the
+  index, so the mutant is equal there.
+* M60 is not proved. ``issue_write`` is read only by assertions, so
+  clearing it in the boot writes of ``wg_meter_maint`` weakens the
+  antecedent of ``AccessGranted_A`` and changes no signal of the meter. No
+  test can kill it. ``tools/mutants.py --prove`` stopped at its limit of
+  240 processor seconds on the partition of the walk checksum register
+  (``u_walk_crc.crc_q``), which is the same on both sides. A second run
+  with ``--timeout 1800`` proved the other 2,019 of the 2,020 partitions
+  equal, but that one again did not finish its first induction step
+  (3,287 s in all). The row fails ``make mutants``.
+* M57 is open. It changes only the reset value of ``endless_q`` in the
+  restart engine of the gates. That register is read only in the record
+  that the engine offers on ``fill_o``, and ``wg_gate_records`` takes that
+  record only with ``fill_valid_o``. That output is set only in
+  ``RS_WRITE``, which is entered only after ``RS_CONFIG_DATA`` has loaded
+  ``endless_q``, so no test at the ports of the stream gate can show the
+  fault. ``tools/mutants.py --prove`` reports the unit equal, but we do not
+  count that proof, because the same eqy strategy also proves a single flop
+  equal to one with the other reset value, although its output differs in
+  reset. The two waivers of the table are taken, so the row stays
+  survived and fails ``make mutants`` until it is settled.
+
 Deliberate test bugs of the proofs
 ----------------------------------
 
@@ -651,7 +683,7 @@ Table
      - ``ue_evt_q <= read_double && s2_q.op inside {OP_READ, OP_SCRUB};``
      - ``ue_evt_q <= read_double || s2_q.op inside {OP_READ, OP_SCRUB};``
      - ``stream_filter``
-     - not run
+     - killed
    * - M52
      - ``wg_filter_counters.sv``
      - 480
@@ -659,7 +691,7 @@ Table
      - ``if (s2_q.op == OP_READ) begin``
      - ``if (s2_q.op != OP_READ) begin``
      - ``stream_filter``
-     - not run
+     - killed
    * - M53
      - ``wg_flow_meter.sv``
      - 119
@@ -667,7 +699,7 @@ Table
      - ``red_read_q <= chk_op_q.in_range && red_q[IndexW'(chk_op_q.meter)];``
      - ``red_read_q <= chk_op_q.in_range || red_q[IndexW'(chk_op_q.meter)];``
      - ``flow_meter``
-     - not run
+     - killed
    * - M54
      - ``wg_gate_lookup.sv``
      - 135
@@ -675,7 +707,7 @@ Table
      - ``verdict = '{open: s2_restart_open_q, ipv_en: 1'b0, ipv: '0, schedule: 1'b0};``
      - ``verdict = '{open: s2_restart_open_q, ipv_en: 1'b0, ipv: '0, schedule: 1'b1};``
      - ``stream_gate``
-     - not run
+     - killed
    * - M55
      - ``wg_gate_maint.sv``
      - 491
@@ -683,7 +715,7 @@ Table
      - ``assign list_req_o = (state_q == SEQ_INIT) || (access && target_q == TargetList);``
      - ``assign list_req_o = (state_q == SEQ_INIT) || (access || target_q == TargetList);``
      - ``stream_gate``
-     - not run
+     - killed
    * - M56
      - ``wg_gate_records.sv``
      - 92
@@ -691,7 +723,7 @@ Table
      - ``busy_q[r] <= 1'b1;``
      - ``busy_q[r] <= 1'b0;``
      - ``stream_gate``
-     - not run
+     - killed
    * - M57
      - ``wg_gate_restart.sv``
      - 253
@@ -699,7 +731,7 @@ Table
      - ``endless_q <= 1'b0;``
      - ``endless_q <= 1'b1;``
      - ``stream_gate``
-     - not run
+     - survived
    * - M58
      - ``wg_gate_restart.sv``
      - 322
@@ -707,7 +739,7 @@ Table
      - ``prev_initial_q <= pos_q == '0 && first_cycle_q;``
      - ``prev_initial_q <= pos_q == '0 || first_cycle_q;``
      - ``stream_gate``
-     - not run
+     - killed
    * - M59
      - ``wg_meter_maint.sv``
      - 102
@@ -715,7 +747,7 @@ Table
      - ``cmd_pending_q <= 1'b1;``
      - ``cmd_pending_q <= 1'b0;``
      - ``flow_meter``
-     - not run
+     - killed
    * - M60
      - ``wg_meter_maint.sv``
      - 202
@@ -723,7 +755,7 @@ Table
      - ``issue_write = 1'b1;``
      - ``issue_write = 1'b0;``
      - ``flow_meter``
-     - not run
+     - not proved
    * - M61
      - ``wg_meter_pipe.sv``
      - 187
@@ -731,7 +763,7 @@ Table
      - ``limits2.ebs = cfg_i.ebs[BurstW-1] ? BurstMax : cfg_i.ebs;``
      - ``limits2.ebs = cfg_i.ebs[BurstW+1] ? BurstMax : cfg_i.ebs;``
      - ``flow_meter``
-     - not run
+     - killed
    * - M62
      - ``wg_stream_gate.sv``
      - 375
@@ -739,4 +771,4 @@ Table
      - ``assign closed_o = (32'(closed_gate_i) < NumGates) && closed_q[closed_gate_i[GateIdxW-1:0]];``
      - ``assign closed_o = (32'(closed_gate_i) <= NumGates) && closed_q[closed_gate_i[GateIdxW-1:0]];``
      - ``stream_gate``
-     - not run
+     - killed
