@@ -190,26 +190,26 @@ M62 survived with their tests run to the end.
   the 5-bit gate index can name it, and expects 0 there. M62 fails that
   check at gate 8 on seed 1. The 32 gates of the large build fill the
   index, so the mutant is equal there.
-* M60 is not proved. ``issue_write`` is read only by assertions, so
-  clearing it in the boot writes of ``wg_meter_maint`` weakens the
-  antecedent of ``AccessGranted_A`` and changes no signal of the meter. No
-  test can kill it. ``tools/mutants.py --prove`` stopped at its limit of
-  240 processor seconds on the partition of the walk checksum register
-  (``u_walk_crc.crc_q``), which is the same on both sides. A second run
-  with ``--timeout 1800`` proved the other 2,019 of the 2,020 partitions
-  equal, but that one again did not finish its first induction step
-  (3,287 s in all). The row fails ``make mutants``.
-* M57 is open. It changes only the reset value of ``endless_q`` in the
-  restart engine of the gates. That register is read only in the record
-  that the engine offers on ``fill_o``, and ``wg_gate_records`` takes that
-  record only with ``fill_valid_o``. That output is set only in
-  ``RS_WRITE``, which is entered only after ``RS_CONFIG_DATA`` has loaded
-  ``endless_q``, so no test at the ports of the stream gate can show the
-  fault. ``tools/mutants.py --prove`` reports the unit equal, but we do not
-  count that proof, because the same eqy strategy also proves a single flop
-  equal to one with the other reset value, although its output differs in
-  reset. The two waivers of the table are taken, so the row stays
-  survived and fails ``make mutants`` until it is settled.
+* M60 survived ``flow_meter``. ``issue_write`` was read only by
+  assertions, so clearing it in the boot writes of ``wg_meter_maint``
+  weakened the antecedent of ``AccessGranted_A`` and changed no signal of
+  the meter. ``tools/mutants.py --prove`` did not decide it: with a limit of
+  1,800 processor seconds it proved 2,019 of the 2,020 partitions equal and
+  stopped on the walk checksum register. The unit now also asserts that
+  every granted RAM access of the sequencer is an issued read or write
+  (``GrantIssued_A``), and the mutant fails that assertion in
+  ``flow_meter`` (53 s).
+* M57 is equivalent. It changes only the reset value of ``endless_q`` in
+  the restart engine of the gates. That register is read only in the record
+  that the engine offers on ``fill_o``, which ``wg_gate_records`` takes only
+  with ``fill_valid_o``, set only in ``RS_WRITE``. We do not count the
+  ``--prove`` answer for it, because the same eqy strategy also proves a
+  single flop equal to one with the other reset value, although its output
+  differs in reset. The proof ``formal/gate_restart_endless.sby`` (``make
+  formal``) shows instead that ``RS_WRITE`` is never reached before
+  ``RS_CONFIG_DATA`` has loaded the flag, so its reset value is never read.
+  Its cover task reaches ``RS_WRITE`` after a load, and a copy that never
+  loads the flag fails the proof.
 
 Deliberate test bugs of the proofs
 ----------------------------------
@@ -731,7 +731,7 @@ Table
      - ``endless_q <= 1'b0;``
      - ``endless_q <= 1'b1;``
      - ``stream_gate``
-     - survived
+     - equivalent
    * - M58
      - ``wg_gate_restart.sv``
      - 322
@@ -755,7 +755,7 @@ Table
      - ``issue_write = 1'b1;``
      - ``issue_write = 1'b0;``
      - ``flow_meter``
-     - not proved
+     - killed
    * - M61
      - ``wg_meter_pipe.sv``
      - 187

@@ -531,6 +531,7 @@ module wg_meter_maint
   `WG_ASSERT(WalkReadsShadow_A, issue_read && op_q == OP_WALK |-> bank_q != epoch_i)
   `WG_ASSERT(OpsAfterInit_A, state_q == SEQ_INIT |-> !cmd_pending_q)
   `WG_ASSERT(AccessGranted_A, (issue_read || issue_write) |-> cfg_grant_i && cfg_req_o)
+  `WG_ASSERT(GrantIssued_A, cfg_grant_i |-> (cfg_we_o ? issue_write : issue_read))
   `WG_ASSERT(FlagsExclusive_A, !(ecc_corr_o && ecc_uncorr_o))
   `WG_ASSERT(
       ScrubEnabled_A,
