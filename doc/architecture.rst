@@ -1127,6 +1127,1158 @@ checks. It clears ``ENABLE`` and sets ``BUSERR`` on ``buserr_i``, gives
 added to the saturating ``LOG_OVF`` in the next, so a drop shows three
 cycles after it happened.
 
+Per-stream filtering and gating
+-------------------------------
+
+Ethernet lookups also run the stages of IEEE 802.1Qci: stream
+identification, a stream filter, a stream gate and a flow meter, ahead of
+the policer. The stages read their state at fixed offsets inside the
+52-cycle lookup, so no fixed delay and no lookup latency changed. Every new
+configuration is banked per view and every stream identity entry carries a
+membership bit per view, like the older tables. The sticky flags, the
+filter counters, the meter state and the gate records are runtime state and
+are never checksummed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - table
+     - state
+   * - ``wg_stream_stage``
+     - none
+     - one context per slot in flight, no RAM
+   * - ``wg_hash_table`` (``KeyW`` 67, ``ResW`` 8)
+     - 9, stream identity
+     - versioned entries, ``stream_buckets`` per way
+   * - ``wg_stream_filter``
+     - 10, stream filters
+     - banked configuration, shared counters, blocked flags
+   * - ``wg_stream_gate``
+     - 11, stream gates
+     - banked configuration and lists, a record per gate and view, closed
+       flags
+   * - ``wg_flow_meter``
+     - 12, flow meters
+     - banked configuration, shared two-bucket state, mark-all-red flags
+
+The frame end gained the end verdict, the meter charges and the SDU counts.
+The host port, the epoch controller and the timebase gained the registers,
+the walks of four more checksums, SYNC of four more tables, the flag clear
+of a flip and the jump generation.
+
+Stream stages
+~~~~~~~~~~~~~
+
+``wg_stream_stage`` runs the per-stream stages of every lookup inside the
+lookup pipeline. It takes the dispatch beside lookup control, forms the
+stream key from the method of the lookup's tag, and drives the stream
+identity table (table 9, a sixth ``wg_hash_table`` with ``KeyW`` =
+``StreamKeyW``, ``ResW`` = ``FilterW`` and ``stream_buckets``), the filter
+configuration read, the gate record read and the meter check at fixed
+offsets. In ``t0 + 35`` it decides the entry condition, reads the sticky
+flags, sets a gate's flag and commits the meter check. In ``t0 + 41`` it
+sends the filter counts and hands ``stream_res_t`` to resolve. The stage
+holds no RAM of its own.
+
+Like lookup control, we keep one context per slot in flight. Entry ``k``
+holds the lookup dispatched ``k`` slots earlier and shifts at every
+boundary. The last step is in ``t0 + 40``, so three entries are enough. Every
+step falls on a phase other than 0, so no step meets the shift, and
+generate checks in the unit refuse offsets in ``wg_pkg`` that would break
+that.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``phase_i``, ``disp_valid_i``, ``disp_req_i``, ``disp_epoch_i``, ``disp_test_i``
+     - in
+     - calendar phase and dispatch, as lookup control takes them
+   * - ``globals_i[2]`` (``globals_t``), ``max_frame_i[15:0]``
+     - in
+     - stream methods and default actions of both views, and ``MAX_FRAME``
+   * - ``sid_lkp_valid_o``, ``sid_lkp_key_o[66:0]``, ``sid_lkp_epoch_o``
+     - out
+     - stream identity lookup in ``t0 + 1``, from a register
+   * - ``sid_res_valid_i``, ``sid_res_i`` (``hash_res_t``)
+     - in
+     - its result in ``t0 + 6``, filter index in ``result[7:0]``
+   * - ``fcfg_rd_valid_o``, ``fcfg_rd_view_o``, ``fcfg_rd_filter_o[7:0]``
+     - out
+     - filter configuration read in ``t0 + 6``
+   * - ``fcfg_i`` (``filter_cfg_t``), ``fcfg_ue_i``
+     - in
+     - its data in ``t0 + 8``
+   * - ``gate_rd_valid_o``, ``gate_rd_view_o``, ``gate_rd_gate_o[4:0]``, ``gate_rd_time_lo_o[31:0]``, ``gate_rd_gen_o[7:0]``
+     - out
+     - gate record read in ``t0 + 9``, with the request's ``time_lo`` and ``jump_gen``
+   * - ``gate_res_i`` (``gate_res_t``), ``gate_closed_on_invalid_i``
+     - in
+     - gate verdict and the gate's ``closed_on_invalid`` in that view, in ``t0 + 12``
+   * - ``mtr_chk_valid_o``, ``mtr_chk_o`` (``meter_check_t``)
+     - out
+     - meter check in ``t0 + 26``
+   * - ``acl_valid_i``, ``acl_res_i`` (``acl_res_t``), ``early_ue_i``
+     - in
+     - ACL result registered in ``t0 + 35``, and lookup control's gathered ``ue`` of the label, FDB and CAN route reads
+   * - ``blk_filter_o[7:0]``, ``blocked_i``, ``closed_gate_o[4:0]``, ``closed_i``
+     - out, in
+     - sticky flag reads, combinational in the filter and the gate, used in ``t0 + 35``
+   * - ``gate_set_valid_o``, ``gate_set_gate_o[4:0]``
+     - out
+     - sets a gate's closed flag in ``t0 + 35``
+   * - ``mtr_commit_o``
+     - out
+     - commit of the meter check in ``t0 + 35``; 0 cancels it
+   * - ``mtr_res_valid_i``, ``mtr_res_i`` (``meter_result_t``), ``mtr_drop_yellow_i``
+     - in
+     - meter outcome in ``t0 + 40``, and the ``drop_yellow`` bit of the meter's configuration in the tag's view
+   * - ``cnt_valid_o``, ``cnt_o`` (``filter_count_t``)
+     - out
+     - counter update in ``t0 + 41``, traffic lookups that ran the stages only
+   * - ``res_valid_o``, ``res_o`` (``stream_res_t``)
+     - out
+     - outcome of every lookup in ``t0 + 41``
+
+The steps of one lookup are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - t0
+     - method of the port from ``globals_i`` of the tag; none for a CAN
+       kind and for a port at or above ``NumEth``; key ``{port, method,
+       vid, mac}`` registered, with the destination MAC for the null
+       stream method and the source MAC for the source stream method
+   * - t0+1
+     - identity lookup presented when the method is 1 or 2
+   * - t0+6
+     - filter read on a hit whose filter is below the build's count; the
+       result's ``ue`` is kept
+   * - t0+8
+     - the lookup has a stream when the configuration word is good and
+       ``pcp_any`` is set or ``pcp`` equals the request's PCP
+   * - t0+9
+     - gate record read when the stream's filter has ``gate_en`` and its
+       gate is below the build's count
+   * - t0+12
+     - gate verdict and ``closed_on_invalid`` kept
+   * - t0+26
+     - meter check when the filter has ``meter_en`` and its meter is below
+       the build's count; the reservation is ``length_hint``, or
+       ``max_frame_i`` of this cycle when the hint is 0, and ``yellow_in``
+       is the request's DEI
+   * - t0+35
+     - entry condition, flags, gate flag set and meter commit (below)
+   * - t0+40
+     - meter stage from the registered meter outcome; outcome and counts
+       registered
+   * - t0+41
+     - ``cnt_o`` and ``res_o`` leave flops
+
+The stages run when the lookup has a stream and its entry condition holds:
+lookup control reports no uncorrectable label, FDB or CAN route word, the
+scan did not give its safe case, and the action (the winner's, or the
+default action of the tag's globals) permits. An uncorrectable identity
+entry or filter configuration word leaves the lookup without a stream, so
+the stages do not run. In ``t0 + 35`` a lookup that runs the stages is:
+
+* blocked when ``blocked_i`` is set;
+* otherwise gate closed when it has a gate and ``closed_i`` is set or the
+  verdict is not open;
+* otherwise passing.
+
+The gate's flag is set by a traffic lookup whose gate was closed by the
+schedule (``schedule`` set, ``closed_i`` clear) and whose gate has
+``closed_on_invalid`` in the tag's view. The meter check is committed for a
+passing traffic lookup with a meter. Test lookups run every step, but they
+set no flag and never commit, and their counts are not sent.
+
+In ``t0 + 40`` a passing lookup whose meter configuration was good takes the
+color: red is a meter drop and counts as red, yellow is a meter drop when
+``drop_yellow`` is set and otherwise sets ``drop_eligible``. An internal
+priority value is given only by a passing lookup whose gate verdict has
+``ipv_en``. ``stream_res_t.ue`` is set by an uncorrectable identity entry,
+filter configuration word or meter configuration word. The stage sets
+``ue`` for the meter whenever a check was presented, also when the ACL
+denied the frame, because the lookup read that word, as for the labels.
+``matched``, the filter, its ``log``, ``max_sdu_en``, ``max_sdu`` and
+``block_oversize`` are given only when the stages ran. The meter fields
+(``meter_reserved``, ``meter``, ``excess``, ``meter_reserve``) are given
+only when the meter reports ``reserved`` for a committed check, and
+``excess`` is set for a yellow reservation.
+
+The flag reads are combinational from flops in the filter and the gate, and
+the flag index is a context register, so the ``t0 + 35`` decision stays
+inside a cycle. The outputs of ``t0 + 41`` come from registers, and the
+unit estimates at 609 ps to spare at 2.5 ns in the large build after
+synthesis (1,412 cells, 424 of them registers).
+
+``drop_yellow`` is not part of ``meter_result_t``, so the meter gives it
+beside the result (``res_drop_yellow_o`` of ``wg_flow_meter``), and a test
+lookup tells a yellow drop from a drop-eligible frame as traffic does.
+
+Assertions of the unit check that every result arrives at its offset
+(``SidResultOnTime_A``, ``AclOnTime_A``, ``MeterOnTime_A``) and no other
+(``NoStraySidResult_A``, ``NoStrayMeterResult_A``), that the meter reserves
+only for a committed check, that tests set no flag and commit nothing, and
+that a count is passing or not passing, with red only on passing.
+
+Lookup control
+~~~~~~~~~~~~~~
+
+Lookup control gives ``early_ue_o``, the gathered ``ue`` of the label, FDB
+and CAN route reads of the context that holds the lookup in ``t0 + 35``.
+The stream stage takes the ACL result from the scan directly. The policer
+check of ``t0 + 36`` is unchanged, and resolve cancels it for a stream
+drop.
+
+Resolve
+~~~~~~~
+
+Resolve takes ``stream_valid_i`` and ``stream_i`` (``stream_res_t``) in
+``t0 + 41`` into one register, which the merge of ``t0 + 44`` reads.
+Lookups are a slot apart, so the register is not overwritten before its
+context arrives. Assertions check that every context follows an outcome by
+exactly three cycles.
+
+* ``stream_i.ue`` makes the decision safe, as any uncorrectable word does.
+* A decision that is not safe takes the stream flags into
+  ``desc.stream``. A stream drop clears ``permit`` and ``egress``, and an
+  internal priority value replaces ``queue``, also on a drop.
+* A safe decision carries no stream flag, and the safe action and route
+  decide ``queue``. This also holds when the policer's configuration word
+  turns the decision safe in ``t0 + 50``.
+* The policer commit of ``t0 + 45`` is 0 for a safe decision and for a
+  stream drop, and the outcome of such a check is ignored.
+* ``decision_t.stream`` is the stream outcome with its flags replaced by
+  those the descriptor kept, so a decision that turned safe after its
+  stages ran still gives ``matched``, the filter, the maximum SDU fields
+  and the meter reservation to the frame end.
+
+Log
+~~~
+
+``wg_log_rec`` writes a stream record (cause 7) for a traffic decision
+whose descriptor has a stream drop and whose filter has ``log``
+(``decision_t.stream.log``). The cause order is safe, stream, policer
+exceed, deny. The record holds the key, port, rule and flag bytes of a deny
+record, and the action word carries the filter index in [7:0] and the
+descriptor's ``meter_drop``, ``gate_closed`` and ``filter_blocked`` bits in
+[8], [9] and [10]. The four new tables add four uncorrectable-word sources to the
+round-robin choice. The proof ``log_rec_once`` failed on the bound of
+``2 * NumPorts + 16`` cycles with 13 table ids, and it passes with
+``2 * NumPorts + NumTableIds + 7``, four cycles more. The figure of
+``2 * NumPorts + 15`` cycles in the Log section of the interface
+specification grows by the same four cycles.
+
+Lookup timeline, stream rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - t0
+     - stream method and key formed from the dispatch
+   * - t0+1
+     - stream identity key presented (``OfsStreamKey``)
+   * - t0+6
+     - stream identity result registered; filter configuration read
+       (``OfsFilterRead``)
+   * - t0+8
+     - filter configuration registered (``EccLat`` = 2)
+   * - t0+9
+     - gate record read (``OfsGateRead``)
+   * - t0+12
+     - gate verdict registered (``GateLat`` = 3)
+   * - t0+26
+     - meter check presented (``OfsMeterCheck``)
+   * - t0+35
+     - entry condition, flag reads, gate flag set and meter commit
+       (``OfsStreamCommit``); the flip clear of ``b + 34`` comes one cycle
+       before the first read of a new-epoch lookup (``FlipClearDelay``)
+   * - t0+40
+     - meter outcome registered (``OfsMeterResult``)
+   * - t0+41
+     - filter counts and stream outcome (``OfsStreamCount``)
+   * - t0+45
+     - policer commit, 0 for a stream drop
+
+RAM read offsets, stream rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - offsets from the unit's start
+     - offsets from t0
+     - phases
+   * - stream identity, 8 entry RAMs
+     - t+2 (lookup presented in t)
+     - t0+3
+     - 3
+   * - filter configuration
+     - t (read presented in t)
+     - t0+6
+     - 6
+   * - meter configuration and state
+     - t+2 or t+3 (check presented in t)
+     - t0+28 or t0+29
+     - 12 or 13
+
+The gate records that a lookup reads in ``t0 + 9`` are flops, so the gate's
+configuration and list RAMs see no lookup read. The filter counter RAM is
+updated through its own read-modify-write pipeline from ``t0 + 41`` and is
+not read by a lookup. Each of these RAMs is read by one lookup offset, so
+lookups 16 cycles apart never meet on one of them.
+
+Stream filters
+~~~~~~~~~~~~~~
+
+``wg_stream_filter`` holds table 10. The filter configuration of both views
+sits in one banked SECDED RAM at address ``{view, filter}``. The six
+counters of each filter share a second SECDED RAM behind one
+read-modify-write pipeline with forwarding, copied from
+``wg_rule_counters``. The blocked flags are flops. The unit has three
+parts: ``wg_filter_maint`` (boot image, commands of target 0, SYNC, the
+walk and scrub of the configuration), ``wg_filter_counters`` (the counter
+pipeline and the commands of targets 1 and 2) and ``wg_filter_flags``
+(blocked flags and the clear bits of both banks). Sizes follow
+``build_cfg(Build).num_filters`` (256, 64 and 4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``epoch_i``
+     - in
+     - active epoch, for the shadow bank of commands and the walk
+   * - ``rd_valid_i``, ``rd_view_i``, ``rd_filter_i[7:0]``
+     - in
+     - configuration read of a lookup in t0 + 6, at most one per slot,
+       filter below the build's count
+   * - ``rd_cfg_o`` (``filter_cfg_t``), ``rd_ue_o``
+     - out
+     - the word and its uncorrectable flag, registered in t0 + 8
+   * - ``blk_filter_i[7:0]``, ``blocked_o``
+     - in/out
+     - blocked flag of one filter, combinational from the flops (read by
+       the stage in t0 + 35); 0 for a filter beyond the count
+   * - ``set_valid_i[NumEth]``, ``set_filter_i[NumEth]``
+     - in
+     - block requests of the end verdicts, any number of ports in a cycle
+   * - ``flip_clear_i``, ``flip_view_i``
+     - in
+     - flip clear in b + 34 with the newly active view
+   * - ``blocked_vec_o[NumFilters]``, ``block_rise_o``
+     - out
+     - every flag, for ``FILTER_BLOCKED``; a pulse for ``IRQ_STREAM``
+   * - ``cnt_valid_i``, ``cnt_i`` (``filter_count_t``)
+     - in
+     - counts of a traffic lookup in t0 + 41, always taken
+   * - ``sdu_valid_i``, ``sdu_ready_o``, ``sdu_i`` (``filter_count_t``)
+     - in/out
+     - SDU count of a frame end, taken when both are high
+   * - command port, table 10
+     - in/out
+     - as every table, with ``scrub_en_i``, the walk ports (checksum 10),
+       ``init_done_o``, ``ecc_corr_o``, ``ecc_uncorr_o`` and
+       ``ue_evt_valid_o``, ``ue_evt_o`` (``ue_loc_t``)
+
+Commands of targets 1 and 2 go to the counters. SYNC, target 0 and every
+other target go to the configuration sequencer, which answers an unknown
+target with ``ST_BAD_INDEX``. ``cmd_ready_o`` is high when both parts are
+free. The unit does not check the lock, which stays in the host register
+file.
+
+Configuration
+^^^^^^^^^^^^^
+
+The lookup read takes the RAM port in its cycle, and the sequencer may use
+any cycle without one. Because lookups come at one phase of the slot,
+maintenance has 15 cycles of every 16. ``rd_cfg_o`` is the RAM's output
+register, so it holds the lookup's word only in t0 + 8. ``rd_ue_o`` is
+high only in that cycle.
+
+``wg_filter_maint`` follows ``wg_policer_maint`` and works on one word at a
+time. After reset it writes 0 into both banks and raises ``init_done_o``.
+Then, in order of priority, it serves the pending command, a walk step and
+scrub:
+
+* ``TBL_READ`` reads the bank named by ``view``. An uncorrectable word
+  answers ``ST_UE`` with data 0.
+* ``TBL_WRITE``, ``TBL_REPAIR`` and ``TBL_FILL`` write the image into the
+  shadow bank of the cycle in which the sequencer starts them. A repair is
+  a write and ignores ``view``. Once the epoch has changed since the start,
+  no further word is written and the command answers ``ST_PROTECT``, so a
+  stopped fill has written a prefix of its range. The host lock keeps that
+  from happening.
+* ``TBL_SYNC`` reads each word of the active bank and writes it into the
+  shadow bank, skipping uncorrectable words.
+* The walk reads the shadow bank in index order and feeds 5 bytes a word
+  (the image, little-endian) to ``wg_crc_walk``. A restart drops the word
+  in flight.
+* Scrub visits both banks in turn, writes back a corrected word and leaves
+  an uncorrectable one.
+
+A configuration word counts in ``ECC_CORR`` and ``ECC_UNCORR`` only when
+scrub reads it, once per word and pass. Lookups and commands count nothing.
+Every uncorrectable word read by scrub, the walk, ``TBL_READ`` or SYNC is
+reported with target 0 and the filter as index. The report does not name
+the bank.
+
+Counters
+^^^^^^^^
+
+The counter word is ``{invalid, red, not passing SDU, passing SDU, not
+passing, passing, matching}``, 385 bits. An item is issued and reads the
+RAM in s0, and its word is written in s3. The single port writes in s3, so
+no read is issued in a cycle with a write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - s0
+     - issue; RAM read (a clear reads nothing)
+   * - s1
+     - address compares for forwarding
+   * - s2
+     - word corrected, or taken from s3 or s4 of an item of the same filter;
+       six 64-bit increments, or the clear, or the read reply
+   * - s3
+     - word written; response out
+   * - s4
+     - word held for forwarding
+
+Issue order is the buffered stage update, the frame end's SDU update, the
+command's next item, then scrub, which reads one word every 16 cycles while
+``SCRUB_EN`` is set. The stage sends at most one update a slot and never
+waits, so one register holds it until the port is free. An update without
+a count bit or with a filter beyond the count is dropped at the input. A
+command item issues only when no update is offered, so a long run of SDU
+updates holds host commands back. A clear reads nothing and may issue while
+s3 writes, so ``TBL_FILL`` issues one clear a cycle.
+
+* ``TBL_READ`` of target 1 returns matching, passing and not passing, and of
+  target 2 passing SDU, not passing SDU and red, each with ``invalid`` in
+  [192]. All of it comes from one word, so it is one update state.
+* ``TBL_WRITE``, ``TBL_REPAIR`` and ``TBL_FILL`` clear all six counters and
+  ``invalid`` of each filter named, whatever the image.
+* An uncorrectable word read by any item is zeroed, flagged ``invalid`` and
+  then updated, and is written back that way. ``TBL_READ`` of such a word
+  answers ``ST_UE`` with the zeroed word.
+* Every read of a counter word by an update, a command or scrub counts in
+  the ECC counters, except a read whose word is replaced by forwarding. A
+  corrected word is written back.
+* Uncorrectable words found by ``TBL_READ`` are reported with the
+  command's target, and those found by scrub with target 1.
+
+The frame end's arbitration depends on how long the counters refuse an
+offered SDU update. They refuse it for at most ``CountStall`` = 4 cycles in
+a row: the write cycles of up to three items issued before it, and one
+buffered stage update. Only that stage update can issue while the update
+waits, and the next one is a slot away, so no further write comes between. ``SduRefusedBound_A`` asserts the bound in
+simulation. In the ``stream_filter`` unit test (``make test``, seeds 1 to 3)
+the longest refusal was 4 cycles, and runs of 4 occurred 385 to 399 times
+per seed under dense SDU offers with stage updates in most slots.
+
+Blocked flags
+^^^^^^^^^^^^^
+
+``wg_filter_flags`` keeps one blocked flag per filter and a copy of the
+``clear_at_act`` bit of every word of both banks. The copy is loaded by
+every write of the configuration RAM, the boot image, writes, fills,
+repairs, SYNC and scrub write-back included. Because it is written exactly
+when the RAM is, it keeps the bit of the last good write of an
+uncorrectable word, which SYNC skips as well.
+
+In each cycle the flip clear removes the flags whose bit is set in the bank
+of ``flip_view_i``, and the sets of all ports are then ORed in. A flag set
+in the clear cycle therefore ends set. ``blocked_o`` and ``blocked_vec_o``
+show the flops, so a lookup that reads in t0 + 35 sees the sets and clears
+of earlier cycles only. ``block_rise_o`` is registered. It is high in the
+first cycle in which a new flag shows in ``blocked_vec_o``, and a flag that
+is cleared and set in one cycle counts as a rise. No command writes a flag.
+
+Error reports
+^^^^^^^^^^^^^
+
+The two RAMs can report in the same cycle. Counted events wait in a 2-bit
+pending count per kind and leave one a cycle on ``ecc_corr_o`` and
+``ecc_uncorr_o``. A second uncorrectable-word report in one cycle waits in
+a spare register. Scrub of the configuration takes at least five cycles a
+word, and every counter report needs a write-back cycle, so neither the
+count nor the spare register can overflow. ``CorrFits_A``, ``UncorrFits_A``
+and ``SpareFree_A`` check this.
+
+.. list-table:: Macro mapping, large build
+   :header-rows: 1
+
+   * - RAM
+     - data + check bits x words
+     - macro
+     - tiles
+   * - stream filter configuration
+     - 38 + 7 x 512
+     - 256x64
+     - 1 x 2
+   * - stream filter counters
+     - 385 + 10 x 256
+     - 256x256
+     - 2 x 1
+
+Verification
+^^^^^^^^^^^^
+
+The ``stream_filter`` unit test runs the small build against a model of
+both banks, the counters and the flags, written from the specification.
+Lookup reads at phase 6 of every slot check random words of either view.
+Random commands of all three targets, SYNC and flips run beside stage
+updates in most slots, SDU updates in dense bursts and flag sets from
+several ports. A counter read must match a state that the model held
+between its accept and its response, and a clear raced by updates of its
+filter must leave the updates after one point of that window. The walk
+checksum is computed by the bench bit by bit over the specification's byte
+order, and that routine is checked against the CRC-32 check value of
+``123456789``. Directed cases cover the boot image, refused commands, a
+fill stopped by a flip, words with one or two flipped bits in both RAMs
+(read by lookups, commands, an update, the walk, SYNC and scrub), counters
+that wrap at 2^64, flip clears with and without ``clear_at_act`` and a set
+in the clear cycle, and scrub rounds in which both RAMs report in the same
+cycle.
+
+Stream gates
+~~~~~~~~~~~~
+
+``wg_stream_gate`` (table 11) holds the banked gate configuration and lists in two SECDED
+RAMs and keeps one schedule record per gate and view in flops. A lookup reads its gate's
+record in t0 + ``OfsGateRead`` (9) and gets the verdict three cycles later (``GateLat``),
+without touching a RAM. A sequencer moves every record forward as time passes, and a restart
+engine rebuilds a record from its configuration and list after each event that may have made
+it wrong. The sticky closed flags sit beside the records.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``epoch_i``, ``time_i[63:0]``
+     - in
+     - active epoch (write protection only) and timebase (integer ns)
+   * - ``jump_i``, ``jump_gen_i[7:0]``
+     - in
+     - pulse in the first cycle of a stepped or adjusted time, and ``JUMP_GEN`` of this cycle
+   * - ``rd_valid_i``, ``rd_view_i``, ``rd_gate_i[4:0]``, ``rd_time_lo_i[31:0]``, ``rd_gen_i[7:0]``
+     - in
+     - record read in t0 + 9: epoch tag, gate below the build's count, ``time_lo`` and
+       ``jump_gen`` of the request
+   * - ``rd_res_o`` (``gate_res_t``), ``rd_closed_on_invalid_o``
+     - out
+     - verdict of the read, registered in t0 + 12, and the ``closed_on_invalid`` bit of the
+       gate's configuration in the read view
+   * - ``closed_gate_i[4:0]``, ``closed_o``
+     - in/out
+     - the gate's sticky flag, combinational from flops
+   * - ``set_valid_i``, ``set_gate_i[4:0]``
+     - in
+     - sets a sticky flag, seen from the next cycle
+   * - ``flip_clear_i``, ``flip_view_i``
+     - in
+     - clears the flag of every gate whose configuration in ``flip_view_i`` has
+       ``clear_at_act``; a set of the same cycle lands after the clear
+   * - ``closed_vec_o[NumGates]``, ``close_rise_o``, ``restart_busy_o``
+     - out
+     - every flag (``GATE_CLOSED``); a pulse in the first cycle a flag reads 1 after 0; any
+       record restarting (``STREAM_STATUS.GATE_RESTART``)
+   * - command port, table 11
+     - in/out
+     - as every table, with ``scrub_en_i``, the walk ports (checksum 11), ``init_done_o``,
+       ``ecc_corr_o``, ``ecc_uncorr_o`` and ``ue_evt_valid_o``, ``ue_evt_o`` (``ue_loc_t``,
+       target 0 configuration with the gate as index, target 1 list with ``g * L + i``)
+
+The unit is split into ``wg_gate_maint`` (boot image, commands, SYNC, walk and scrub),
+``wg_gate_records`` (the records and their flags), ``wg_gate_sequencer``,
+``wg_gate_restart`` with its divider ``wg_gate_divider``, and ``wg_gate_lookup`` (the read
+pipeline). Types and the sequencer period are in ``wg_gate_pkg``.
+
+Records
+^^^^^^^
+
+A record (``gate_record_t``, 281 bits) holds the previous, current and next interval of its
+gate's schedule in its view. It stores the three start times and the end of the next interval
+as full 64-bit times, the state of each interval (open, ``ipv_en``, ``ipv``), the list entry of
+the next interval and the list length. The interval before the base time is the initial state
+from time 0 with no priority value. A record restarted before the base time therefore holds an
+empty previous interval, the initial state as current and entry 0 as next. A list of length 0
+gives an endless record in the initial state.
+
+Beside each record the unit keeps its jump generation and three flags:
+
+* ``busy``: the record is restarting and every lookup of it gets the restart state;
+* ``pend``: the record was touched and waits for the restart engine;
+* ``held``: the restart engine is working on it (at most one record).
+
+A touch sets ``busy`` and ``pend``. Reset sets both for every record, so the end of
+initialization starts every record. The touches are:
+
+* every configuration or list word that a command or SYNC writes, for the record of that
+  gate in the written bank (registered, one cycle after the write);
+* the start and the end of SYNC, for every record of the shadow view;
+* ``jump_i``, for every record of both views, which also take ``jump_gen_i``.
+
+A touch wins over a fill or an advance of the same record in the same cycle. A fill of a
+record whose ``pend`` is set again since it was taken is dropped, and the record waits for the
+engine once more.
+
+The large build holds 64 records, about 18,700 flops with their generations and flags.
+
+Lookup read
+^^^^^^^^^^^
+
+The read rebuilds the completion time as ``T = now - back`` with
+``back = now[31:0] - time_lo`` modulo 2^32. ``T`` is at or after an edge ``e`` exactly when
+``now - e`` does not borrow and is at least ``back``. The three stages are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - s0 (t0 + 9)
+     - record, generation, ``busy`` and the configuration bits selected; ``back`` from a 32-bit
+       subtract; stale when ``busy`` is set or ``rd_gen_i`` differs from the record's
+       generation or from ``jump_gen_i``
+   * - s1
+     - ``now - e`` for the four edges, four 64-bit subtracts side by side
+   * - s2
+     - 32-bit compares with ``back``, choice of next, current or previous interval, verdict
+       registered into ``rd_res_o`` (t0 + 12)
+
+The comparison with ``jump_gen_i`` covers the cycle of a jump, in which the records still hold
+the old generation. A stale read, or a ``T`` outside the three intervals, gives
+``restart_open`` with no priority value and ``schedule`` 0. An interval without ``ipv_en``
+gives ``ipv`` 0. ``restart_open`` and
+``closed_on_invalid`` come from flop copies of both banks, which every configuration write,
+fill, repair, SYNC and the boot image update, together with ``clear_at_act``.
+
+Sequencer
+^^^^^^^^^
+
+The sequencer visits one record a cycle and every record once in its period ``V``:
+``V = 2 * NumGates`` = 64 cycles in the large build and 16 in the small one. The formal build
+has four records and pads its period to 8 cycles, because a visit needs its previous advance
+to have landed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - a0
+     - record selected; a valid, not endless record goes on
+   * - a1
+     - due when ``time_i`` has reached the start of the next interval; the list RAM is read at
+       the entry after it (wrapping at the length)
+   * - a3
+     - entry read; new end of the next interval = old end + interval, saturating at 2^64 - 1
+       for a base time close to it
+   * - a4
+     - record advanced (previous = current, current = next, next = the entry read), or
+       returned to ``busy`` when the entry is uncorrectable or shorter than ``GateMinNs``
+
+A touch of the record while its advance is in flight drops the advance. The sequencer always
+gets the list RAM. A record reads it once per interval, so the sequencer takes about one RAM
+cycle per record in every ``GateMinNs``, and fewer with longer intervals.
+
+A record advances at most ``V + 4`` cycles after time has passed the end of its current
+interval, which is 204 ns in the large build at 3 ns per cycle. After a restart the first
+advance comes at most 86 + ``V`` + 4 cycles after the time sample (462 ns). The next interval
+is at least ``GateMinNs`` long, so time never passes the end of a record. A record also always
+holds the interval that contains the time now and the interval before it. A ``T`` at most
+``GateMinNs`` before the read time is therefore always inside the record, and its verdict is exact. Under
+the rated traffic a request waits at most one calendar round for its slot, so its read comes
+at most 271 cycles (813 ns at 3 ns per cycle) after the header completed. A key queue that
+holds two requests of one port can double that wait. A ``T`` more than ``GateMinNs`` back
+gets the restart state when it lies before the previous interval.
+
+Restart
+^^^^^^^
+
+The restart engine takes one pending record at a time, round robin over the records through a
+``wg_rr_arbiter``, and rebuilds it:
+
+#. read the configuration word (base, ``initial_open``, length);
+#. read the list entries below the length, one per free RAM cycle, into a 16-entry buffer, and
+   sum their intervals into the cycle time ``C`` (36 bits);
+#. sample ``now`` and form ``now - base``; before the base time, fill the record from the
+   initial state and entry 0;
+#. divide: ``x = (now - base) mod C`` and whether the quotient is zero;
+#. walk the buffer, subtracting intervals from ``x`` until the remainder is below the
+   interval of entry ``i``, which is the entry with ``S(i) <= x < S(i) + interval(i)``;
+#. current start = ``now - remainder``, previous start = current start minus the interval of
+   entry ``i - 1`` (the initial state from 0 when ``i`` is 0 in the first cycle), next start and
+   end from the intervals of ``i`` and ``i + 1``;
+#. write the record and clear ``busy``.
+
+An uncorrectable configuration or list word, or an entry below the length with an interval
+under ``GateMinNs``, ends the restart with the record left ``busy`` and not pending. It stays
+in the restart state until another touch, as the interface specification asks for a short
+entry. We treat an uncorrectable word the same way, since the record cannot be built without
+it. A repair of the word touches the record.
+
+A touch of the record aborts the restart, and the record stays pending. While a write, fill,
+repair or SYNC runs, the engine takes no record of the bank being written. A restart that
+started before the command is aborted by the touch of any word of its gate that the command
+writes, so no record is ever built from a mix of old and new words. The records of the
+written bank restart after the command ends.
+
+A restart of a record with ``l`` list entries takes ``77 + 2 * l`` cycles without waits for the
+RAMs (109 for a full list), 5 cycles for length 0 and ``l + 10`` before the base time. From the
+time sample to the fill it takes at most 86 cycles.
+
+.. list-table:: Restart of every record after a jump, measured
+   :header-rows: 1
+
+   * - build
+     - records
+     - longest, cycles
+     - bound ``2 * NumGates * GateRestartCycles``
+   * - large
+     - 64
+     - 6,977
+     - 16,384
+   * - small
+     - 16
+     - 1,729
+     - 4,096
+
+The figures are the longest time from a jump pulse to the last record's restart, with every
+list of length 16, scrub and a checksum walk running and reads of every record, in ``make
+test`` (tests ``stream_gate_large``, seeds 1 and 2, and ``stream_gate``, seeds 1 to 3).
+
+Divider
+^^^^^^^
+
+``wg_gate_divider`` is a restoring shift-subtract divider for a 64-bit dividend and a 36-bit
+divisor. It takes one quotient bit a cycle for 64 cycles and keeps only the remainder and
+whether any quotient bit was 1. Each step is one 37-bit subtract. The restart engine is its
+only user, and an abort stops it.
+
+RAM map
+^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - data + check bits x words
+     - address
+     - large build
+   * - configuration
+     - 73 + 8 x ``2 * NumGates``
+     - ``{view, gate}``
+     - 81 x 64, fakeram 64x28, 3 x 1 tiles
+   * - list
+     - 37 + 7 x ``2 * NumGates * L``
+     - ``{view, gate, entry}``
+     - 44 x 1024, fakeram 256x64, 1 x 4 tiles
+
+Words are stored as their command images. The small build keeps its configuration RAM in flops
+(1,296 bits) and maps its list to one 256x64 tile. The configuration RAM serves the restart
+engine first and maintenance in the cycles left. The list RAM serves the sequencer, then the
+restart engine, then maintenance.
+
+Maintenance
+^^^^^^^^^^^
+
+``wg_gate_maint`` follows ``wg_policer_maint``. It writes the boot image (both RAMs 0 in both
+banks, paced by the list RAM), then runs one job at a time: a host command, SYNC, a checksum
+walk step or a scrub step, one word at a time in the RAM cycles that the sequencer and the
+restart engine leave free.
+
+* Target 0 is the configuration at index ``g``, target 1 the list entry at ``g * L + i``.
+  ``TBL_READ`` reads the bank that ``CMD_VIEW`` names. ``TBL_WRITE``, ``TBL_REPAIR`` and
+  ``TBL_FILL`` write the shadow bank of the cycle the job starts, and an epoch change before a
+  word's write ends the command with ``ST_PROTECT``.
+* ``ST_BAD_INDEX`` for another target or op, or an index or fill range outside the target.
+  ``ST_BAD_VALUE`` for a list image with an interval under ``GateMinNs`` or a configuration
+  image with a length above ``L``, checked before the first write. The index is checked first.
+* SYNC copies every configuration word, then every list word, from the active into the shadow
+  bank and skips an uncorrectable word.
+* The walk reads the shadow bank, every configuration word and then every list word, into a
+  ``wg_crc_walk`` with item lengths of 10 and 5 bytes.
+* Scrub reads every word of both banks of the configuration RAM, then of the list RAM, and
+  writes back a corrected word. Only scrub counts in ``ecc_corr_o`` and ``ecc_uncorr_o``.
+  Reads by scrub, the walk and commands report an uncorrectable word in ``ue_evt_o``. The
+  sequencer and the restart engine report nothing, as lookups do not.
+
+Assertions
+^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - assertions
+   * - ``wg_stream_gate``
+     - reads and sets in range, reads after init, one owner of the list RAM a cycle, list writes
+       only by maintenance, no engine before init, a set lands after a clear
+   * - ``wg_gate_records``
+     - a take only of a pending record, fills and drops only of the held record, one held
+       record, advances and stalls only of valid records, no fill and advance of one record in
+       one cycle; in simulation every touched record leaves the engine within
+       ``2 * NumGates * GateRestartCycles`` cycles of its last touch (``RestartInTime_A``), and a
+       valid record holds its edges in time order
+   * - ``wg_gate_sequencer``
+     - no record visited while its advance is in flight, the next entry below the list size
+   * - ``wg_gate_restart``
+     - the walk stays below the length, the divider busy only in its state, list data only when
+       expected, a take only when idle
+   * - ``wg_gate_divider``
+     - nonzero divisor, start when idle, remainder below the divisor
+   * - ``wg_gate_lookup``
+     - edges reached in order for a valid record, no priority value in the restart state
+   * - ``wg_gate_maint``
+     - as ``wg_policer_maint`` (command held and answered once, writes to the shadow bank,
+       walk reads of the shadow bank, accesses granted), and every written image within the
+       rules
+
+Unit test
+^^^^^^^^^
+
+``stream_gate`` runs on the small build and ``stream_gate_large`` runs the same bench on the
+large one. The bench checks every verdict against a model of the ideal schedule written from
+the interface specification, and every restart flag against the events that may have set it:
+
+* random lists of 1 to 16 entries with intervals from ``GateMinNs`` to 2^32 - 1 ns, mixed
+  states and priority values, and base times in the past, the future, at 0 and close to 2^64;
+* reads in most cycles, half of them within 2 ns of a schedule edge on either side, and some
+  with a lookback of up to four times ``GateMinNs``;
+* ``INCR`` of 2.5 ns, 2.5 ns with +100 and -100 ppm, and 3 ns; steps and adjusts in both
+  directions with reads in flight, in the jump cycle and across a wrap of the low time word;
+* writes, fills, repairs and SYNC of the shadow bank during reads, which may give the old or
+  the new schedule or the restart state until the command ends;
+* commands and their status, write protection, ``ST_PROTECT`` under an epoch change, the walk
+  checksum against a CRC-32 of the specification's byte order, single and double bit errors in
+  both RAMs with scrub, repairs, and lists with an unwritten entry below the length;
+* the sticky flags, with sets beside a flip clear, and the divider against the remainder
+  operator.
+
+A restart verdict passes only while the record restarts within its bound, on a stale
+generation, or for a completion time outside the intervals that a record must hold. Every
+other verdict must equal the ideal schedule.
+
+Flow meters
+~~~~~~~~~~~
+
+A meter check rides the lookup pipeline like a policer check. The stream
+stage presents it in t0 + ``OfsMeterCheck`` (26) for a lookup whose filter
+names a meter, and it confirms or cancels it in t0 + ``OfsStreamCommit``
+(35), when the ACL result, the blocked flag and the gate are known. The
+meter registers its color in t0 + ``OfsMeterResult`` (40), and a red
+committed check of a meter with ``mark_all_red`` sets the meter's flag in
+that same cycle.
+
+``wg_flow_meter`` holds the configuration of both views (``meter_cfg_t``,
+133 bits, address ``{view, meter}``) in one banked SECDED RAM and the
+shared state (``meter_state_t``, 256 bits) in another. One
+read-modify-write pipeline serves checks, frame-end charges, closes, the
+background sweep, host state reads and repairs, with forwarding between
+operations on one meter. It is the policer's pipeline with a second bucket,
+and its issue rule is the policer's, so the frame end can rely on the same
+refusal bounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``epoch_i``, ``time_i[63:0]``
+     - in
+     - active epoch and timebase (integer ns)
+   * - ``chk_valid_i``, ``chk_i`` (``meter_check_t``)
+     - in
+     - check in t0 + 26, at most one per slot; ``yellow_in`` is the
+       frame's DEI, taken only when the view's ``color_aware`` is set
+   * - ``commit_i``
+     - in
+     - t0 + 35 of a check: 1 applies it, 0 cancels it (refill only); never
+       1 for a check with ``test``
+   * - ``res_valid_o``, ``res_o`` (``meter_result_t``)
+     - out
+     - t0 + 40 of every check; ``cfg_ue`` makes the decision safe and the
+       check changes nothing
+   * - ``res_drop_yellow_o``
+     - out
+     - with ``res_o``: the color is yellow and the check's view has
+       ``drop_yellow``, for test lookups as for traffic
+   * - ``chg_valid_i``, ``chg_ready_o``, ``chg_i`` (``meter_charge_t``)
+     - in/out
+     - frame-end charge or close, taken when both are high
+   * - ``flip_clear_i``, ``flip_view_i``
+     - in
+     - b + 34 of a flip, and the newly active view
+   * - ``red_vec_o[NumMeters]``
+     - out
+     - mark-all-red flags, for ``METER_RED``
+   * - command port, table 12
+     - in/out
+     - as every table, with ``scrub_en_i``, the walk ports (checksum 12),
+       ``init_done_o``, ``ecc_corr_o``, ``ecc_uncorr_o`` and
+       ``ue_evt_valid_o``, ``ue_evt_o`` (``ue_loc_t``)
+
+Pipeline
+^^^^^^^^
+
+``wg_meter_pipe`` reads the configuration word and the state word of an
+operation in the same cycle s0 and writes the state word back in s9. An
+operation issues only when no other issued in the cycle before and none in
+the cycle nine earlier, so the state RAM's one port serves both the read and
+the write, and two operations of one meter are always at least two cycles
+apart. That leaves two cycles for the token loop of s7 and s8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - s0
+     - both RAMs read
+   * - s1
+     - last update and error state of the youngest older operation of the
+       same meter still in flight (s3 to s9) selected
+   * - s2
+     - words corrected; flags (writes, empty buckets, refill) fixed; bursts
+       clamped to 2^31 - 1; capped elapsed time from a 32-bit subtract and
+       high-word compares
+   * - s3 to s6
+     - ``cir`` x elapsed and ``eir`` x elapsed, each as four partial
+       products (16 x 16 and 16 x 9 bits) summed over three stages
+       (``wg_meter_product``)
+   * - s7
+     - every outcome of the refill as a low word with its carry and a high
+       word without it: the committed sum, the excess sum alone and with the
+       committed overflow, and the difference of each from its cap, its
+       reservation and the byte count; whether the excess tokens are above
+       their cap; reservations plus the check's bytes and minus the charge's
+       reservation, saturated
+   * - s8
+     - carries added; committed cap, overflow into the excess bucket,
+       excess cap, color, reservation, byte and flag updates picked
+   * - s9
+     - state word written; check outcome and host reply handed on
+   * - s1 to s7
+     - a stage takes the buckets of an operation of the same meter that
+       writes in this cycle, because it read the RAM before that write
+
+The refill follows the specification's rule in two steps. s7 forms both
+candidates for the excess bucket, with and without the overflow
+``Tc + cir * e - cbs * 2^32``, because the committed cap is only decided in
+s8. The overflow's low word is that of the committed sum, so the coupled
+candidate sums four low words and carries up to 3 into its high word. All
+high words are 35 bits wide, which holds the coupled sum of two full buckets
+and both products. An excess bucket already above its cap (after a flip to
+a view with a smaller ``ebs``, or a check of the other view) keeps its
+tokens and is neither raised nor lowered to the cap. A frame enters yellow
+when the view's ``color_aware`` is set and ``yellow_in`` is 1, and the
+mark-all-red flag read with the commit turns every color red.
+
+Check timing
+^^^^^^^^^^^^
+
+A check is held from t0 + 26 and issues in t0 + 28, or in t0 + 29 when a
+state write takes t0 + 28. Its s8 therefore falls in t0 + 36 or t0 + 37,
+after the commit of t0 + 35, which is registered. The flag of the check's
+meter is registered in the commit cycle too, so a lookup sees every flag set
+before t0 + 35, and the clear of b + 34 reaches the first lookup of the new
+epoch. The outcome is held until t0 + 40. No other operation issues while a
+check waits.
+
+A committed check that passes (green, or yellow without ``drop_yellow``)
+adds its ``bytes`` to the reservation of its color's bucket and answers
+``reserved``. A committed red check of a view with ``mark_all_red`` sets
+the flag in t0 + 40. A test check refills the meter and gets the same color
+as traffic would, but it is never committed. A check whose configuration
+word is uncorrectable answers ``cfg_ue`` with red and writes no state. A
+check of a meter index at or beyond the build's count writes nothing and
+answers green without ``reserved``, as no meter would.
+
+Charges, closes and the sweep
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Charges and closes enter a FIFO of 8 and issue when nothing of higher
+priority does (check, host state access, sweep). A charge refills with the
+active view's configuration and takes its reservation from the bucket that
+``excess`` names, saturating at 0. With ``with_bytes`` it also subtracts
+the byte count from that bucket's tokens. A charge of a meter beyond the
+build's count is dropped.
+
+The sweep refills one meter every 64 cycles, which covers 128 meters in
+8,192 cycles (20.5 us), far inside ``MeterSweepNs`` (2^20 ns). The longest
+gap between two sweeps of one meter was 5,133 ns in the small build and
+20,493 ns in the large one (``make test``, tests ``flow_meter`` and
+``flow_meter_large``).
+
+The issue rule, the check period, the sweep period and the host access
+pace (a host state access at most every 11 cycles, because the sequencer
+waits for each result) are those of the policer, so its bounds hold
+unchanged: a waiting charge is refused for at most ``ChargeStall`` = 12
+cycles in a row, and while the FIFO holds charges at least ``ChargeTakes``
+= 11 of them issue in any ``ChargeSpan`` = 58 cycles. ``make
+policer-stall`` enumerates that rule and gives 12 and 11. ``wg_flow_meter``
+asserts both figures in simulation (``ChargeRefusedBound_A``,
+``ChargeTakeRate_A``). In the ``flow_meter`` and ``flow_meter_large`` unit
+tests (``make test``, six runs) a burst of 26 charges in consecutive cycles
+beside four checks drains in 62 to 64 cycles, with ``chg_ready_o`` low for
+at most three cycles in a row. With a charge offered in every cycle for
+5,000 cycles beside a check in every slot and host state reads one after
+another, a charge was refused for at most 12 cycles in a row (one run of
+six reached the bound) and at least 12 were taken in any 58 cycles.
+
+Mark-all-red flags
+^^^^^^^^^^^^^^^^^^
+
+The flags are one flop per meter, reset to 0 and shared by both views. A
+flop copy of every configuration word's ``clear_at_act`` bit is kept for
+both banks beside the RAM. It is written with every configuration write of
+the sequencer (boot image, write, fill, repair, SYNC and scrub write-back),
+so it always matches the stored word. In a cycle with ``flip_clear_i`` the
+flags of every meter whose copy for ``flip_view_i`` is set are cleared, and
+a set in the same cycle lands after the clear.
+
+Maintenance
+^^^^^^^^^^^
+
+``wg_meter_maint`` writes the boot image (configuration 0 in both banks,
+every bucket empty with its last update at the boot time), then serves host
+commands, SYNC, the checksum walk and scrub of both configuration banks, one
+word at a time in cycles without a pipeline read. Host state reads and
+repairs go through the pipeline. A state repair empties both buckets and
+sets the last update to the time of its issue, whatever the image. A state
+write or fill answers ``ST_PROTECT``. The walk feeds each shadow word to the
+CRC as 17 little-endian bytes, bits 133 to 135 zero.
+
+Error counting follows the policers. A configuration word counts when scrub
+reads it. A state word counts each time a check, charge, close, sweep step
+or host read takes it from the RAM rather than from an operation in flight.
+An uncorrectable state word is emptied before use (so a check of it gives
+red) and rewritten by every operation but a host read, and the pipeline
+reports it to the log (target 1) unless a check found it.
+
+Assertions
+^^^^^^^^^^
+
+``wg_flow_meter`` asserts the check spacing (``CheckPerSlot_A``), the
+result latency both ways (``CheckResultLatency_A``,
+``ResultOnlyForCheck_A``), the issue window after the commit
+(``CheckWaitsCommit_A``, ``CheckIssued_A``, ``CheckDone_A``), that no test
+check is committed (``TestNeverCommitted_A``), that a flag is set only with
+a red result of an index in range (``RedSetOnlyRed_A``,
+``RedSetInRange_A``), a held charge (``ChargeHeld_A``), one issue a cycle
+(``OneIssue_A``), the state RAM port (``StatePort_A``, ``InitQuiet_A``),
+the event sources apart (``EventsApart_A``, ``CountsApart_A``) and the
+two charge bounds. ``wg_meter_pipe`` asserts free issue and spacing
+(``IssueFree_A``, ``NoAdjacentOps_A``, ``WriteNotRead_A``), the index
+range and the apply-stage forward (``ApplyHitDone_A``).
+
+Verification
+^^^^^^^^^^^^
+
+The unit tests ``flow_meter`` (small build, four seeds) and
+``flow_meter_large`` (large build, two seeds) of ``make test`` check every
+outcome, state read, flag and event against a two-bucket model written from
+the specification. The model takes the order and the time of each operation
+from the meter's issue port and checks that they keep the specification's
+rules (the check refills with the time of t0 + 26, non-check operations use
+the active view and the time of their issue, a charge issues less than 256
+cycles after its offer). The tests cover color-blind and color-aware
+checks, coupling on and off, ``drop_yellow``, ``mark_all_red`` with and
+without ``clear_at_act`` across flips (including the lookup dispatched at
+the flip and a set in the clear cycle), charges and closes in either order with checks, reservations
+back to zero after traffic, back-to-back operations of one meter, the
+sweep, an excess bucket above its cap, timebase steps, flipped state and
+configuration bits, commands, the walk checksum against a CRC-32 of the
+model's bytes, and SYNC.
+
+``flow_meter_accuracy_plus`` and ``flow_meter_accuracy_minus`` run two
+1 ms windows with the timebase increment trimmed by +100 and -100 ppm:
+eight committed buckets, then eight excess buckets fed by frames with DEI
+set, at 1, 10, 100 and 1,000 Mb/s with 64- and 1,518-byte frames and a
+burst of two maximum frames. Every bucket admitted within its allowance.
+The worst error was 1,393 bytes, 91.8% of the allowance of one maximum
+frame, at 1 Mb/s with 1,518-byte frames in both trims, where a full bucket
+admits a third frame on its last tokens (``make test``).
+
+Synthesis of the unit alone in the large build (``make
+build/synth/units/wg_flow_meter/summary.tsv``) gave 28,295 cells and 10
+macros, with an estimated 508 ps to spare at the 2.5 ns period on a path of
+s7. In the synthesized netlist the latest path (391 ps of slack) is the
+first partial product of the refill, the latest path of the token loop
+ends in s7 with 413 ps, and s8 keeps 578 ps.
+
+Host port, epoch controller and timebase
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The command ports and ECC pulses of ``wg_host_regs`` are ``NumTableIds``
+wide, so tables 9-12 take bits 9-12 of the vectors. ``wg_host_walk`` takes
+the thirteen walks as one vector by checksum index, and SYNC is issued to
+all thirteen command ports and ends when each has answered. A locked table
+command that arrives while SYNC runs is refused at once, because the
+command engine would otherwise hold it until SYNC ends and then perform it.
+The new ports are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - port
+     - dir
+     - connects to
+   * - ``wg_timebase``
+     - ``jump_o``, ``jump_gen_o[7:0]``
+     - out
+     - the gate, every Ethernet parser and the register file; the jump
+       pulse and the increment of ``JUMP_GEN`` come in the first cycle of
+       the stepped or adjusted time
+   * - ``wg_eth_parser``
+     - ``time_lo_i[31:0]``, ``jump_gen_i[7:0]``
+     - in
+     - the timebase; latched into the request in the completion cycle
+   * - ``wg_epoch_ctrl``
+     - ``flip_clear_o``, ``flip_view_o``
+     - out
+     - the filter, gate and meter; a pulse in ``b + FlipClearDelay`` with
+       the newly active view
+   * - ``wg_host_regs``
+     - ``stream_walk_done_i[4]``, ``stream_walk_crc_i[4]``,
+       ``stream_walk_ue_i[4]``
+     - in
+     - the walks of tables 9-12
+   * - ``wg_host_regs``
+     - ``filter_blocked_i``, ``gate_closed_i``, ``meter_red_i``,
+       ``gate_restart_i``, ``jump_gen_i``
+     - in
+     - the flag vectors, the gate's restart status and ``JUMP_GEN``
+   * - ``wg_irq``
+     - ``block_rise_i``, ``close_rise_i``
+     - in
+     - the filter's and the gate's flag rise, for ``IRQ_STREAM``
+
+
 Top level
 ---------
 
@@ -1153,6 +2305,9 @@ Top level
    * - ``desc_valid_o[NumPorts]``, ``desc_o[NumPorts]`` (``desc_t``)
      - out
      - decisions
+   * - ``end_valid_o[NumEth]``, ``end_discard_o[NumEth]``
+     - out
+     - end verdicts
    * - ``s_axil_*``
      - in/out
      - AXI4-Lite slave, 16-bit address, 32-bit data (``awaddr``, ``awvalid``,

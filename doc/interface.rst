@@ -2202,7 +2202,7 @@ round-robin order over the ring of overruns by port (0 first), lost headers
 by port and uncorrectable words by table id, starting after the source
 chosen last. After reset the search starts at the overrun of port 0. Because
 decisions come at most once in 16 cycles, every pending event is chosen
-within ``2 * NumPorts + 15`` cycles.
+within ``2 * NumPorts + 19`` cycles.
 
 The chosen record is offered to the FIFO in the cycle after it is chosen. It
 enters unless the FIFO holds 16 records in that cycle (a record taken from
