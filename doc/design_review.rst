@@ -6,6 +6,8 @@ only the requirements and the plan. Each finding below comes with a case
 that fails on the unfixed plan. All were fixed in the architecture before the
 RTL started. Rows R1 to R10 come from that review. Rows L2 to L6 were found
 later, while the interface was being specified, and got the same treatment.
+Rows Q1 to Q5 come from the review of the plan for per-stream filtering and
+gating, held the same way before that feature's design work.
 
 The protocol models (``model/epoch.m`` and ``model/hash_move.m``) found
 rows E1 to E4 and H2 to H4 against the plan, each with one decision of the
@@ -317,3 +319,69 @@ planned name is the one used in ``verification.rst``.
      - ``walk_top`` (insert refused while armed), ``cex_arm_engine``;
        ``hash_view`` (``make formal``); ``make mutants`` row M44 (no lock
        in WALK) fails ``cex_arm_engine``
+   * - Q1
+     - The meter and the policer committed on each other. With a red
+       stream meter and an ACL policer P holding tokens, the commit at
+       t0+45 was 1 because the meter color was not known yet, P admitted
+       and reserved 1,518 bytes, and the decision was a drop. P's
+       reservation was then charged for a dropped frame or never released,
+       and after two such frames P (burst 3,000 bytes) dropped everything.
+     - high
+     - The meter comes first. It commits in t0+35 on the verdicts known by
+       then, its registered color joins the policer's commit in t0+45, and
+       the decision record has a meter-reserved bit of its own, so the
+       frame end always charges or releases the meter. A meter
+       reservation stands when the policer drops the frame.
+     - ``top_meter_police`` (a red meter beside an ACL policer, and a
+       green or yellow meter beside an exceeding policer, both states read
+       back against the models, every reservation zero after the traffic)
+   * - Q2
+     - The stream key was formed at parse time. Port 0's header completed
+       at b-10 and its key was written at b-4 with epoch 0's method none.
+       It was dispatched at b+16 with tag 1, whose method is null stream
+       with an entry that leads to a closed gate, so the frame skipped the
+       stream stages and was permitted, judged by two epochs.
+     - high
+     - The request carries the raw fields, and the stream stage forms the
+       key at dispatch from the method of the tag's view.
+     - ``top_stream_flip`` (methods, filters and gate lists changed by a
+       flip with keys queued across it); the decision-view proof extended
+       to the stream stages
+   * - Q3
+     - The sticky flags were shared by both views and cleared by host
+       writes. Filter 5 of stream X was blocked by an oversize frame. A
+       host clear was either refused, so X stayed blocked until reset, or
+       changed active decisions at a write. After a flip that gave index 5
+       to stream Y, Y was dropped as blocked.
+     - high
+     - The flags are runtime state that the host cannot write. A flip
+       clears the flag of every index whose newly active configuration has
+       its clear-at-activation bit set.
+     - ``top_stream_sticky`` (block, sticky close and mark-all-red cleared
+       by a flip, kept by a flip without the bit, a reused index, a host
+       write to a flag register refused)
+   * - Q4
+     - The gate records assumed that time only moves forward. With a list
+       open 2 us and closed 2 us, the record at 12.5 us held [10, 16). An
+       ADJUST of -4 us brought the time to 8.5 us, and frames completing in
+       [8.5, 10) us lay in none of the record's intervals for about 5.5 us,
+       so they were dropped or passed wrongly.
+     - high
+     - Every STEP and ADJUST restarts the records, and requests carry a
+       jump generation. A stale generation, a restarting record or a time
+       outside the three intervals gives the configured restart state,
+       which never sets a sticky flag.
+     - ``top_stream_jump`` (steps and adjusts in both directions across
+       gate edges with frames in flight); unit test ``stream_gate``
+   * - Q5
+     - The sticky flags acted in lookup order, not completion order. Frame
+       A completed at R+11 while the gate was closed but was dispatched at
+       R+272. Frame B completed at R+14 after the gate opened and was
+       decided at R+132. A's sticky set at R+317 could not act on B, which
+       completed later.
+     - medium
+     - The specification states that a flag acts on the lookups that read
+       it after the cycle that set it, which is dispatch order, and the
+       reference model follows dispatch order.
+     - ``top_stream_sticky`` (two ports racing a sticky set, checked
+       against the model's dispatch order)
