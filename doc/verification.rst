@@ -6,9 +6,9 @@ We verify Wight-ACL against one transaction-level reference model
 Where the model and the RTL disagree, the specification decides which one is
 fixed. Expected values always come from the model or from an independent
 implementation: scapy for parsed fields, ``zlib.crc32`` for checksums, and a
-plain Python longest-prefix match for the trie. Every unit except the host
-port (``wg_host_*``) has a testbench of its own, and everything is checked
-again through ``wg_top``.
+plain Python longest-prefix match for the trie. Every unit has a testbench
+of its own, the host port (``wg_host_*``) one for its whole register file,
+and everything is checked again through ``wg_top``.
 
 Every test is self-checking. It prints ``TEST PASSED`` only after all its
 checks ran, prints ``TEST FAILED`` with the reason on the first mismatch,
@@ -44,7 +44,8 @@ Unit tests
      - small blocks
      - FIFO order, full and empty against a queue model; reset asserted at
        once and released after two edges at random instants; CRC-32
-       against zlib vectors; interrupt set, W1C and set winning over clear
+       against zlib vectors; interrupt set, W1C and set winning over clear,
+       with ``IRQ_STREAM`` also raised by a filter's or a gate's flag rise
    * - ``host_counters``
      - ``wg_host_counters``
      - reads of every counter and of unmapped addresses against a model of
@@ -55,7 +56,9 @@ Unit tests
    * - ``timebase``
      - ``wg_timebase``
      - accumulation, increment, adjust and step timing against a 96-bit
-       model, look-ahead equal to the next value
+       model, look-ahead equal to the next value, and the jump pulse and
+       jump generation counted in the first cycle of every stepped or
+       adjusted time, through a wrap of the generation
    * - ``eth_parser``
      - ``wg_eth_parser``
      - 1,189 scapy-built frames with scapy's fields (tags, IPv4 options
@@ -81,7 +84,8 @@ Unit tests
        design review included), late arm, time reached in HELD or WALK,
        checksum mismatch and uncorrectable word in the walk, disarm in every
        state and at the flip decision, SYNC, steps and adjusts while armed,
-       HELD waiting for busy engines, DRAIN length
+       HELD waiting for busy engines, DRAIN length, and the stream flag
+       clear with the newly active view 34 cycles after every flip
    * - ``lookup_ctl``
      - ``wg_lookup_ctl``
      - large and small builds side by side against table models: the key,
@@ -90,14 +94,19 @@ Unit tests
        each of the eight table reads; FDB, CAN, trie and test lookups; the
        policer check of t0 + 36 (who is checked, the policer, the view, the
        CAN payload, the length hint or ``MAX_FRAME``) and the ACL key handed
-       with the context
+       with the context, and the uncorrectable words of the hashed reads
+       handed to the stream entry condition
    * - ``resolve``
      - ``wg_resolve``
      - 20,000 lookups against a model of the merge rules: safe action, no
        match, default route, trie fault, own and route tunnel, test lookups,
        globals changed between lookups; the commit of t0 + 45, an exceed,
        an uncorrectable configuration word and a check cancelled by a trie
-       word merged into the write, and the decision record beside it
+       word merged into the write, and the decision record beside it. Some
+       lookups carry a stream outcome with every flag and field drawn, so a
+       stream drop and the internal priority value reach the descriptor, a
+       safe decision carries no stream flag, and the policer check of a
+       stream drop is cancelled
    * - ``rr_arbiter``
      - ``wg_rr_arbiter``
      - widths 1, 2, 3, 5, 11 and 61 against a model that searches on from
@@ -128,7 +137,15 @@ Unit tests
        or holds one frame open to end with the other ports. Every close
        must arrive once and within ``min(D, R)`` - 1 cycles, some port
        must get late decisions exactly ``R`` apart, and in the large build
-       two late closes must wait at once
+       two late closes must wait at once. The same model checks the end
+       verdicts. Every paired frame end gets one pulse ``f + D`` after it,
+       and a discard only when the stages ran and its byte count is above
+       the filter's ``max_sdu``. Discards are seen on frame ends with a
+       failed FCS, on decisions that come after their frame end and on one
+       that comes in the cycle before its verdict. The runs fill the
+       verdict queue of every port, set blocked
+       flags from several ports in one cycle, and send every meter charge,
+       meter close and SDU count once under the same refusals
    * - ``rule_counters``
      - ``wg_rule_counters``
      - 40,000 cycles of CAN and Ethernet updates, with back-to-back updates
@@ -205,7 +222,8 @@ Unit tests
    * - ``log_rec``
      - ``wg_log_rec``
      - large, small and formal builds side by side against a cycle model of
-       the log rules: record fields of every cause, event-cycle times,
+       the log rules: record fields of every cause (a stream record only
+       for a stream drop whose filter asks for one), event-cycle times,
        decisions first and the round-robin order of the other sources,
        events of many ports in one cycle, an event meeting a pending one,
        a full FIFO, ``ENABLE`` toggling
@@ -240,6 +258,92 @@ Unit tests
        1,518-byte frames offered above the rate) over a full 1 ms window of
        400,000 cycles, with the timebase increment trimmed by +100 and
        -100 ppm; every outcome also checked against the model
+   * - ``stream_stage``
+     - ``wg_stream_stage``
+     - large, small and formal builds side by side against a model of
+       identification and the stages (seeds 1 to 3). The key, the filter
+       and gate reads, the meter check and commit, the counts and the
+       outcome are compared in their cycles. Every run must reach CAN
+       frames, methods none and off, null and source keys, a miss, an
+       uncorrectable identity word, a filter index past the build's count,
+       an uncorrectable filter configuration, a wildcard and a mismatching
+       priority spec, gate and meter indices past the counts, a denied
+       action, an uncorrectable word of an earlier table, a blocked filter,
+       gates closed by the flag, the schedule and the restart state, a flag
+       set by a schedule close, an internal priority value, committed meter
+       checks of each color, yellow frames dropped and passed, an
+       uncorrectable meter configuration, a reservation of ``MAX_FRAME``
+       and a test lookup through the stages
+   * - ``stream_filter``
+     - ``wg_stream_filter``
+     - commands, lookups, walks, flags, counters and ECC against a model of
+       both banks and of the six counters of every filter (seeds 1 to 3).
+       Directed cases cover the boot image and its walk, writes that reach
+       the shadow bank only, SYNC, a fill cut by a flip, a walk started
+       again in mid-pass, corrected and uncorrectable configuration words
+       met by lookups, commands, SYNC, scrub and a repair, updates of one
+       filter in neighbouring cycles, clears raced by updates, the wrap at
+       2^64, uncorrectable counter words zeroed and flagged ``invalid``,
+       both RAMs reporting in one cycle, and blocked flags set by several
+       ports at once and cleared by a flip, with a set in the clear cycle.
+       Random traffic, flags and commands of every target follow
+   * - ``stream_gate``, ``stream_gate_large``
+     - ``wg_stream_gate``
+     - every record read against the ideal schedule of the specification,
+       with completion times at and near the schedule edges and across a
+       wrap of the low time word, under steps and adjusts of the timebase.
+       Each record restart must follow a touch and end within the restart
+       bound. Directed cases cover values refused with ``ST_BAD_VALUE``,
+       writes to the shadow bank only, a list length past the written
+       entries, single-bit errors corrected and scrubbed, uncorrectable
+       configuration and list words reported by reads, walks and scrub
+       while the record stays restarting, SYNC over an uncorrectable active
+       word, a fill cut by an epoch change with ``ST_PROTECT``, base times
+       close to 2^64, the sticky flags with the first index past the gates
+       and the divider against the remainder operator. The small build runs
+       on seeds 1 to 3, the large build on seeds 1 and 2 for the restart
+       time of 64 records
+   * - ``flow_meter``, ``flow_meter_large``
+     - ``wg_flow_meter``
+     - every check, charge, sweep and host access against a two-bucket
+       model in the meter's issue order (small build on seeds 1 to 4, large
+       build on seeds 1 and 2). The runs cover the boot image, fills,
+       repairs, a fill cut by a flip, walks and SYNC, random traffic on hot
+       meters with every color, mark-all-red set only by committed checks
+       and cleared by a flip into a view with ``clear_at_act`` (a mark in
+       the clear cycle lands after it), uncorrectable and corrected state
+       words at rest and in flight, uncorrectable configuration words met
+       by checks, charges, host reads and scrub, indices past the build's
+       count, tokens within a byte of the caps, an excess bucket above a
+       smaller cap after a flip, steps past the elapsed-time cap, across
+       2^32 ns and backward, a charge burst of every port and a charge
+       offered in every cycle
+   * - ``flow_meter_accuracy_plus``, ``flow_meter_accuracy_minus``
+     - ``wg_flow_meter``
+     - two 1 ms windows with the timebase increment trimmed by +100 and
+       -100 ppm. Eight meters of 1, 10, 100 and 1,000 Mb/s with 64-byte and
+       1,518-byte frames admit green frames through the committed bucket
+       alone, then eight color-aware meters admit frames with DEI set
+       through the excess bucket alone. Each must admit within 0.1% of rate
+       times time plus burst or within one maximum frame, and every
+       outcome is also checked against the model
+   * - ``host_regs``, ``host_regs_large``
+     - ``wg_host_regs``
+     - the register file with models of every table port and of the epoch
+       controller, against the register map of the specification (small
+       build on seeds 1 to 3, large build on seeds 1 and 2). Every address
+       of the build is read and written, with address and data skewed by up
+       to three cycles, together with the gaps and the words just past each
+       group (flag words past the build's filters and meters included).
+       The flag registers and ``STREAM_STATUS`` follow their inputs and
+       refuse writes, ``STREAM_METHOD`` is refused while locked and held in
+       DRAIN, SYNC reaches all thirteen tables, and the walk compares
+       thirteen checksums with the globals image and latches the mismatch
+       mask. An uncorrectable word read by a stream table's walk, the table
+       commands listed and refused for the stream tables, configuration
+       commands refused while locked and held in DRAIN beside counter and
+       meter state commands that are served, the test lookup image, the
+       interrupts and the ECC counters are checked as well
    * - ``fv_calendar``, ``fv_release``, ``fv_epoch_ctrl``, ``fv_acl_scan``,
        ``fv_log_master``, ``fv_log_rec``, ``fv_rule_counters``
      - proof harnesses in ``formal/``
@@ -781,6 +885,184 @@ Other cases are checked as follows, or are planned:
   make no record at all, because the harness cannot tell whether a check,
   which reports nothing, or a charge read it first.
 
+Stream tests
+~~~~~~~~~~~~
+
+The tests of per-stream filtering and gating run on the same harness, with
+two more reference models. The stream model
+(``dv/model/wg_ref_stream_pkg.sv``) covers identification, filters, gates,
+sticky flags and end verdicts, and the meter model
+(``dv/model/wg_ref_meter_pkg.sv``) covers the two buckets with their
+reservations and frame-end charges. The harness compares the stream bits and
+the queue of every descriptor with the outcomes that the stream model allows
+under the view of the lookup's tag, and a test lookup with every outcome
+that the model allows. Two freedoms of the specification are modelled as
+windows:
+
+* A gate read between an event that touches its record and the restart
+  bound may give the schedule or the restart state.
+* A charge or close may apply anywhere in its 256-cycle window, so a meter
+  check near it is judged against both orders, as for the policers.
+
+Each flag keeps its set and clear events in cycle order, and a lookup reads
+them in ``t0 + 35``, which is dispatch order. The harness expects one
+verdict pulse ``f + D`` after every paired frame end and compares
+``end_discard_o`` with the model. At the end of a stream test it reads the
+six counters of every filter that counted, the red counts against the
+colors the meter model judged, the flag registers, ``IRQ_STREAM`` and the
+state of every meter once no frame is in flight, when every reservation
+must be back to zero. A flag bit that changes within two cycles of its read
+is not compared. The stream frames are built with scapy
+(``dv/tests/cases/top_stream_frames.txt``, chosen with ``+frame_file=``),
+and ``+stream_image=`` names the table image of the walk tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - checks
+   * - ``top_stream_ident``, ``top_stream_ident_small``
+     - large, small
+     - null and source keys on every Ethernet port with each method on at
+       least one port, keys stored under the method that the port does not
+       use, misses, methods none and off, identity entries that lead past
+       the build's filters, fixed and wildcard priority specs against every
+       PCP, filters whose gate is shut, open or gives an internal priority
+       value, meters of any color, gate and meter indices past the build's
+       counts, and test lookups of stream frames in both views
+   * - ``top_stream_gate``, ``top_stream_gate_small``
+     - large, small
+     - gate lists with internal priority values under minimum-size frames
+       on every Ethernet port. Ports ``2k`` and ``2k + 1`` share a gate for
+       VID 10, every port has a gate of its own for VID 20, and untagged
+       frames meet a gate of length 0. Both ports of a pair complete a frame
+       in the last cycle before every edge of their gate and in the first
+       cycle at or after it, taking turns at going first, and base times lie
+       a little in the past or some way into the traffic
+   * - ``top_stream_flip``
+     - large
+     - three flips that change methods, filters, identity entries and gate
+       lists, with directed frames completing in the last cycles before
+       each boundary, so that their keys are dispatched on either side of
+       it and are judged by the view of their tag
+   * - ``top_stream_jump``
+     - large
+     - steps and adjusts of the timebase in both directions across gate
+       edges with minimum-size frames in flight. Frames that completed
+       before a jump get the restart state, and the traffic runs on past the
+       restart bound, after which every frame is judged exactly again
+   * - ``top_stream_load``, ``top_stream_load_small``
+     - large, small
+     - minimum-size frames on every port, every Ethernet frame in a stream
+       whose gate switches every 1 to 2 us and whose meter is active, with
+       scrub, shadow writes of the stream tables beside the ACL and label
+       writes, and a switchover in flight
+   * - ``top_stream_oversize``
+     - large
+     - frames of 64 to 1,522 bytes on every port into filters whose maximum
+       length lies one byte below, at or above a frame size, with and
+       without ``block_oversize``. Some frame ends fail their FCS, some are
+       muted and some repeated, so verdicts also follow closes and orphans
+   * - ``top_stream_sticky``, ``top_stream_sticky_small``
+     - large, small
+     - port 0 meets a gate that closes on an invalid receive, port 1 sends
+       oversize frames to two blocking filters, port 2 meets a meter that
+       marks all frames red, and ports 1 and 3 race a sticky close on two
+       gates, completing one cycle apart across a closing-to-opening edge in
+       either dispatch order. Flips clear the flags whose new configuration
+       has ``clear_at_act`` and keep the others, a blocked filter index is
+       given to another port's stream, and writes to the flag registers are
+       refused and change nothing
+   * - ``top_meter_colors``, ``top_meter_colors_small``
+     - large, small
+     - blind and color-aware meters, coupling, ``drop_yellow`` and
+       mark-all-red on four ports, in bursts at line rate and pauses in
+       which the buckets refill. A meter left at its boot configuration
+       makes every frame red, one filter asks for a priority that its
+       frames do not carry, one checks a maximum of 700 bytes, and a flip
+       clears the flag of one meter and keeps that of another. In the small
+       build a filter also names a meter at the pool size
+   * - ``top_meter_police``
+     - large
+     - a red meter beside a policer with tokens, and green and yellow
+       meters beside exceeding policers. The policer beside the red meter
+       must stay full with nothing reserved, and every reservation must be
+       zero after the traffic
+   * - ``top_meter_accuracy``, ``top_meter_accuracy_small``
+     - large, small
+     - committed and excess buckets of 1 Mb/s to 1 Gb/s over two 1 ms
+       windows, the first with ``INCR`` trimmed by +100 ppm, the second by
+       -100 ppm after a flip. The offered load exceeds the sum of both
+       rates of each meter, and two or three 1G ports share a meter where
+       one port would not. Each bucket must admit within 0.1% of its limit
+       or within 1,518 bytes
+   * - ``top_stream_integrity_walk``, ``top_stream_integrity_walk_small``
+     - large, small
+     - arm walks rejected by a wrong checksum of each stream table and of
+       the globals, then one accepted with the checksums that zlib gives
+       for the table image
+   * - ``top_stream_integrity_lock``
+     - large
+     - stream table writes that reach the shadow view only, writes refused
+       while locked and held in DRAIN, gate values refused with
+       ``ST_BAD_VALUE``, and filter counter clears and meter state repairs
+       served in every epoch state
+   * - ``top_stream_integrity_test_lookup``
+     - large
+     - host test lookups through filters, gates and meters of both views,
+       which must change no counter, flag or reservation
+   * - ``top_stream_integrity_reset``
+     - large
+     - reset under stream traffic, a flag read and a ``STREAM_METHOD``
+       write held into the open cycle, then the boot image of every stream
+       table
+   * - ``top_stream_integrity_ecc``, ``top_stream_integrity_ecc_small``
+     - large, small
+     - flipped bits in every stream RAM. Single errors are corrected and
+       counted, uncorrectable identity, filter and meter configuration
+       words make their decisions safe, a counter word is zeroed and
+       flagged ``invalid``, a meter state is emptied, and a walk rejects an
+       uncorrectable list entry
+
+The stream tests run on seeds 1 to 3, and the meter and integrity tests on
+seeds 1 and 2.
+
+Rows Q1 to Q5 of the design review are covered as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - case
+     - covering tests
+   * - Q1
+     - the meter and the policer committed on each other
+     - ``top_meter_police``. At unit level, ``stream_stage`` checks the
+       meter commit of ``t0 + 35`` on the verdicts known then, ``resolve``
+       the cancelled policer check of a stream drop, and ``frame_end`` the
+       charge or close of every reserving decision, dropped ones included
+   * - Q2
+     - the stream key formed at parse time
+     - ``top_stream_flip``, and ``stream_stage``, which takes the method
+       from the view of the dispatch tag
+   * - Q3
+     - sticky flags shared by both views and cleared by host writes
+     - ``top_stream_sticky`` (flags cleared or kept by flips, a reused
+       index, refused flag writes), the flip clears of ``stream_filter``,
+       ``stream_gate`` and ``flow_meter`` with a set in the clear cycle,
+       and SLVERR on flag writes in ``host_regs``
+   * - Q4
+     - gate records that assumed time only moves forward
+     - ``top_stream_jump`` and ``stream_gate`` (reads under steps and
+       adjusts against the ideal schedule, stale jump generations, restarts
+       within the bound)
+   * - Q5
+     - sticky flags acting in lookup order instead of completion order
+     - ``top_stream_sticky`` (two ports racing a sticky close in either
+       dispatch order), and the stream model, which reads flags in
+       dispatch order in every stream test
+
 Protocol model counterexamples
 ------------------------------
 
@@ -1096,6 +1378,32 @@ the report. A few items are read as follows:
 * the insert cases are the six rows of the insert table of the
   specification (the first leaves the table unchanged) and an insert with
   no free slot, which starts the kick search.
+
+The stream items are read as follows:
+
+* A stream is identified by a method when an identity lookup with a key of
+  that method hits. A miss is a lookup without a hit and without an
+  uncorrectable word.
+* A gate closed by its restart state gives a closed verdict that does not
+  come from the schedule. This covers a restarting record, a stale jump
+  generation and a time outside the record's three intervals.
+* A record restarts after a jump or after SYNC when the restart engine fills
+  a record whose last touch was that event.
+* A flip clear clears a flag when the flag holds 1 in the clear cycle and
+  its newly active configuration has ``clear_at_act``. A blocked flag set in
+  the clear cycle is a set of a filter that the same clear clears.
+* The green and yellow items count lookups whose stages reached the meter,
+  and the yellow one only without ``drop_yellow``. The red and yellow-drop
+  items are cover points of ``wg_stream_stage`` itself, and red counts
+  traffic lookups only.
+* A coupling overflow is an operation whose committed bucket reaches its cap
+  while ``coupling`` is set and the excess bucket is not above its own cap.
+* An uncorrectable word of a gate RAM is one that the gate unit reports for
+  that target. One of the filter configuration is read by a lookup or
+  reported by the filter unit, and one of the meter configuration is met by
+  a check or reported by the meter's maintenance. The identity table's is
+  flagged in a lookup result, and those of the filter counter and meter
+  state RAMs are every uncorrectable read that the unit counts.
 
 The two ``FE_FCS`` items are cover properties of the top-level harness
 (``wg_top_harness``), sampled on the falling clock edge. They count on the
@@ -1954,6 +2262,19 @@ view check per table issue (``MacLabelView_A`` to ``AclView_A``),
 ``WritePort_A``, ``WriteHandle_A``, ``TestView_A``, ``DrainAfterFlip_A``,
 ``ActiveGlobalsHeld_A``, ``OldGlobalsHeld_A``, and per port
 ``HeaderEntry_A``, ``KeyHandle_A`` and ``OverrunView_A``.
+
+Stream proofs
+~~~~~~~~~~~~~
+
+.. PLACEHOLDER, to be written from the results of the stream proofs: what
+   each of stream_id_view, filter_view, gate_view, gate_pick and meter_view
+   proves, with its assumptions, engine, depth and run time, the stream parts
+   added to the frame-end spill proofs and to the top-level proofs
+   (top_cmd_path, top_cmd_tables, top_globals), and the simulation runs of
+   their harnesses (fv_filter_view, fv_gate_view, fv_meter_view).
+
+The proofs of the stream units are not described here yet, and this plan
+makes no claim about them.
 
 Second solver
 ~~~~~~~~~~~~~
