@@ -35,9 +35,11 @@ def parse_args():
     parser.add_argument("--simulator", choices=["poppy", "verilator"], default="poppy")
     parser.add_argument("--unit-dir", type=Path, default=UNIT_DIR)
     parser.add_argument("--known-failing", type=Path, default=KNOWN_FAILING)
+    parser.add_argument("--build-dir", type=Path, default=Path("build"),
+                        help="folder of the logs, models and coverage data (default build)")
     parser.add_argument("--coverage", action="store_true",
-                        help="Verilator only: runs write to build/vcov, and each passing run must "
-                             "leave its <test>.<seed>.dat there")
+                        help="Verilator only: runs write to <build-dir>/vcov, and each passing run "
+                             "must leave its <test>.<seed>.dat there")
     parser.add_argument("--opt-fragment", type=Path,
                         help="write the optimization fragment of a translated model folder and stop")
     parser.add_argument("--add-files", type=Path, action="append", default=[],
@@ -382,11 +384,11 @@ def main():
             print(f"{path}: no such file list")
             return 1
     if args.simulator == "poppy":
-        log_dir = Path("build/test")
+        log_dir = args.build_dir / "test"
     elif args.coverage:
-        log_dir = Path("build/vcov")
+        log_dir = args.build_dir / "vcov"
     else:
-        log_dir = Path("build/vtest")
+        log_dir = args.build_dir / "vtest"
     log_dir.mkdir(parents=True, exist_ok=True)
 
     # DISCOVERY
@@ -440,7 +442,7 @@ def main():
     runnable = dict(tests)
     started = time.monotonic()
     if args.simulator == "verilator" and tests:
-        model_dir = Path("build/vmodel")
+        model_dir = args.build_dir / "vmodel"
         models = {}
         users = {}
         runs = {}

@@ -1,7 +1,7 @@
 # Team tool recipes, included by the top Makefile.
 
 TEAM_TOOLS := gatesyn laypnr poppy eqcheck
-SIM_TEST_RUNNER := python3 tools/run_tests.py
+SIM_TEST_RUNNER = python3 tools/run_tests.py --build-dir $(BUILD_DIR)
 
 # ELABORATION
 # gatesyn lint reads each top over the whole file list and refuses latches,
