@@ -16,6 +16,10 @@ import run_tests  # noqa: E402
 TABLE = Path("doc/mutants.rst")
 UNIT_DIR = Path("dv/unit")
 WORK_DIR = Path("build/mutants")
+MAX_WAIVED = 2
+# A failed run is a kill only when a check of the bench, an assertion or the bench's watchdog
+# ended it. A crash or a simulator error without one of these is not.
+ASSERTION_FAILED = re.compile(r"assertion \S+ failed")
 COPIED = ("rtl", "dv", "tools", "sw", "Makefile")
 ROW = re.compile(r"^   \* - (?P<id>M\d+)\n     - ``(?P<file>[^`]+)``\n     - (?P<line>\d+)\n"
                  r"     - (?P<kind>control|data)\n     - ``(?P<old>.+)``\n     - ``(?P<new>.+)``\n"
@@ -41,22 +45,31 @@ def simulate(copy, test, seed, timeout):
     """Build, then run one seed of a test inside a copy; returns (state, detail)."""
     top, error = run_tests.read_top(UNIT_DIR / test)
     plusargs, plus_error = run_tests.read_plusargs(UNIT_DIR / test)
-    if error or plus_error:
-        return "error", error or plus_error
+    state, state_error = run_tests.read_random_state(UNIT_DIR / test)
+    if error or plus_error or state_error:
+        return "error", error or plus_error or state_error
     files = ["-f", str(UNIT_DIR / test / "files.f"), "--top", top]
     code, timed_out = run(["poppy", "elab", *files], copy / "build.log", timeout, copy)
     if timed_out or code != 0:
         return ("timeout", "build stopped at its time limit") if timed_out else ("no-build", "")
-    code, timed_out = run(["poppy", "sim", *files, "--seed", str(seed), *plusargs], copy / "run.log",
-                          timeout, copy)
+    code, timed_out = run(["poppy", "sim", *run_tests.random_state_options(state, seed), *files,
+                           "--seed", str(seed), *plusargs], copy / "run.log", timeout, copy)
     error = run_tests.judge(copy / "run.log", code, timed_out)
     if timed_out:
         return "timeout", "stopped at its time limit"
-    return ("passed", "") if error is None else ("failed", error)
+    if error is None:
+        return "passed", ""
+    text = (copy / "run.log").read_text(errors="replace")
+    if run_tests.FAIL_MARK in text:
+        return "failed", error
+    assertion = ASSERTION_FAILED.search(text)
+    if assertion:
+        return "failed", assertion.group(0)
+    return "error", f"{error} without a failed check or assertion"
 
 
-def run_baseline(test, seed, timeout):
-    copy = WORK_DIR / "base" / test
+def run_baseline(work, test, seed, timeout):
+    copy = work / "base" / test
     make_copy(copy)
     return simulate(copy, test, seed, timeout)
 
@@ -67,8 +80,8 @@ def find_line(lines, row):
     return min(matches, key=lambda n: abs(n - row["line"] + 1)) if matches else None
 
 
-def run_row(row, seed, timeout, prove_rows, jobs):
-    copy = WORK_DIR / row["id"]
+def run_row(work, row, seed, timeout, prove_rows, jobs):
+    copy = work / row["id"]
     make_copy(copy)
     path = copy / "rtl" / row["file"]
     lines = path.read_text().splitlines(keepends=True) if path.is_file() else []
@@ -158,8 +171,10 @@ def main():
     parser.add_argument("--timeout", type=float, default=240.0, help="processor seconds per run (the wall clock allows four times as much)")
     parser.add_argument("--prove", action="store_true", help="prove the named survivors with eqy")
     parser.add_argument("--record", action="store_true", help="write the results into the table")
+    parser.add_argument("--work-dir", type=Path, default=WORK_DIR, help="folder of the copies and logs")
     args = parser.parse_args()
     os.chdir(Path(__file__).resolve().parent.parent)
+    work = args.work_dir
 
     text = TABLE.read_text() if TABLE.is_file() else ""
     rows = [dict(m.groupdict(), line=int(m.group("line"))) for m in ROW.finditer(text)]
@@ -170,9 +185,10 @@ def main():
     if unknown:
         print("no such row: " + ", ".join(sorted(unknown)))
         return 1
+    waived = sorted(row["id"] for row in rows if row["result"].startswith("waived"))
     rows = [row for row in rows if not args.rows or row["id"] in args.rows]
 
-    # A unit joins once its own test exists and is off the known-failing list.
+    # A row whose test is missing or known failing cannot run, and fails the target.
     names = {p.name for p in UNIT_DIR.glob("*") if (p / "files.f").is_file()}
     known, _ = run_tests.read_known_failing(run_tests.KNOWN_FAILING, names)
     pending = [row for row in rows if row["test"] not in names or row["test"] in known]
@@ -190,15 +206,15 @@ def main():
     results, failed = {}, []
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
         # Every test must pass on the unmodified copy, or no kill can be trusted.
-        base = {test: pool.submit(run_baseline, test, seed, args.timeout) for test, seed in seeds.items()}
+        base = {test: pool.submit(run_baseline, work, test, seed, args.timeout) for test, seed in seeds.items()}
         broken = set()
         for test, future in base.items():
             state, detail = future.result()
             if state != "passed":
                 broken.add(test)
-                print(f"BASE      {test} seed {seeds[test]} fails unmodified, rows pending: {detail}", flush=True)
+                print(f"BASE      {test} seed {seeds[test]} fails unmodified, its rows cannot run: {detail}", flush=True)
         pending += [row for row in active if row["test"] in broken]
-        futures = {pool.submit(run_row, row, seeds[row["test"]], args.timeout, args.prove, args.jobs): row
+        futures = {pool.submit(run_row, work, row, seeds[row["test"]], args.timeout, args.prove, args.jobs): row
                    for row in active if row["test"] not in broken}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
@@ -208,16 +224,22 @@ def main():
                   f"{row['test']} seed {seeds[row['test']]}: {detail}", flush=True)
             if state not in ("killed", "equivalent", "waived"):
                 failed.append(f"{row['id']}: {state} ({detail})")
+            elif state != row["result"]:
+                failed.append(f"{row['id']}: {state}, but the table gives {row['result']}")
 
-    print(f"time {time.monotonic() - started:.1f} s, copies and logs in {WORK_DIR}")
-    if pending:
-        print("pending, not run: " + ", ".join(f"{r['id']} ({r['test']})" for r in sorted(pending, key=lambda r: r["id"])))
+    elapsed = time.monotonic() - started
+    passed = len(results) - len(failed)
+    failed += [f"{r['id']}: pending, {r['test']} missing, known failing or failing unmodified" for r in pending]
+    if len(waived) > MAX_WAIVED:
+        problems.append(f"{len(waived)} rows waived ({', '.join(waived)}), at most {MAX_WAIVED} allowed")
+
+    print(f"time {elapsed:.1f} s, copies and logs in {work}")
     for line in sorted(failed) + problems:
         print(f"FAILED {line}")
     if args.record and results:
         TABLE.write_text(record(text, results))
         print(f"results written to {TABLE}")
-    print(f"{len(results) - len(failed)} passed, {len(failed) + len(problems)} failed")
+    print(f"{passed} passed, {len(failed) + len(problems)} failed")
     return 1 if failed or problems or not results else 0
 
 
