@@ -920,7 +920,7 @@ which is inside the allowance of the accuracy requirement at that rate
 (125 bytes over 1 ms, or one maximum frame if that is larger). A rule
 count takes the same path through the counters, whose wait is shorter.
 
-Both arbiters of ``wg_frame_end`` and the source choice of ``wg_log_rec``
+The four arbiters of ``wg_frame_end`` and the source choice of ``wg_log_rec``
 are instances of ``wg_rr_arbiter``. It grants the lowest request above the
 last one granted, and when there is none the lowest request, so the search
 wraps to source 0. A mask register holds the sources above the last grant.
@@ -965,6 +965,14 @@ granted within ``Width`` cycles in which ``enable_i`` is high.
      - ``NumEth``
      - ports
      - ``!cnt_valid_o || cnt_ready_i``
+   * - meter sends of ``wg_frame_end``
+     - ``NumEth``
+     - ports
+     - ``!mchg_valid_o || mchg_ready_i``
+   * - SDU counts of ``wg_frame_end``
+     - ``NumEth``
+     - ports
+     - ``!sdu_valid_o || sdu_ready_i``
    * - sources of ``wg_log_rec``
      - 2 x ``NumPorts`` + ``NumTableIds``
      - pending overruns, lost headers and uncorrectable words
@@ -2229,6 +2237,328 @@ macros, with an estimated 508 ps to spare at the 2.5 ns period on a path of
 s7. In the synthesized netlist the latest path (391 ps of slack) is the
 first partial product of the refill, the latest path of the token loop
 ends in s7 with 413 ps, and s8 keeps 578 ps.
+
+Frame end
+~~~~~~~~~
+
+``wg_frame_end`` still pairs every Ethernet frame end with the decision of
+its header, and the record of a release entry now carries the stream
+outcome as well. From it the unit gives each port's end verdict, sends the
+meter charge or close of a decision that reserved in a meter, and sends the
+SDU count of a frame whose stages ran. Every port has its own
+``wg_end_verdict``, built with the port's fixed delay ``D``. The decision
+input is unchanged (every traffic decision in t0 + 52, taken by the release
+line or not), and the unit now also reads the stream fields of
+``decision_t``.
+
+.. list-table:: New ports of ``wg_frame_end``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``end_valid_o[NumEth]``, ``end_discard_o[NumEth]``
+     - out
+     - end verdict in ``f + D`` of frame end ``f``, from a register
+   * - ``blk_set_valid_o[NumEth]``, ``blk_set_filter_o[NumEth][7:0]``
+     - out
+     - block request in ``f + D``, to ``set_valid_i`` and ``set_filter_i``
+       of ``wg_stream_filter``
+   * - ``mchg_valid_o``, ``mchg_ready_i``, ``mchg_o`` (``meter_charge_t``)
+     - out
+     - to ``chg_valid_i``, ``chg_ready_o`` and ``chg_i`` of
+       ``wg_flow_meter``
+   * - ``sdu_valid_o``, ``sdu_ready_i``, ``sdu_o`` (``filter_count_t``)
+     - out
+     - to ``sdu_valid_i``, ``sdu_ready_o`` and ``sdu_i`` of
+       ``wg_stream_filter``
+
+.. list-table:: Record fields added
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``metered``, ``meter``, ``excess``, ``meter_reserve``
+     - meter send still to make (``stream.meter_reserved``), the meter, the
+       bucket that holds the reservation and the reserved bytes
+   * - ``sdu``, ``filter``
+     - SDU count still to send (``stream.matched``) and the filter
+   * - ``max_sdu_en``, ``max_sdu``, ``block_oversize``
+     - length check of the filter in the view of the lookup's tag
+   * - ``by_end``
+     - the record was ended by a frame end, whatever its FCS
+   * - ``discard``
+     - the verdict drops the frame, which also picks the SDU counter
+   * - ``verdict_wait``, ``verdict_index``
+     - a verdict is queued ahead of the decision, and its queue slot
+
+Verdict queue
+^^^^^^^^^^^^^
+
+A frame end that pairs with a header pushes one verdict. When the header
+holds a release entry, the verdict enters a queue of ``Depth`` =
+``ReleaseDepth`` + 1 = 5 slots, each holding ``discard``, ``block``, the
+filter and the cycle in which it is due. The verdict of a lost header always
+keeps its frame, so it needs no fields and enters a delay line of ``D`` - 1
+one-bit flops instead.
+
+.. list-table:: ``wg_end_verdict``
+   :header-rows: 1
+
+   * - parameter or port
+     - dir
+     - meaning
+   * - ``Delay``
+     - parameter
+     - the port's ``D``, 3 or more (a generate check refuses less)
+   * - ``push_i``, ``push_record_i``
+     - in
+     - a frame end that pairs with a header, and whether that header holds
+       a release entry
+   * - ``push_discard_i``, ``push_block_i``, ``push_filter_i[7:0]``
+     - in
+     - the verdict, when the decision is already known, otherwise 0
+   * - ``push_index_o[2:0]``
+     - out
+     - the slot that a push in this cycle writes
+   * - ``set_i``, ``set_index_i[2:0]``, ``set_discard_i``, ``set_block_i``,
+       ``set_filter_i[7:0]``
+     - in
+     - the decision of a verdict that was queued before it
+   * - ``end_valid_o``, ``end_discard_o``, ``blk_set_valid_o``,
+       ``blk_set_filter_o[7:0]``
+     - out
+     - verdict and block request, registered
+
+Five slots are enough at any frame rate. Take the queued verdicts at a push
+in cycle ``t``, the new one included, with frame ends ``f1 < ... < fk``. A
+verdict leaves in ``f + D - 1``, so ``f1 >= t - D + 1``. A frame end in the
+cycle of a header belongs to that header, so the header of frame ``i + 1``
+completed after ``fi``, and the headers of frames 2 to ``k`` all completed
+between ``t - D + 2`` and ``t``. An entry is taken again at least
+``D + 1`` cycles after its last allocation, so these ``k - 1`` headers hold
+different entries and ``k`` is at most ``ReleaseDepth`` + 1. The header of
+frame 1 may have left the release line long before, because its frame was
+long, and that is why the queue has one slot more than the release line.
+``VerdictQueueFree_A`` watches the bound.
+
+Lost headers are not bounded that way. Above the rated rate a port can lose
+a header in every cycle (one-cycle frames against a full release line), so a
+queue for them would need ``D`` slots with their due cycles. The delay line
+takes 2,870 flops in the large build (8 x 319 + 2 x 159), 764 in the small
+one and 254 in the formal one.
+
+Pulse timing
+^^^^^^^^^^^^
+
+``wg_end_verdict`` counts cycles in ``now_q``, ``clog2(D)`` bits wide. A push in
+cycle ``f`` stores ``now_q + D - 1`` as the slot's due cycle. The head
+leaves when its due cycle equals the counter, in ``f + D - 1``, and loads
+the output registers, so ``end_valid_o`` and ``end_discard_o`` are high in
+``f + D``. A slot lives for at most ``D - 1`` cycles, fewer than the
+counter's range, so the compare never matches a wrapped value early. All
+verdicts of a port share one delay, so they leave in push order and only
+the head needs a compare.
+
+A lost header's push enters bit 0 of the line at the end of ``f``, bit
+``D - 2`` is high in ``f + D - 1``, and it loads the same ``end_valid_o``
+register with ``end_discard_o`` low. A port ends at most one frame a cycle,
+so a queue pop and a line output never fall in one cycle
+(``VerdictAlone_A``).
+
+The block request leaves the same register stage in ``f + D`` with the
+filter of the verdict. ``wg_stream_filter`` ORs the requests of all ports
+into its flags at the end of that cycle, so a lookup reads the flag from
+``f + D + 1``, as the specification's set in ``f + D`` requires. The
+header's descriptor leaves at ``c + D``, no later than ``f + D``, so the
+queue manager never gets a verdict before the descriptor of its frame.
+
+Pairing with the decision
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A decision comes at least 59 cycles after its header, and one that the
+release line takes comes no later than ``c + D - 1``, which is at most
+``f + D - 1``. A frame end that comes less than 59 cycles after its header
+therefore always precedes its decision, and a taken decision comes no
+later than the cycle in which its verdict leaves the queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case at the frame end ``f``
+     - verdict
+   * - the record knows its decision, or a decision matches it in ``f``
+     - pushed with its discard bit, formed in ``f`` from the record and
+       ``fe_bytes_i``. A decision of cycle ``f`` gives ``max_sdu`` straight
+       from ``dec_i``
+   * - the decision is still to come (the open header, or a header that
+       completes in ``f``)
+     - pushed with discard 0. The record sets ``verdict_wait`` and keeps
+       ``push_index_o`` and the byte count, and the matching decision writes
+       discard, block and filter into that slot through ``set_i``
+   * - the decision comes in ``f + D - 1``
+     - the set of that cycle is forwarded into the head that leaves, so the
+       verdict still carries it. Only a header that completed with its
+       frame end (``c = f``) can decide that late
+   * - the header overruns before its decision
+     - the overrun clears ``verdict_wait`` and the queued verdict keeps the
+       frame. A decision of the due cycle matches no record, as before
+   * - the header was lost
+     - delay line, keeps the frame
+   * - ``fe_fcs_ok_i`` low
+     - as with a good FCS, and only the charges become closes
+   * - orphan (flag clear and no header in ``f``)
+     - no verdict, and ``fe_orphan_o[p]`` as before
+   * - before ``open_i``
+     - ignored
+
+A close by the next header or the timeout ends the record without a frame
+end, so it gives no verdict and leaves ``by_end`` at 0.
+
+``VerdictSetLive_A`` checks that a set always names a slot still queued.
+The slot cannot be taken again before the set, because a slot is freed only
+by its own pop, and a taken decision comes no later than the pop cycle.
+
+Discard and block
+^^^^^^^^^^^^^^^^^
+
+The verdict drops the frame when ``matched`` and ``max_sdu_en`` are set and
+the frame end's byte count is above ``max_sdu``. The stream stage gives
+``matched`` and the length fields only when the stages ran, so a frame
+without a stream, a lost header and an overrun keep their frames. A decision
+that turned safe after its stages ran keeps those fields (see `Resolve`_)
+and can still drop an oversize frame. The record's ``discard`` is formed by
+the same rule in the same cycle as the verdict's, so the SDU count always
+agrees with the pulse. A discard verdict whose ``block`` is set raises
+``blk_set_valid_o[p]`` with its filter. Several ports can block in one
+cycle, and the filter takes them all.
+
+Meter sends and SDU counts
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A record with ``metered`` sends one ``meter_charge_t`` once its outcome and
+its end are known. After a frame end with a good FCS it is a charge with the
+byte count, and otherwise a close of ``meter_reserve`` alone, from the
+bucket that ``excess`` names. A reserving decision that matches no waiting
+record (its entry overran, or it came in its due cycle) gives its
+reservation back through a meter late-close register of its port, filled in
+the same cycle as the policer's late close when the decision was charged as
+well.
+
+A record with ``sdu`` and ``by_end`` sends one ``filter_count_t`` with
+``passing_sdu`` or, when ``discard`` is set, ``not_passing_sdu``. The
+overrun clears ``sdu`` and ``metered`` with the policer fields, and a close
+sends no SDU count. The specification leaves open whether an overrun frame
+or a frame closed without a frame end counts as passing SDU, and the stream
+model accepts either.
+
+Each of the four sends has its own ``wg_rr_arbiter`` over the ports and its
+own output register, enabled when that register is empty or taken. A port
+offers its spill register first, then its late-close register (charges and
+meter charges only), then its lowest record. The spill register holds all
+four sends of the record that a header displaces, and a record is freed when
+all four have left.
+
+Grant waits and the spill register
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The new sends add no new kind of completion. Every send of a record
+completes in the cycle in which the record has both its outcome and its
+end, and a meter late close completes at its decision, as a policer late
+close does. The completions of a port are therefore still at
+least 59 cycles apart, and a third comes at least 59 + ``R`` cycles after
+the first. The flow meter has the policer's issue rule and FIFO, so a meter
+send is refused for at most ``ChargeStall`` cycles in a row and taken at the
+rate ``ChargeTakes`` in ``ChargeSpan``, and the filter counters refuse an
+SDU count for at most ``CountStall`` cycles in a row (see `Counters`_).
+
+.. list-table:: Longest wait for a grant ``G`` (cycles)
+   :header-rows: 1
+
+   * - build
+     - charges
+     - meter sends
+     - counts
+     - SDU counts
+   * - large
+     - 60
+     - 60
+     - 50
+     - 50
+   * - small
+     - 52
+     - 52
+     - 20
+     - 20
+   * - formal
+     - 26
+     - 26
+     - 10
+     - 10
+
+No new ``G`` exceeds that of the charges, so the spill-register argument
+holds for each arbiter unchanged. A send waits at most ``2G`` (120 cycles in
+the large build, below ``D``), and at most ``max(G, 2G - 59)`` (61) after a
+completion at a decision, below ``R``. ``SpillFree_A``, ``LateCloseFree_A``
+and ``MeterLateCloseFree_A`` therefore still hold. A meter send reaches the
+meter's issue within ``2G`` + 71 cycles, as a charge does (191 in the large
+build), and an SDU count reaches the counters' issue within ``2G`` + 5
+(105), both inside the 256 cycles of the specification.
+
+The proofs of ``make formal`` cover the new sends.
+``frame_end_spill_wait`` proves, in the formal build, the grant waits of all
+four arbiters under the refusal bounds, with the meters refusing like the
+policer and the filter counters like the rule counters.
+``frame_end_spill_free`` proves ``SpillFree_A``, ``LateCloseFree_A`` and the
+meter late close's property from those waits and the decision pace, and it
+counts the two late-close registers of a port as one source, because one
+decision fills both. ``frame_end_spill_small`` (``make formal-slow``)
+repeats both for the small build. The harness ties the byte counts to 0 and
+leaves the verdict outputs open, so the proofs say nothing about the
+verdict. The refusal bounds of the meter and of the filter counters are
+asserted in simulation only (``ChargeRefusedBound_A``,
+``ChargeTakeRate_A``, ``SduRefusedBound_A``). Unlike those of the policer
+and the rule counters, they are not proved on their own RTL.
+
+Assertions
+^^^^^^^^^^
+
+Every assertion of the two files is a simulation assertion, which the
+proofs restate in their harness where they need one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assertion
+     - unit
+     - property
+   * - ``VerdictQueueFree_A``
+     - ``wg_end_verdict``
+     - a push finds a free slot, or the head leaves in the same cycle
+   * - ``VerdictAlone_A``
+     - ``wg_end_verdict``
+     - a pop and a delay-line output never fall in one cycle
+   * - ``VerdictSetLive_A``
+     - ``wg_end_verdict``
+     - a set names a slot still queued
+   * - ``VerdictWaitsUnknown_A``
+     - ``wg_frame_end``
+     - a record with ``verdict_wait`` is busy and has no outcome yet
+   * - ``VerdictWaitsEnded_A``
+     - ``wg_frame_end``
+     - a record with ``verdict_wait`` was ended by a frame end
+   * - ``MeterLateCloseFree_A``
+     - ``wg_frame_end``
+     - a meter late close finds its register empty, or its content granted
+       in the same cycle
+   * - ``MeterChargeHeld_A``, ``SduCountHeld_A``
+     - ``wg_frame_end``
+     - a refused meter send or SDU count holds its data
+
+The ``frame_end`` and ``frame_end_formal`` unit tests check every verdict,
+meter send and SDU count against their event model, fill the verdict queue
+of every port and drive a decision in the cycle before its verdict (see the
+test plan).
 
 Host port, epoch controller and timebase
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
