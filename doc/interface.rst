@@ -2484,7 +2484,8 @@ verdict. The header's decision is due at ``c + D``, no later than
 ``f + D``, so the verdict never waits.
 
 A frame whose stages ran counts as passing SDU or, with a discard verdict,
-as not passing SDU. These counts are applied under the timing rule of a
+as not passing SDU. An overrun frame and a frame closed without a frame end
+count in neither. These counts are applied under the timing rule of a
 charge (see `Policers`_). A discard verdict with ``block_oversize`` set
 blocks the filter in cycle ``f + D``.
 
