@@ -2,9 +2,10 @@ Mutants
 =======
 
 The mutants below are deliberate test bugs. Each one changes a single line of
-the RTL, and it is only ever applied to a copy of the tree under
-``build/mutants/<id>/``. The product RTL never carries a mutant, nor a switch
-that turns one on.
+the RTL, and it is only ever applied to a copy of the tree in the build
+folder (``build/mutants/<id>/``, or below the folder that ``BUILD_DIR``
+names). The product RTL never carries a mutant, nor a switch that turns one
+on.
 
 Drawing
 -------
@@ -57,6 +58,15 @@ The table was written before any run. A row leaves it only when its mutant
 does not build or its line is gone, and a later draw only adds rows. When
 a file is edited or split, a row follows its statement to its new line or
 file with the same fault.
+
+A run finds a row's statement by its text, and where the text appears more
+than once in the file it takes the copy nearest the recorded line. The line
+numbers must therefore be kept current. The text of M20, M29, M30, M39, M56
+and M60 appears twice or more in its file. M20 is the clear of
+``rvalid_q`` once the response is taken (line 170 when ``wg_host_read.sv``
+was split off), and after later edits its recorded line lay nearer the
+clear in reset, so a run changed that line instead until the row was set to
+its statement's current line.
 
 Epoch protocol rows
 -------------------
@@ -114,12 +124,18 @@ epoch sequence of the interface specification, and M49 is killed.
 Judging a run
 -------------
 
-``make mutants`` applies each active row to its own copy and runs the row's
-test once, on the first seed of the test. A mutant is killed when the test
-fails by one of its checks, an assertion or its cycle watchdog. A mutant that
-does not build, or a run stopped by the wall-clock limit, is not a kill. A
-row is pending while its test does not exist or does not pass on the
-unmodified tree, and it joins the run once that test passes.
+``make mutants`` applies each row to its own copy and runs the row's test
+once, on the first seed of the test. A mutant is killed when the test fails
+by one of its checks (a ``TEST FAILED`` line, the cycle watchdog included)
+or by a failed assertion. A mutant that does not build, a run stopped by its
+processor or wall-clock limit, and a run that fails with neither (a crash of
+the simulator, for example) are not kills.
+
+Every test is run first on an unmodified copy. A row whose test does not
+exist, is listed as known failing or fails on the unmodified copy cannot
+run, and it fails ``make mutants``. The target also fails when a row ends
+with another result than the table gives, and when more than two rows are
+waived.
 
 Each row names the unit's own test in ``dv/unit``. Units that are only
 checked at the top level name the planned top-level test. A survivor gets
@@ -132,6 +148,37 @@ sources and defines of the row's test at their default parameters. A row
 whose result is ``equivalent`` or ``waived`` still runs its test in ``make
 mutants``, and its proof is run again only with ``--prove``. As a check that
 the proof can fail, eqy reports a difference for the killed fault M09.
+
+Results
+-------
+
+The last run of ``make mutants`` (``NPROC=2``) gave every row the result in
+the table: 56 killed, 4 equivalent (M07, M23, M39, M57) and 2 waived (M14,
+M29). Every test passed on its unmodified copy first. The run took 664 s on
+a machine shared with other simulations. M20, run on its current line, fails
+``ReadResponseOwed_A`` in every cycle after the first response and then the
+cycle watchdog of ``top_smoke``. ``tools/mutants.py --prove M07 M23`` proved
+both equal again with eqy (534 s).
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - killed
+     - equivalent
+     - waived
+   * - M01 to M41, drawn with seed 2718
+     - 36
+     - 3
+     - 2
+   * - M42 to M50, written by hand
+     - 9
+     - 0
+     - 0
+   * - M51 to M62, drawn with seed 8021
+     - 11
+     - 1
+     - 0
 
 Survivors
 ---------
@@ -198,7 +245,8 @@ M62 survived with their tests run to the end.
   stopped on the walk checksum register. The unit now also asserts that
   every granted RAM access of the sequencer is an issued read or write
   (``GrantIssued_A``), and the mutant fails that assertion in
-  ``flow_meter`` (53 s).
+  ``flow_meter`` at the first granted boot write. The mutant changes no
+  output of the meter, so this kill rests on the assertion alone.
 * M57 is equivalent. It changes only the reset value of ``endless_q`` in
   the restart engine of the gates. That register is read only in the record
   that the engine offers on ``fill_o``, which ``wg_gate_records`` takes only
@@ -318,7 +366,7 @@ Table
      - killed
    * - M06
      - ``wg_eth_parser.sv``
-     - 67
+     - 69
      - control
      - ``assign hdr_done_o = accept && s_tlast_i;``
      - ``assign hdr_done_o = accept || s_tlast_i;``
@@ -326,7 +374,7 @@ Table
      - killed
    * - M07
      - ``wg_eth_parser_finish.sv``
-     - 377
+     - 379
      - data
      - ``walk_ok = 1'b0;``
      - ``walk_ok = 1'b1;``
@@ -334,7 +382,7 @@ Table
      - equivalent
    * - M08
      - ``wg_eth_parser_finish.sv``
-     - 438
+     - 440
      - data
      - ``s4_d.l4_given = walk_ok && !ext1_cut && !ext2_cut && !s3_q.ext3_present &&``
      - ``s4_d.l4_given = walk_ok && ext1_cut && !ext2_cut && !s3_q.ext3_present &&``
@@ -414,7 +462,7 @@ Table
      - killed
    * - M18
      - ``wg_host_write_decode.sv``
-     - 82
+     - 84
      - data
      - ``wr_error = wr_data[1:0] inside {EPOCH_CMD_ARM, EPOCH_CMD_SYNC} && epoch_state_i != EPOCH_IDLE;``
      - ``wr_error = wr_data[1:0] inside {EPOCH_CMD_ARM, EPOCH_CMD_SYNC} && epoch_state_i == EPOCH_IDLE;``
@@ -422,7 +470,7 @@ Table
      - killed
    * - M19
      - ``wg_host_read.sv``
-     - 114
+     - 139
      - data
      - ``AddrEpochState: rd_local = {27'd0, epoch_i, 1'b0, epoch_state_i};``
      - ``AddrEpochState: rd_local = {27'd0, epoch_i, 1'b1, epoch_state_i};``
@@ -430,7 +478,7 @@ Table
      - killed
    * - M20
      - ``wg_host_read.sv``
-     - 170
+     - 201
      - data
      - ``rvalid_q <= 1'b0;``
      - ``rvalid_q <= 1'b1;``
@@ -446,7 +494,7 @@ Table
      - killed
    * - M22
      - ``wg_lookup_ctl.sv``
-     - 279
+     - 290
      - data
      - ``ctx_d[0].ue = ctx_d[0].ue || fdb_res_i.ue;``
      - ``ctx_d[0].ue = ctx_d[0].ue && fdb_res_i.ue;``
@@ -518,7 +566,7 @@ Table
      - killed
    * - M31
      - ``wg_frame_end.sv``
-     - 198
+     - 331
      - data
      - ``age_d = (age_q != '1) ? age_q + 32'd1 : age_q;``
      - ``age_d = (age_q == '1) ? age_q + 32'd1 : age_q;``
@@ -526,7 +574,7 @@ Table
      - killed
    * - M32
      - ``wg_frame_end.sv``
-     - 397
+     - 633
      - control
      - ``cnt_valid_q <= cnt_req != '0;``
      - ``cnt_valid_q <= cnt_req == '0;``
@@ -542,7 +590,7 @@ Table
      - killed
    * - M34
      - ``wg_log_rec.sv``
-     - 154
+     - 166
      - control
      - ``if (src_load[FirstUe+t]) begin``
      - ``if (src_load[FirstUe-t]) begin``
@@ -606,7 +654,7 @@ Table
      - killed
    * - M42
      - ``wg_epoch_ctrl.sv``
-     - 111
+     - 120
      - control
      - ``end else if (engines_idle_i) begin``
      - ``end else if (1'b1) begin``
@@ -614,7 +662,7 @@ Table
      - killed
    * - M43
      - ``wg_epoch_ctrl.sv``
-     - 198
+     - 209
      - control
      - ``assign lock_o = state_q inside {EPOCH_HELD, EPOCH_WALK, EPOCH_ARMED, EPOCH_SYNC};``
      - ``assign lock_o = state_q inside {EPOCH_WALK, EPOCH_ARMED, EPOCH_SYNC};``
@@ -622,7 +670,7 @@ Table
      - killed
    * - M44
      - ``wg_epoch_ctrl.sv``
-     - 198
+     - 209
      - control
      - ``assign lock_o = state_q inside {EPOCH_HELD, EPOCH_WALK, EPOCH_ARMED, EPOCH_SYNC};``
      - ``assign lock_o = state_q inside {EPOCH_HELD, EPOCH_ARMED, EPOCH_SYNC};``
@@ -654,7 +702,7 @@ Table
      - killed
    * - M48
      - ``wg_epoch_ctrl.sv``
-     - 199
+     - 210
      - control
      - ``assign hold_o = state_q == EPOCH_DRAIN;``
      - ``assign hold_o = 1'b0;``
@@ -662,7 +710,7 @@ Table
      - killed
    * - M49
      - ``wg_pkg.sv``
-     - 499
+     - 548
      - control
      - ``localparam int unsigned DrainCycles = LookupLat + 1;``
      - ``localparam int unsigned DrainCycles = LookupLat;``
@@ -670,7 +718,7 @@ Table
      - killed
    * - M50
      - ``wg_pkg.sv``
-     - 499
+     - 548
      - control
      - ``localparam int unsigned DrainCycles = LookupLat + 1;``
      - ``localparam int unsigned DrainCycles = LookupLat - 16;``

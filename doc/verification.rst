@@ -2404,16 +2404,18 @@ Mutants
 
 Thirty one-line RTL mutants were drawn once across the units, half in
 control logic, ten more from the policer, frame-end, rule-counter and
-log units when they were built, and one from the round-robin arbiter. Nine
-more were written by hand, each undoing one decision of the epoch protocol.
+log units when they were built, one from the round-robin arbiter and
+twelve from the units of per-stream filtering and gating. Nine more were
+written by hand, each undoing one decision of the epoch protocol.
 Seven of these run under the arm scenario that covers the decision, and the
 two that the arm scenario does not reach run under the unit test
 ``epoch_ctrl``. Each is kept with the test that catches it in the table of
-``mutants.rst``. ``make mutants`` applies each row to its own copy of the
+the document Mutants. ``make mutants`` applies each row to its own copy of the
 tree and runs the row's test. It fails on every surviving row that is not
-recorded as equivalent or waived. The table records 45 rows killed, three
-shown equivalent (two with eqy, one with eqy and the proof
-``policer_walk_drop``) and two waived, each with its reason.
+recorded as equivalent or waived, and on every row whose result differs
+from the table. The table records 56 rows killed, four shown equivalent (two
+with eqy, one with eqy and the proof ``policer_walk_drop``, one with the
+proof ``gate_restart_endless``) and two waived, each with its reason.
 
 Netlist checks
 --------------
