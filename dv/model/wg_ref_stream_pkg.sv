@@ -200,7 +200,6 @@ package wg_ref_stream_pkg;
     bit meter_reserved;
     bit meter_excess;
     int meter_reserve;
-    bit undecided_meter;
     StreamOutcome outcomes[$];
     int chosen = -1;
     string note;
@@ -245,7 +244,6 @@ package wg_ref_stream_pkg;
     longint stats_either;
     longint stats_restart;
     longint stats_closed;
-    longint stats_ipv;
     longint stats_red;
     longint stats_yellow;
     longint meter_checks[int];  // traffic checks of each meter
@@ -373,6 +371,11 @@ package wg_ref_stream_pkg;
       w.view = view;
       w.gate = gate;
       windows.push_back(w);
+    endfunction
+
+    // GATE_RESTART read 0 in cycle at: no record restarts then, so every open window ends
+    function void settled(longint at);
+      foreach (windows[i]) if (windows[i].first <= at && windows[i].last > at) windows[i].last = at;
     endfunction
 
     function bit restarting(bit view, int gate, longint read);
@@ -690,7 +693,6 @@ package wg_ref_stream_pkg;
                              mc.ebs
                              ));
           end
-          r.undecided_meter = c.maybe;
           if (c.known) colors.push_back(c.color);
           else colors = '{COLOR_GREEN, COLOR_YELLOW, COLOR_RED};
           foreach (list[i]) begin

@@ -441,7 +441,8 @@
     if (model.meter_at(s, i) != model.meter_at(a, i)) meter_put(i, model.meter_at(a, i));
   endtask
 
-  // Waits for every gate record to have restarted, within the bound of the specification
+  // Waits for every gate record to have restarted, within the bound of the specification,
+  // after which the model judges every gate read exactly
   task automatic records_restarted(longint since, string what);
     bit [31:0] value;
     longint accept;
@@ -453,6 +454,7 @@
         return;
       end
     end while (value[0]);
+    model.settled(accept);
     if (value[15:8] != model.jump_gen_at(accept)) begin
       fail($sformatf("%s: STREAM_STATUS.JUMP_GEN %0d, expected %0d", what, value[15:8],
                      model.jump_gen_at(accept)));

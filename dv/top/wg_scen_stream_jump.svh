@@ -16,6 +16,7 @@
     $display("%s of %0d ns: timebase changed in cycle %0d, GATE_RESTART %0d in cycle %0d", what,
              amount, change, value[0], accept);
     records_restarted(change, what);
+    $display("%s: GATE_RESTART read 0 %0d cycles after the change", what, cycle - change);
     run_until(change + RestartBound + 6000);
   endtask
 
