@@ -312,8 +312,12 @@ module wg_top_cmd_fv
 
   assign flip_age = flip ? '0 : since_flip_q;
 
+  // A CMD_GO refused during SYNC is answered in the next cycle, with the engine in SYNC or, if
+  // SYNC ended meanwhile, in IDLE.
   assign invariant_ok = eng_state <= EngSync &&
-      open_q == (eng_state inside {EngIssue, EngWait, EngRefuse}) &&
+      open_q == (eng_state inside {EngIssue, EngWait, EngRefuse} ||
+                 u_dut.u_host_regs.u_cmd.sync_refuse_q) &&
+      (!u_dut.u_host_regs.u_cmd.sync_refuse_q || eng_state inside {EngIdle, EngSync}) &&
       open_q == (u_dut.u_host_regs.u_write_channel.wr_state_q == ChanGo) &&
       (!open_q || (go_table_q == eng_table && go_op_q == eng_op &&
                    go_view_q == u_dut.u_host_regs.u_cmd.view_q)) &&
@@ -323,7 +327,7 @@ module wg_top_cmd_fv
       (!(eng_state inside {EngIssue, EngWait}) ||
        (eng_op != TBL_SYNC &&
         !(go_lock_q && shadow_target(eng_table, eng_target) && writer_op(eng_op))))
-      && (state != EPOCH_SYNC || !open_q) &&
+      && (state != EPOCH_SYNC || !open_q || u_dut.u_host_regs.u_cmd.sync_refuse_q) &&
       (eng_state == EngSync || (u_dut.u_host_regs.u_cmd.sync_issue_q == '0 &&
                                 u_dut.u_host_regs.u_cmd.sync_wait_q == '0)) &&
       (eng_state != EngSync ||
