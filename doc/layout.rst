@@ -2,12 +2,19 @@ Layout
 ======
 
 We lay out Wight-ACL on ASAP7 at 400 MHz. The large build synthesizes to
-520,395 cells and 427 fakeram macros, over ten times the 40,000 cells up to
-which a block is laid out whole, so the large build is laid out unit by
-unit, each unit closed on its own against the port budget of the top. The
-logic of ``wg_top`` between the units is laid out with the whole top at the
-formal build's size (4 ports, 8 rules), which is the one size laid out
-whole.
+722,587 cells and 472 fakeram macros with an estimated worst slack of
++404.9 ps (``make synth`` at commit 80932f8). That is far over the 40,000
+cells up to which a block is laid out whole, so the large build is laid out
+unit by unit, each unit closed on its own against the port budget of the
+top. The logic of ``wg_top`` between the units is laid out with the whole
+top at the formal build's size (4 ports, 8 rules), which is the one size
+laid out whole.
+
+Synthesis sees one of the RTL changes after 80932f8, the host command's
+refusal of a locked command during SYNC at once. The new names of the frame
+end's charge sources and the new assertion of the meter sequencer change
+nothing that it builds. The figure above is therefore that of the large
+build before the one change, which was not synthesized at full size again.
 
 Flow
 ----
@@ -15,10 +22,12 @@ Flow
 ``make pnr`` synthesizes each job and takes its netlist through the stock
 OpenROAD flow scripts from floorplan to the final routed and extracted
 layout. The whole top of the formal build (job ``top_formal``) comes first,
-then the 20 units of ``synth-units`` (all but the SECDED decoder). Every job
+then the 25 units of ``synth-units`` (all but the SECDED decoder). Every job
 uses the same configuration (``pnr/config.mk``) and the same constraints
 (``syn/wg_top.sdc``). A file in ``pnr/units`` sets the core utilization and
-placement density of a job, and for the reset synchronizer its die.
+placement density of a job, and for the reset synchronizer its die. One job
+is laid out alone with ``make build/pnr/<job>/verdict.txt``, and its routed
+netlist is proved with ``make pnr-eq PNR_UNITS=<job>``.
 
 - The clock is 2.5 ns. Every input and output port has a maximum delay of
   30% of the period and a minimum delay of zero, each set on its own line.
@@ -56,17 +65,20 @@ A result that is missing or cannot be read fails the verdict as well. The
 counts, with the first five names of each kind, are kept in
 ``build/pnr/<job>/netlist_check.txt`` and shown in the table of ``make pnr``.
 The check applies to every job, ``top_formal_hier`` included, and every
-verdict under Results includes it. It found nothing in any of the 22
-routed netlists, and took 182 s and 3.5 GB on the flat top.
+verdict under Results includes it. In release 1.0 it found nothing in any
+of the 22 routed netlists, and took 182 s and 3.5 GB on the flat top. It
+found nothing in the 13 units laid out again on the current tree either
+(2 s to 54 s each), nor in the five stream jobs at 80932f8.
 
 The SECDED decoder job has no clock and is laid out inside every RAM wrapper
 that uses it, so it has no layout of its own. The reset synchronizer
 (5 cells) is too small for the power straps at any utilization, so its die
 is set to 12 um.
 
-We made sure that the netlist check can fail. Copies of the routed netlist of
-``wg_irq`` (159 cells) were put in place of its ``6_final.v`` one at a time
-and checked with ``make build/pnr/wg_irq/verdict.txt``.
+We made sure that the netlist check can fail. In release 1.0, copies of the
+routed netlist of ``wg_irq`` (159 cells) were put in place of its
+``6_final.v`` one at a time and checked with ``make
+build/pnr/wg_irq/verdict.txt``.
 
 - With the ``Y`` pin of the cell that drives ``_033_`` left out, the check
   found one undriven net (``_033_``, the ``D`` input of ``irq_q[0]``).
@@ -109,23 +121,92 @@ The register that the rule picks has no other role. In the whole top it is
 ``gen_parser[0].u_parser.beat_q[0]``, and the flow's first log of each job
 (``1_synth.log``) names the pin in a line ``port clock``.
 
+Stream RAMs
+-----------
+
+The stream units add 45 fakeram macros to the large build, which is the
+step from 427 to 472. The bit counts include the SECDED check bits of each
+word, and the RAM wrapper picks the macro whose tiles take the least placed
+area with their halo. The counts below are those of the RTL at the large
+build's sizes. They match the macro counts of each job's synthesis (``make
+build/synth/units/<job>/summary.tsv``) and the macro names in its netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - RAM
+     - words x bits
+     - macro
+     - tiles
+   * - ``wg_hash_table_k67``
+     - stream identity table, 2 ways of 4 entry RAMs
+     - 8 x (256 x 87)
+     - ``fakeram7_256x32``
+     - 24
+   * - ``wg_stream_filter``
+     - filter configuration, two banks
+     - 512 x 45
+     - ``fakeram_256x64``
+     - 2
+   * - ``wg_stream_filter``
+     - filter counters
+     - 256 x 395
+     - ``fakeram7_256x256``
+     - 2
+   * - ``wg_stream_gate``
+     - gate configuration, two banks
+     - 64 x 81
+     - ``fakeram7_64x28``
+     - 3
+   * - ``wg_stream_gate``
+     - gate lists, two banks
+     - 1,024 x 44
+     - ``fakeram_256x64``
+     - 4
+   * - ``wg_flow_meter``
+     - meter configuration, two banks
+     - 256 x 142
+     - ``fakeram7_256x32``
+     - 5
+   * - ``wg_flow_meter``
+     - meter state
+     - 128 x 266
+     - ``fakeram7_128x64``
+     - 5
+
+The stream stage holds no RAM.
+
 Results
 -------
 
-The figures are those of the release run of ``make pnr``, which lays out
-every job of the table, ``top_formal_hier`` included (``make -j3 pnr
-PNR_CORES=2``), and reads them from each job's ``figures.txt``. Every
-figure but the wall time equals that of the runs before it to the last
-digit. Cells after
-synthesis are those of the job's synthesis table (``make synth-units``),
-and for ``top_formal_hier`` those of the composed netlist of ``make
-gates-formal``.
-Cells after layout count every placed instance but fillers, taps and
-endcaps, macros, tie cells, port buffers and hold cells included, and the
-area is that of the same instances. Slacks are in ps, from the extracted
-final layout. Wall times are from floorplan to the final report, three
-jobs at a time on a machine shared with other work, so they are longer than
-those of an idle machine.
+The figures come from three runs, and each table below names its run. A
+job was laid out again where its RTL changed after release 1.0 in a way
+that synthesis sees, and kept its earlier figures otherwise. Cells after
+synthesis are those of the job's synthesis (``make synth-units``, or the
+job's own ``summary.tsv``), and for ``top_formal_hier`` those of the
+composed netlist of ``make gates-formal``. Cells after layout count every
+placed instance but fillers, taps and endcaps, macros, tie cells, port
+buffers and hold cells included, and the area is that of the same
+instances. Slacks are in ps, from the extracted final layout. Wall times
+are from floorplan to the final report, on a machine shared with other
+work, so they are longer than those of an idle machine.
+
+Units laid out again
+~~~~~~~~~~~~~~~~~~~~
+
+Thirteen units changed since release 1.0. Nine changed in their own files
+(the frame end, host registers, resolve unit, lookup controller, log
+record builder, epoch controller, Ethernet parser, timebase and
+interrupts). The other four read types of the shared package that gained
+stream fields: the calendar and the CAN key builder carry the lookup
+request, which now holds the outer tag's DEI, the completion time and the
+jump generation, the release line stores the descriptor with its stream
+flags, and the rule counters take the decision with its stream outcome.
+
+Each was laid out on the current tree with ``make
+build/pnr/<job>/verdict.txt PNR_CORES=2``, two jobs at a time, and every
+one met.
 
 .. list-table::
    :header-rows: 1
@@ -143,84 +224,251 @@ those of an idle machine.
      - DRC
      - routed nets
      - wall (s)
-   * - ``top_formal``
-     - 341,949
-     - 375,574
-     - 17
-     - 57,706
-     - 353.2 x 353.2
-     - +568.6
-     - +8.6
-     - +1211.4
-     - +25.6
-     - 0
-     - all 377,923
-     - 1091
-   * - ``top_formal_hier``
-     - 362,875
-     - 399,765
-     - 17
-     - 60,453
-     - 360.5 x 360.5
-     - +438.8
-     - +11.2
-     - +1107.1
-     - +21.6
-     - 0
-     - all 401,941
-     - 1096
    * - ``wg_eth_parser``
-     - 8,364
-     - 9,197
+     - 8,959
+     - 9,908
      - 0
-     - 1,432
-     - 59.0 x 59.0
-     - +858.9
-     - +11.3
-     - +927.2
-     - +31.2
+     - 1,535
+     - 60.8 x 60.8
+     - +872.2
+     - +10.6
+     - +937.0
+     - +26.4
      - 0
-     - all 9,328
-     - 298
+     - all 10,079
+     - 108
    * - ``wg_can_keygen``
-     - 20,450
-     - 27,724
+     - 21,106
+     - 29,146
      - 0
-     - 2,969
-     - 105.7 x 105.7
-     - +761.8
-     - +6.4
-     - +875.6
-     - +17.6
+     - 3,036
+     - 106.7 x 106.7
+     - +796.4
+     - +5.8
+     - +888.0
+     - +19.8
      - 0
-     - all 30,319
-     - 388
+     - all 31,741
+     - 162
    * - ``wg_calendar``
-     - 109,164
-     - 145,395
+     - 115,158
+     - 164,937
      - 0
-     - 19,679
-     - 198.1 x 198.1
-     - +551.9
+     - 21,890
+     - 204.0 x 204.0
+     - +587.2
      - +3.8
-     - +762.0
-     - +5.1
+     - +767.7
+     - +14.1
      - 0
-     - all 162,382
-     - 1540
+     - all 183,031
+     - 1688
    * - ``wg_release``
-     - 43,956
-     - 50,115
+     - 45,837
+     - 52,244
      - 0
-     - 7,297
-     - 126.6 x 126.6
-     - +446.2
-     - +21.8
-     - +723.4
-     - +51.5
+     - 7,599
+     - 129.1 x 129.1
+     - +437.3
+     - +21.1
+     - +719.5
+     - +52.6
      - 0
-     - all 50,360
-     - 516
+     - all 52,493
+     - 469
+   * - ``wg_timebase``
+     - 1,338
+     - 1,973
+     - 0
+     - 328.6
+     - 28.7 x 28.7
+     - +518.4
+     - +5.2
+     - +1170.5
+     - +15.2
+     - 0
+     - all 2,313
+     - 111
+   * - ``wg_lookup_ctl``
+     - 8,050
+     - 11,552
+     - 0
+     - 1,671
+     - 59.7 x 59.7
+     - +579.6
+     - +5.1
+     - +787.7
+     - +13.1
+     - 0
+     - all 12,524
+     - 155
+   * - ``wg_resolve``
+     - 1,812
+     - 2,952
+     - 0
+     - 372.1
+     - 29.2 x 29.2
+     - +1143.5
+     - +5.1
+     - +1452.2
+     - +15.6
+     - 0
+     - all 3,639
+     - 120
+   * - ``wg_epoch_ctrl``
+     - 256
+     - 414
+     - 0
+     - 39.6
+     - 11.9 x 11.9
+     - +954.4
+     - +8.1
+     - +1377.0
+     - +18.3
+     - 0
+     - all 556
+     - 112
+   * - ``wg_host_regs``
+     - 44,582
+     - 56,269
+     - 0
+     - 7,715
+     - 126.8 x 126.8
+     - +481.4
+     - +3.0
+     - +749.9
+     - +13.6
+     - 0
+     - all 61,881
+     - 578
+   * - ``wg_irq``
+     - 89
+     - 175
+     - 0
+     - 23.5
+     - 10.1 x 10.1
+     - +1591.0
+     - +5.7
+     - +1677.3
+     - +11.6
+     - 0
+     - all 223
+     - 95
+   * - ``wg_log_rec``
+     - 21,725
+     - 24,613
+     - 0
+     - 3,493
+     - 88.7 x 88.7
+     - +959.5
+     - +7.4
+     - +1420.9
+     - +23.3
+     - 0
+     - all 25,289
+     - 289
+   * - ``wg_frame_end``
+     - 42,711
+     - 48,125
+     - 0
+     - 7,795
+     - 131.7 x 131.7
+     - +469.4
+     - +10.0
+     - +746.2
+     - +18.0
+     - 0
+     - all 48,540
+     - 565
+   * - ``wg_rule_counters``
+     - 4,410
+     - 5,249
+     - 5
+     - 2,499
+     - 77.5 x 77.5
+     - +908.4
+     - +6.0
+     - +1401.1
+     - +19.2
+     - 0
+     - all 5,611
+     - 142
+
+Stream units
+~~~~~~~~~~~~
+
+The five stream jobs were laid out at commit 80932f8 with the same
+targets, and every one met with every net routed, no design rule fault and
+a clean netlist check. The only later change to their RTL is an assertion
+of the meter sequencer in the flow meter, which synthesis does not read.
+Synthesis of the current tree gives all five the same cell counts as at
+80932f8, so they were not laid out again. Only the figures below were kept
+from that run, and the macro counts are those of the current synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - cells synthesis
+     - cells layout
+     - macros
+     - setup WC
+     - hold BC
+   * - ``wg_stream_stage``
+     - 1,412
+     - 2,096
+     - 0
+     - +703.6
+     - +4.6
+   * - ``wg_hash_table_k67``
+     - 26,590
+     - 29,735
+     - 24
+     - +890.8
+     - +5.9
+   * - ``wg_stream_filter``
+     - 17,588
+     - 19,774
+     - 4
+     - +543.2
+     - +6.0
+   * - ``wg_stream_gate``
+     - 84,537
+     - 98,588
+     - 7
+     - +449.7
+     - +9.5
+   * - ``wg_flow_meter``
+     - 28,295
+     - 31,252
+     - 10
+     - +585.5
+     - +5.2
+
+Figures of release 1.0
+~~~~~~~~~~~~~~~~~~~~~~
+
+Seven units read neither a changed file nor a changed part of the shared
+package, so their layout of the release run (``make -j3 pnr PNR_CORES=2``)
+still stands and they were not laid out again. Their rows are those of
+release 1.0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - cells synthesis
+     - cells layout
+     - macros
+     - area (um2)
+     - die (um)
+     - setup WC
+     - hold BC
+     - setup BC
+     - hold WC
+     - DRC
+     - routed nets
+     - wall (s)
    * - ``wg_hash_table_k128``
      - 43,907
      - 54,091
@@ -273,71 +521,6 @@ those of an idle machine.
      - 0
      - all 26,221
      - 630
-   * - ``wg_timebase``
-     - 1,311
-     - 1,950
-     - 0
-     - 321.4
-     - 28.5 x 28.5
-     - +534.0
-     - +5.1
-     - +1173.4
-     - +14.7
-     - 0
-     - all 2,292
-     - 139
-   * - ``wg_lookup_ctl``
-     - 7,683
-     - 11,283
-     - 0
-     - 1,613
-     - 58.4 x 58.4
-     - +575.3
-     - +8.2
-     - +785.9
-     - +24.6
-     - 0
-     - all 12,214
-     - 180
-   * - ``wg_resolve``
-     - 1,448
-     - 2,429
-     - 0
-     - 293.5
-     - 26.0 x 26.0
-     - +1160.6
-     - +3.9
-     - +1468.5
-     - +14.4
-     - 0
-     - all 3,053
-     - 129
-   * - ``wg_epoch_ctrl``
-     - 250
-     - 407
-     - 0
-     - 38.8
-     - 11.8 x 11.8
-     - +824.7
-     - +9.2
-     - +1318.0
-     - +20.6
-     - 0
-     - all 549
-     - 88
-   * - ``wg_host_regs``
-     - 40,901
-     - 49,986
-     - 0
-     - 6,891
-     - 121.0 x 121.0
-     - +542.0
-     - +5.3
-     - +771.6
-     - +11.9
-     - 0
-     - all 53,716
-     - 332
    * - ``wg_rst_sync``
      - 5
      - 10
@@ -351,32 +534,6 @@ those of an idle machine.
      - 0
      - all 12
      - 117
-   * - ``wg_irq``
-     - 81
-     - 159
-     - 0
-     - 21.3
-     - 9.8 x 9.8
-     - +1586.0
-     - +6.1
-     - +1674.7
-     - +12.9
-     - 0
-     - all 201
-     - 76
-   * - ``wg_log_rec``
-     - 20,517
-     - 22,940
-     - 0
-     - 3,267
-     - 86.3 x 86.3
-     - +705.8
-     - +8.4
-     - +1381.2
-     - +22.2
-     - 0
-     - all 23,520
-     - 208
    * - ``wg_log_master``
      - 19,600
      - 21,223
@@ -390,19 +547,6 @@ those of an idle machine.
      - 0
      - all 21,599
      - 190
-   * - ``wg_frame_end``
-     - 17,210
-     - 19,466
-     - 0
-     - 2,927
-     - 81.9 x 81.9
-     - +518.8
-     - +13.5
-     - +760.3
-     - +29.4
-     - 0
-     - all 19,807
-     - 249
    * - ``wg_policer``
      - 15,982
      - 17,425
@@ -416,57 +560,72 @@ those of an idle machine.
      - 0
      - all 18,525
      - 229
-   * - ``wg_rule_counters``
-     - 4,400
-     - 5,308
-     - 5
-     - 2,504
-     - 77.5 x 77.5
-     - +816.6
-     - +7.3
-     - +1393.5
-     - +19.6
+   * - ``top_formal``
+     - 341,949
+     - 375,574
+     - 17
+     - 57,706
+     - 353.2 x 353.2
+     - +568.6
+     - +8.6
+     - +1211.4
+     - +25.6
      - 0
-     - all 5,670
-     - 174
+     - all 377,923
+     - 1091
+   * - ``top_formal_hier``
+     - 362,875
+     - 399,765
+     - 17
+     - 60,453
+     - 360.5 x 360.5
+     - +438.8
+     - +11.2
+     - +1107.1
+     - +21.6
+     - 0
+     - all 401,941
+     - 1096
+
+The two tops of the formal build were not laid out again. Their RTL did
+change, because the formal build now holds the stream units, so the
+``top_formal`` and ``top_formal_hier`` rows above are the figures of
+release 1.0 and do not describe the current RTL. Synthesis of the current
+formal build gives 460,463 cells and 17 macros (``make
+build/synth/units/top_formal/summary.tsv``), against 341,949 cells in
+release 1.0.
 
 What met and what missed
 ------------------------
 
-Every job in the table met. Each has every net routed, no design rule
-fault and no negative slack at either corner. The worst setup slack is
-+335.0 ps at WC in the trie, and every other job keeps at least +446 ps.
-The worst hold slack is +2.0 ps at BC in the policer, on the input
-``chk_commit_i`` into ``commit_q``, and the next are +3.8 ps in the
-calendar and +3.9 ps in the resolve unit, on input bits that go straight
-into a flop. These lie below the 5 ps margin that hold repair aims at,
-because the extracted wires of the final layout differ a little from the
-estimate that the repair used.
+Every job in the tables met. Each has every net routed, no design rule
+fault and no negative slack at either corner. The worst setup slack at WC
+is +335.0 ps in the trie (release 1.0). The release line follows with
++437.3 ps, from ``wr_i[77]`` to the output ``wr_taken_o``, then
+``top_formal_hier`` with +438.8 ps (release 1.0) and the stream gate with
++449.7 ps. Every other job keeps at least +469 ps.
 
-The whole top of the formal build met with +568.6 ps of setup slack at WC
-and +8.6 ps of hold slack at BC. Its routed netlist is
-``build/pnr/top_formal/results/asap7/top_formal/base/6_final.v``. The
-formal build synthesizes to 341,949 cells with 81,151 flops.
-Its first layout took 4,094 s on two cores and 5.6 GB at its peak, in
-detailed routing, and the one in the table 1,091 s on two. The 20 units
-took 8,357 s in all, two cores each.
-
-With the ports timed from the tree, hold repair no longer pads every port
-bit by the insertion delay. The CAN key builder ended at 27,724 cells, where
-it had 45,494 with the ports on the ideal edge, the host registers at 48,301
-(56,098 before) and the lookup controller at 11,283 (15,174 before).
+The worst hold slack at BC is +2.0 ps in the policer (release 1.0), on the
+input ``chk_commit_i`` into ``commit_q``. Next come +3.0 ps in the host
+registers, on ``stream_walk_crc_i[68]`` into ``u_walk.walk_crc_q[356]``,
+and +3.8 ps in the calendar, on ``req_i[1688]`` into ``next_q[1688]``.
+These are input bits that go straight into a flop, and they lie below the
+5 ps margin that hold repair aims at, because the extracted wires of the
+final layout differ a little from the estimate that the repair used.
 
 Growth in layout
 ----------------
 
-Nine units end with more than a quarter more cells than synthesis gave
+Eleven units end with more than a quarter more cells than synthesis gave
 them. The flow puts a buffer on every port bit, gives every load of a
 constant its own tie cell, and adds the clock tree and hold cells, so a
 unit with many port bits or constant bits for its size grows most. The
-counts below are from the logs of ``make pnr`` (``RSZ-0027`` and
+counts below are from the logs of each job's layout (``RSZ-0027`` and
 ``RSZ-0028`` for port buffers, ``RSZ-0042`` for tie cells, ``CTS-0018``,
 ``RSZ-0032`` for hold cells, ``RSZ-0038`` and ``RSZ-0040`` for the buffers
-of repair, ``RSZ-0026`` for buffers removed at floorplan).
+of repair, ``RSZ-0026`` for buffers removed at floorplan). The stream stage
+(1,412 to 2,096 cells) is the eleventh, and the logs of its run at 80932f8
+were not kept.
 
 .. list-table::
    :header-rows: 1
@@ -480,24 +639,37 @@ of repair, ``RSZ-0026`` for buffers removed at floorplan).
      - hold cells
      - repair buffers
      - buffers removed
+     - layout
    * - ``wg_can_keygen``
-     - 20,450
-     - 27,724
+     - 21,106
+     - 29,146
      - 5,234
-     - 7,488
-     - 158
-     - 1,706
-     - 7
-     - 7,488
+     - 8,144
+     - 159
+     - 2,471
+     - 16
+     - 8,144
+     - current tree
    * - ``wg_calendar``
-     - 109,164
-     - 145,395
-     - 17,652
+     - 115,158
+     - 164,937
+     - 18,800
      - 90
-     - 1,473
-     - 9,790
-     - 556
-     - 569
+     - 876
+     - 22,105
+     - 1,236
+     - 574
+     - current tree
+   * - ``wg_host_regs``
+     - 44,582
+     - 56,269
+     - 7,528
+     - 8,346
+     - 214
+     - 934
+     - 145
+     - 120
+     - current tree
    * - ``wg_trie``
      - 17,331
      - 23,424
@@ -507,42 +679,47 @@ of repair, ``RSZ-0026`` for buffers removed at floorplan).
      - 126
      - 1,362
      - 57
+     - release 1.0
    * - ``wg_timebase``
-     - 1,311
-     - 1,950
-     - 356
-     - 524
-     - 18
-     - 161
+     - 1,338
+     - 1,973
+     - 365
+     - 534
+     - 17
+     - 162
      - 0
      - 0
+     - current tree
    * - ``wg_lookup_ctl``
-     - 7,683
-     - 11,283
-     - 2,424
-     - 2,302
-     - 80
-     - 731
-     - 12
-     - 176
+     - 8,050
+     - 11,552
+     - 2,507
+     - 2,425
+     - 85
+     - 523
+     - 7
+     - 177
+     - current tree
    * - ``wg_resolve``
-     - 1,448
-     - 2,429
-     - 1,055
-     - 312
-     - 11
+     - 1,812
+     - 2,952
+     - 1,192
+     - 436
+     - 15
      - 0
-     - 0
-     - 168
+     - 7
+     - 180
+     - current tree
    * - ``wg_epoch_ctrl``
-     - 250
-     - 407
-     - 156
-     - 19
+     - 256
+     - 414
+     - 158
+     - 20
      - 1
      - 0
      - 0
-     - 0
+     - 1
+     - current tree
    * - ``wg_rst_sync``
      - 5
      - 10
@@ -552,31 +729,40 @@ of repair, ``RSZ-0026`` for buffers removed at floorplan).
      - 0
      - 0
      - 0
+     - release 1.0
    * - ``wg_irq``
-     - 81
-     - 159
-     - 61
-     - 30
+     - 89
+     - 175
+     - 69
+     - 33
      - 1
-     - 10
+     - 11
      - 0
      - 0
+     - current tree
 
-
-- The five smallest units (reset synchronizer, interrupts, epoch control,
-  resolve unit and timebase) have many port bits for their logic, so their
-  port buffers alone add a quarter or more.
-- The CAN key builder, the lookup controller and the calendar have over
-  2,000 port bits each. The calendar also keeps 9,790 hold cells, because
-  its inputs go straight into about 32,700 queue flops (``head_q`` and
-  ``next_q``). At BC the reference leaf is reached after 152.6 ps and the
-  queue flops of the worst paths after about 163 ps, so each input bit
-  needs the flop's hold time (13 ps) and that skew as padding.
+- The reset synchronizer, interrupts, epoch control, timebase and resolve
+  unit have many port bits for their logic, so their port buffers alone
+  add a quarter or more.
+- The CAN key builder, the lookup controller, the host registers and the
+  calendar have over 2,000 port bits each. The host registers also take
+  8,346 tie cells.
+- The calendar keeps 22,105 hold cells, where it had 9,790 in release 1.0,
+  because its inputs go straight into 34,788 queue flops (``head_q`` and
+  ``next_q``), about 2,100 more than before with the wider lookup request.
+  At BC the reference leaf is reached after 184.4 ps and the queue flops of
+  the worst paths after about 202 ps, so each input bit needs the flop's
+  hold time (13.7 ps) and that skew as padding. The calendar grew from
+  145,395 cells in release 1.0 to 164,937.
 - The trie spreads its 56 macros over a 658 um die, so repair buffers its
   long wires, and 1,967 constant loads get tie cells.
 
 Formal-build top with its units kept
 ------------------------------------
+
+The findings of this section and of Equivalence of the formal-build top are
+those of release 1.0, on the formal build before it held the stream units.
+None of them was repeated on the current tree.
 
 The flat layout of ``top_formal`` gives a netlist of 375,574 cells that has
 to be proved in one job, and that job has not given an answer (see Not
@@ -689,9 +875,12 @@ The routed netlist also passes both netlist runs of the simulator, with
 Equivalence
 -----------
 
-``make pnr-eq`` proves each routed unit netlist equal to its RTL. In the
-release run of ``make pnr`` all 20 routed netlists were proved equivalent
-to their RTL, in 1 to 80 s each.
+``make pnr-eq`` proves each routed unit netlist equal to its RTL, and
+``make pnr-eq PNR_UNITS=<job>`` proves one. Every one of the 25 routed unit
+netlists is proved equivalent. The 13 units laid out again were proved on
+the current tree in 6 s to 155 s each, two jobs at a time. The stream jobs
+were proved at 80932f8, the stream gate in 1,591 s, and the other rows are
+those of release 1.0.
 
 .. list-table::
    :header-rows: 1
@@ -700,87 +889,132 @@ to their RTL, in 1 to 80 s each.
      - cells
      - result
      - time (s)
+     - run
    * - ``wg_eth_parser``
-     - 9,197
+     - 9,908
+     - equivalent
+     - 11
+     - current tree
+   * - ``wg_can_keygen``
+     - 29,146
+     - equivalent
+     - 16
+     - current tree
+   * - ``wg_calendar``
+     - 164,937
+     - equivalent
+     - 127
+     - current tree
+   * - ``wg_release``
+     - 52,244
+     - equivalent
+     - 75
+     - current tree
+   * - ``wg_timebase``
+     - 1,973
+     - equivalent
+     - 8
+     - current tree
+   * - ``wg_lookup_ctl``
+     - 11,552
+     - equivalent
+     - 14
+     - current tree
+   * - ``wg_resolve``
+     - 2,952
+     - equivalent
+     - 8
+     - current tree
+   * - ``wg_epoch_ctrl``
+     - 414
      - equivalent
      - 6
-   * - ``wg_can_keygen``
-     - 27,724
+     - current tree
+   * - ``wg_host_regs``
+     - 56,269
      - equivalent
-     - 7
-   * - ``wg_calendar``
-     - 145,395
+     - 101
+     - current tree
+   * - ``wg_irq``
+     - 175
      - equivalent
-     - 55
-   * - ``wg_release``
-     - 50,115
+     - 6
+     - current tree
+   * - ``wg_log_rec``
+     - 24,613
      - equivalent
-     - 29
+     - 42
+     - current tree
+   * - ``wg_frame_end``
+     - 48,125
+     - equivalent
+     - 155
+     - current tree
+   * - ``wg_rule_counters``
+     - 5,249
+     - equivalent
+     - 14
+     - current tree
+   * - ``wg_stream_stage``
+     - 2,096
+     - equivalent
+     - 9
+     - 80932f8
+   * - ``wg_hash_table_k67``
+     - 29,735
+     - equivalent
+     - 141
+     - 80932f8
+   * - ``wg_stream_filter``
+     - 19,774
+     - equivalent
+     - 44
+     - 80932f8
+   * - ``wg_stream_gate``
+     - 98,588
+     - equivalent
+     - 1,591
+     - 80932f8
+   * - ``wg_flow_meter``
+     - 31,252
+     - equivalent
+     - 176
+     - 80932f8
    * - ``wg_hash_table_k128``
      - 54,091
      - equivalent
      - 80
+     - release 1.0
    * - ``wg_hash_table_k35``
      - 32,721
      - equivalent
      - 48
+     - release 1.0
    * - ``wg_acl_scan``
      - 67,517
      - equivalent
      - 43
+     - release 1.0
    * - ``wg_trie``
      - 23,424
      - equivalent
      - 25
-   * - ``wg_timebase``
-     - 1,950
-     - equivalent
-     - 2
-   * - ``wg_lookup_ctl``
-     - 11,283
-     - equivalent
-     - 3
-   * - ``wg_resolve``
-     - 2,429
-     - equivalent
-     - 2
-   * - ``wg_epoch_ctrl``
-     - 407
-     - equivalent
-     - 1
-   * - ``wg_host_regs``
-     - 49,986
-     - equivalent
-     - 53
+     - release 1.0
    * - ``wg_rst_sync``
      - 10
      - equivalent
      - 2
-   * - ``wg_irq``
-     - 159
-     - equivalent
-     - 2
-   * - ``wg_log_rec``
-     - 22,940
-     - equivalent
-     - 25
+     - release 1.0
    * - ``wg_log_master``
      - 21,223
      - equivalent
      - 19
-   * - ``wg_frame_end``
-     - 19,466
-     - equivalent
-     - 28
+     - release 1.0
    * - ``wg_policer``
      - 17,425
      - equivalent
      - 27
-   * - ``wg_rule_counters``
-     - 5,308
-     - equivalent
-     - 6
-
+     - release 1.0
 
 Equivalence of the formal-build top
 -----------------------------------
@@ -855,9 +1089,11 @@ out) it was proved equal in 252 s.
 Not run
 -------
 
-The small build is not laid out, and of the five hashed tables only the
-IPv6 label table (``wg_hash_table_k128``) and the CAN route table
-(``wg_hash_table_k35``) are laid out at their own parameters. The other
+The small build is not laid out, and of the six hashed tables only the
+IPv6 label table (``wg_hash_table_k128``), the CAN route table
+(``wg_hash_table_k35``) and the stream identity table
+(``wg_hash_table_k67``) are laid out at their own parameters. The other
 units are laid out at their default parameters, which are those of the
 large build. The routed netlist of the formal-build top is proved in
-neither form (see Equivalence of the formal-build top).
+neither form (see Equivalence of the formal-build top), and neither top
+of the formal build has been laid out with the stream units.
