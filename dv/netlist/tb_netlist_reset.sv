@@ -85,6 +85,7 @@ module tb_netlist_reset;
     controls.push_back('{"eth_tready_o", 64'(u_io.eth_tready), ones(NumEth), ones(NumEth)});
     controls.push_back('{"can_ready_o", 64'(u_io.can_ready), ones(NumCan), ones(NumCan)});
     controls.push_back('{"desc_valid_o", 64'(u_io.desc_valid), ones(NumPorts), ones(NumPorts)});
+    controls.push_back('{"end_valid_o", 64'(u_io.end_valid), ones(NumEth), ones(NumEth)});
     controls.push_back('{"s_axil_awready_o", 64'(u_axil.awready), 64'd1, 64'd1});
     controls.push_back('{"s_axil_wready_o", 64'(u_axil.wready), 64'd1, 64'd1});
     controls.push_back('{"s_axil_bvalid_o", 64'(u_axil.bvalid), 64'd1, 64'd1});

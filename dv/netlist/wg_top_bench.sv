@@ -31,6 +31,8 @@ module wg_top_bench
       .can_rec_i       (io.can_rec),
       .desc_valid_o    (io.desc_valid),
       .desc_o          (io.desc),
+      .end_valid_o     (io.end_valid),
+      .end_discard_o   (io.end_discard),
       .s_axil_awaddr_i (axil.awaddr),
       .s_axil_awvalid_i(axil.awvalid),
       .s_axil_awready_o(axil.awready),

@@ -30,6 +30,10 @@ interface wg_top_io
   logic        [NumPorts-1:0]       desc_valid;
   desc_t       [NumPorts-1:0]       desc;
 
+  // END VERDICTS
+  logic        [  NumEth-1:0]       end_valid;
+  logic        [  NumEth-1:0]       end_discard;
+
   // LOG MASTER
   // The bus takes every address and data beat at once and sends no response
   logic        [         3:0]       m_awid;

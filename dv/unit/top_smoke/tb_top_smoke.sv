@@ -395,6 +395,19 @@ module tb_top_smoke;
     u_io.can_valid[index] = 1'b0;
   endtask
 
+  // Frame end of one cycle with a good FCS
+  task automatic send_frame_end(input int unsigned port, input int unsigned bytes,
+                                output longint unsigned at);
+    u_io.fe_bytes[port]  = 16'(bytes);
+    u_io.fe_fcs_ok[port] = 1'b1;
+    u_io.fe_valid[port]  = 1'b1;
+    at = cycle;
+    @(negedge clk);
+    u_io.fe_valid[port]  = 1'b0;
+    u_io.fe_fcs_ok[port] = 1'b0;
+    u_io.fe_bytes[port]  = '0;
+  endtask
+
   // DESCRIPTOR MONITOR
 
   typedef struct {
@@ -412,6 +425,50 @@ module tb_top_smoke;
       end
     end
   end
+
+  // END VERDICT MONITOR
+
+  typedef struct {
+    longint unsigned when;
+    logic discard;
+  } verdict_t;
+
+  verdict_t verdicts[NumEth][$];
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      for (int p = 0; p < NumEth; p++) begin
+        if (rst_n === 1'b1 && $isunknown(u_io.end_valid[p])) begin
+          fail($sformatf("end_valid_o[%0d] is %b", p, u_io.end_valid[p]));
+        end else if (u_io.end_valid[p] === 1'b1) begin
+          verdicts[p].push_back('{when: cycle, discard: u_io.end_discard[p]});
+        end
+      end
+    end
+  end
+
+  // No stream is programmed, and the verdict of a frame without a stream keeps it
+  task automatic expect_verdict(input string name, input int unsigned port,
+                                input longint unsigned at, input int unsigned delay);
+    verdict_t got;
+    longint unsigned limit;
+    limit = at + delay + 8;
+    while (verdicts[port].size() == 0 && cycle < limit) @(negedge clk);
+    if (verdicts[port].size() == 0) begin
+      fail($sformatf("%s: no end verdict on port %0d by cycle %0d", name, port, limit));
+      return;
+    end
+    got = verdicts[port].pop_front();
+    if (got.when != at + delay) begin
+      fail($sformatf("%s: end verdict in cycle %0d, expected %0d + %0d = %0d", name, got.when, at,
+                     delay, at + delay));
+    end else if (got.discard !== 1'b0) begin
+      fail($sformatf("%s: end verdict with discard %b, expected 0", name, got.discard));
+    end else begin
+      $display("%s: end verdict in cycle %0d as expected", name, got.when);
+    end
+  endtask
 
   task automatic expect_desc(input string name, input int unsigned port,
                              input longint unsigned done, input int unsigned delay,
@@ -763,15 +820,21 @@ module tb_top_smoke;
     fork
       begin
         longint unsigned done_routed;
+        longint unsigned end_routed;
         send_frame(RoutedPort, routed_frame(), done_routed);
+        send_frame_end(RoutedPort, 64, end_routed);
         expect_desc("routed frame", RoutedPort, done_routed, Delay1g, model_decision(
                     routed_req(RoutedPort), 1'b1));
+        expect_verdict("routed frame", RoutedPort, end_routed, Delay1g);
       end
       begin
         longint unsigned done_bridged;
+        longint unsigned end_bridged;
         send_frame(BridgedPort, bridged_frame(), done_bridged);
+        send_frame_end(BridgedPort, 64, end_bridged);
         expect_desc("bridged frame", BridgedPort, done_bridged, Delay1g, model_decision(
                     bridged_req(BridgedPort), 1'b1));
+        expect_verdict("bridged frame", BridgedPort, end_bridged, Delay1g);
       end
       begin
         longint unsigned done_can;
@@ -800,6 +863,10 @@ module tb_top_smoke;
     for (int p = 0; p < NumPorts; p++) begin
       if (seen[p].size() != 0)
         fail($sformatf("%0d extra descriptors on port %0d", seen[p].size(), p));
+    end
+    for (int p = 0; p < NumEth; p++) begin
+      if (verdicts[p].size() != 0)
+        fail($sformatf("%0d extra end verdicts on port %0d", verdicts[p].size(), p));
     end
     if (u_io.m_awvalid || u_io.m_wvalid || !u_io.m_bready) fail("log master not idle");
 
