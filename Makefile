@@ -172,7 +172,7 @@ test:
 	$(SIM_TEST_RUNNER) --jobs $(NPROC) --timeout $(TEST_TIMEOUT)
 
 # Verilator models are built with coverage and the cover points of dv/cover,
-# so vtest, vtest-top and coverage share them (build/vmodel).
+# so vtest, vtest-top and coverage share them ($(BUILD_DIR)/vmodel).
 vtest:
 	@command -v verilator >/dev/null || { echo "vtest: verilator not found"; exit 1; }
 	$(SIM_TEST_RUNNER) --simulator verilator --add-files $(COVERAGE_FILES) --jobs $(NPROC) --timeout $(TEST_TIMEOUT)
@@ -188,7 +188,7 @@ vtest-top:
 # COVERAGE
 # Every test of COVERAGE_TESTS runs under Verilator with line and user
 # coverage and the cover points of dv/cover bound in, and every run writes its
-# own data. coverage-report merges the data of build/vcov with a census of
+# own data. coverage-report merges the data of $(BUILD_DIR)/vcov with a census of
 # wg_top with its counts set to zero, so every point of the RTL is counted and
 # a line that no test builds is missed. The census is the data of a run of
 # the build's shared top-level bench, which holds every point of its wg_top,
