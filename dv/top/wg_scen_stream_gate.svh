@@ -29,9 +29,12 @@
     return high;
   endfunction
 
-  // Gate base a little in the past, or some way into the traffic
+  // Gate base a little in the past, or some way into the traffic. The timebase starts at 0
+  // after reset, so a past base goes back no further than 0 to avoid wrapping to a base
+  // that no traffic ever reaches.
   function automatic longint unsigned gate_base(longint unsigned now_ns, longint unsigned span_ns);
-    if ($urandom_range(1)) return now_ns - 64'($urandom_range(2_000_000));
+    longint unsigned back = (now_ns < 2_000_000) ? now_ns : 2_000_000;
+    if ($urandom_range(1)) return now_ns - 64'($urandom_range(int'(back)));
     return now_ns + 64'($urandom_range(int'(span_ns)));
   endfunction
 
