@@ -9,32 +9,39 @@
   localparam int PortFilters = NumFilters / NumEth;
 
   // Identity entries of one port: the null and source keys of the stream frames, some of
-  // them under the method the port does not use, and some leading past the build's filters
-  task automatic ident_port(int port, bit [1:0] how, ref int used[$]);
+  // them under the method the port does not use, and some leading past the build's filters.
+  // The untagged keys of MACs 0 and 1 under the port's own method are always placed, each
+  // on a filter of the build, and their filters are returned in kept.
+  task automatic ident_port(int port, bit [1:0] how, ref int kept[$]);
     int first = port * PortFilters;
     int next_filter = first;
+    kept.delete();
     for (int mac = 0; mac < 4; mac++) begin
       for (int v = 0; v < 3; v++) begin
         bit [11:0] vid = (v == 0) ? 12'd0 : ((v == 1) ? 12'd10 : 12'd20);
         for (int m = 1; m <= 2; m++) begin
           bit [47:0] address = (m == 1) ? 48'h0251_0000_0000 : 48'h0252_0000_0000;
+          bit keep = m == int'(how) && v == 0 && mac < 2;
           int filter;
-          if ($urandom_range(5) == 0) continue;
+          if (!keep && $urandom_range(5) == 0) continue;
           address[7:0] = 8'(mac);
           if (next_filter >= first + PortFilters) next_filter = first;
           filter = next_filter++;
-          if (NumFilters < 256 && $urandom_range(7) == 0) filter = $urandom_range(255, NumFilters);
+          if (!keep && NumFilters < 256 && $urandom_range(7) == 0)
+            filter = $urandom_range(255, NumFilters);
           ident_put(port, 2'(m), vid, address, filter);
-          if (filter < NumFilters) used.push_back(filter);
+          if (keep) kept.push_back(filter);
         end
       end
     end
+
     // A key under the method value that acts as none
     ident_put(port, METHOD_OFF, 12'd10, 48'h0251_0000_0000, first);
   endtask
 
   // A filter with a visible effect: a shut or open gate, an internal priority value, a
-  // meter of any color, or indices past the build's gates and meters
+  // meter of any color, or indices past the build's gates and meters. The large build
+  // fills both index fields, so it takes the last gate and meter, which nothing configures.
   function automatic filter_cfg_t ident_filter(int port, int kind);
     filter_cfg_t f;
     case (kind % 8)
@@ -46,11 +53,11 @@
       5: f = filter_of(-1, -1);
       6: begin
         f = filter_of(GateShut, -1);
-        f.gate = 5'($urandom_range(31, NumGates));
+        f.gate = 5'((NumGates < 32) ? $urandom_range(31, NumGates) : 31);
       end
       default: begin
         f = filter_of(GateIpv, port_meter(port, MeterRed));
-        f.meter = 7'($urandom_range(127, NumMeters));
+        f.meter = 7'((NumMeters < 128) ? $urandom_range(127, NumMeters) : 127);
       end
     endcase
     f.pcp_any = $urandom_range(3) != 0;
@@ -76,15 +83,22 @@
     gate_list_put(GateIpv, gate_of(0, 1, 0, 0), list);
     gate_put(GateOpen, gate_of(0, 0, 1, 0));
     for (int p = 0; p < NumEth; p++) begin
-      int used[$];
+      int kept[$];
       m = meter_class(MeterGreen);
       m.color_aware = $urandom_range(1);
       meter_put(port_meter(p, MeterGreen), m);
       meter_put(port_meter(p, MeterYellow), meter_class(MeterYellow));
       meter_put(port_meter(p, MeterRed), meter_class(MeterRed));
-      ident_port(p, 2'(methods[2*p+:2]), used);
+      ident_port(p, 2'(methods[2*p+:2]), kept);
       for (int f = p * PortFilters; f < (p + 1) * PortFilters; f++) begin
-        filter_put(f, ident_filter(p, f - p * PortFilters + $urandom_range(7)));
+        filter_cfg_t c = ident_filter(p, f - p * PortFilters + $urandom_range(7));
+
+        // Untagged frames of every identifying port reach a shut gate and a red meter
+        if (kept.size() == 2 && (f == kept[0] || f == kept[1])) begin
+          c = ident_filter(p, (f == kept[0]) ? 0 : 4);
+          c.pcp_any = 1;
+        end
+        filter_put(f, c);
       end
     end
   endtask
