@@ -446,6 +446,9 @@
   task automatic records_restarted(longint since, string what);
     bit [31:0] value;
     longint accept;
+
+    // A read accepted near the event may come before its restart begins, so only a 0 read
+    // after the jump slack ends the wait and the model's windows
     do begin
       rd(RegStreamStatus, value, accept);
       if (value[0] && accept > since + RestartBound) begin
@@ -453,7 +456,7 @@
                        what, accept, accept - since));
         return;
       end
-    end while (value[0]);
+    end while (value[0] || accept <= since + JumpSlack);
     model.settled(accept);
     if (value[15:8] != model.jump_gen_at(accept)) begin
       fail($sformatf("%s: STREAM_STATUS.JUMP_GEN %0d, expected %0d", what, value[15:8],
