@@ -350,6 +350,7 @@ module wg_log_rec_fv
       assert (decision_ok);
       assert (watch_ok);
       cover (match && 32'(source_q) == NumSources);
+      cover (match && 32'(source_q) == NumSources && rec.cause == LOG_STREAM);
       cover (match && 32'(source_q) == 2 * NumPorts - 1 && age_q > AgeW'(NumPorts));
       cover (match && 32'(source_q) == NumSources - 1 && age_q > AgeW'(2));
       cover (watching_q && dropped_q);

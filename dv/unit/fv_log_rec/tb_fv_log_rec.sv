@@ -80,6 +80,7 @@ module tb_fv_log_rec;
       dec.key <= {$urandom, $urandom, $urandom, $urandom};
       dec.action <= action_t'($urandom);
       dec.desc <= desc_t'({$urandom, $urandom, $urandom});
+      dec.stream <= stream_res_t'({$urandom, $urandom, $urandom});
       for (int p = 0; p < NumPorts; p++) begin
         overrun[p] <= $urandom_range(0, 99) < rate;
         lost[p] <= $urandom_range(0, 99) < rate;
@@ -112,11 +113,13 @@ module tb_fv_log_rec;
   // COVERAGE
 
   int unsigned matched [4];
+  int unsigned stream_records;
   int unsigned dropped;
   int unsigned slowest;
 
   always @(posedge clk) begin
     if (rst_n && u_fv.match && !u_fv.recorded_q) begin
+      if (32'(u_fv.source_q) == NumSources && u_fv.rec.cause == LOG_STREAM) stream_records++;
       if (32'(u_fv.source_q) == NumSources) matched[0]++;
       else if (32'(u_fv.source_q) < NumPorts) matched[1]++;
       else if (32'(u_fv.source_q) < 2 * NumPorts) matched[2]++;
@@ -149,6 +152,7 @@ module tb_fv_log_rec;
     rate = 5;
     cycle = 0;
     matched = '{default: 0};
+    stream_records = 0;
     dropped = 0;
     slowest = 0;
     repeat (4) @(negedge clk);
@@ -156,10 +160,11 @@ module tb_fv_log_rec;
     repeat (Cycles) @(negedge clk);
     $display("records matched: %0d decisions, %0d overruns, %0d lost, %0d uncorrectable",
              matched[0], matched[1], matched[2], matched[3]);
+    $display("%0d stream records among the decisions", stream_records);
     $display("%0d watched events dropped, slowest record %0d cycles after its event", dropped,
              slowest + 1);
-    if (matched[0] == 0 || matched[1] == 0 || matched[2] == 0 || matched[3] == 0 || dropped == 0)
-    begin
+    if (matched[0] == 0 || matched[1] == 0 || matched[2] == 0 || matched[3] == 0 ||
+        stream_records == 0 || dropped == 0) begin
       $display("TEST FAILED: a property left untriggered");
     end else if (fail_count != 0) begin
       $display("TEST FAILED: %0d property failures", fail_count);
