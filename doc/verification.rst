@@ -1497,12 +1497,26 @@ has a scripted reach task instead, ``frame_end_spill_small`` and
 ``policer_charge_rate`` rely on the cover and reach tasks of the formal
 build's files on the same harness, and ``acl_view`` and ``policer_view``
 have none). The harnesses of ``acl_lowest``, ``calendar_wait``,
-``epoch_flip``, ``log_master_order``, ``log_rec_once``, ``release_once``
-and the rule-counter proofs also hold their properties as concurrent SVA,
-which run in the simulator in the ``fv_*`` tests. The other harnesses have
-no simulation bench. The times in the table were taken
-on a machine shared with other work, and ``make ci`` gives the time of
-each proof of ``make formal`` in its log.
+``epoch_flip``, ``filter_view``, ``gate_view``, ``log_master_order``,
+``log_rec_once``, ``meter_view``, ``release_once`` and the rule-counter
+proofs also hold their properties as concurrent SVA, which run in the
+simulator in the ``fv_*`` tests. The other harnesses have no simulation
+bench. The times in the table were taken on a machine shared with other
+work, and ``make ci`` gives the time of each proof of ``make formal`` in
+its log.
+
+The rows of the stream units, and those of ``epoch_flip``,
+``frame_end_spill_free``, ``frame_end_spill_wait``, ``host_cmd`` and
+``log_rec_once``, whose harnesses changed with them, give the times of one
+sweep over the proofs of ``make formal`` after per-stream filtering and
+gating was added. Each proof was started on its own with ``make
+build/formal/<name>.status``, in a separate build folder and two at a time.
+The load average was between 25 and 75 on eight cores during the sweep,
+so a wall time there is two to four times the processor time, which is
+given beside the longer ones. Every proof of the sweep passed. The four
+proofs on ``wg_top`` in ``formal`` (``top_epoch``, ``top_header``,
+``top_cmd_path`` and ``top_cmd_tables``) were not part of it, nor were the
+proofs under ``formal/slow``.
 
 .. list-table::
    :header-rows: 1
@@ -1569,23 +1583,54 @@ each proof of ``make formal`` in its log.
        (``WalkOnlyEnginesIdle_A``), ARMED follows only a walk that ended
        without error (``ArmedOnlyAfterWalk_A``), and a flip comes at least
        ``DrainCycles`` (53) cycles after the one before, with DRAIN
-       lasting exactly that long
-     - smtbmc with yices, 4 (4 s with its cover, cover 40 with yices)
+       lasting exactly that long. The flag clear of the stream units
+       (``flip_clear_o``) comes exactly ``FlipClearDelay`` (34) cycles
+       after every flip and names the new view
+     - smtbmc with yices, 4 (12 s with its cover, ``make
+       build/formal/epoch_flip.status``). Cover 40 with yices: a late-arm
+       rejection and the step from HELD to WALK (step 3), a disarm in ARMED
+       (step 4), a flip (step 17) and a flip after a whole slot armed and
+       due (step 33)
+   * - ``filter_view``
+     - ``wg_stream_filter`` at the formal build (four filters)
+     - for one watched configuration word (view and filter), held free, a
+       word of the active bank and its ``clear_at_act`` copy in the flag
+       unit never change between two flips after initialization, whatever
+       host writes, fills, repairs, reads, SYNC, scrub, checksum walks,
+       lookups, blocked-flag sets, flag clears and counter updates run.
+       Every lookup read of the configuration returns, ``EccLat`` (2)
+       cycles later, the word stored at ``{view, filter}`` in its read
+       cycle. The helper invariants state that a write works on the bank
+       opposite the epoch it was taken in and SYNC reads the bank of that
+       epoch, that the sequencer writes only for a write or SYNC, that no
+       corrected or uncorrectable word is seen and that every word the
+       boot image has written has its copy. Assumed: every word read
+       decodes without error (no bit flips). The flip is free, because the
+       sequencer checks the epoch before every write and answers
+       ``ST_PROTECT`` when it has moved since the command was taken
+     - smtbmc with yices, 4 (7 s with its cover, ``make
+       build/formal/filter_view.status``). Cover 30 with yices: a
+       lookup read of a word with gate and meter enabled (step 3), a
+       sequencer write after initialization (step 11) and a flip into the
+       bank of a watched word with ``clear_at_act`` set (step 12)
    * - ``frame_end_spill_free``
      - ``wg_frame_end``
-     - ``SpillFree_A`` and ``LateCloseFree_A``, restated in the harness: a
-       header never takes a release entry whose record still has a send
-       while the spill register of its port holds one, and a late close
-       never finds the late-close register of its port full. The harness is
-       that of ``frame_end_spill_wait``, and its grant waits are assumed.
+     - ``SpillFree_A``, ``LateCloseFree_A`` and ``MeterLateCloseFree_A``,
+       restated in the harness: a header never takes a release entry whose
+       record still has a send while the spill register of its port holds
+       one, and neither a late close nor a late meter close finds its
+       register of the port full. The harness is that of
+       ``frame_end_spill_wait``, and its grant waits for all four sends are
+       assumed.
        Decisions are also assumed to keep the pace and order of the lookup
        path: a decision of a port comes at least a round (64 cycles) after
        the port's previous one, at least ``ParserLat`` + 1 + ``LookupLat``
        = 59 cycles and less than 2(``D`` + 1) cycles after its own header,
        and never names a header older than one already decided. The
        helper invariants, each an assertion, state that a port has at most
-       one source with a send to make (its spill register, its late close
-       or one record), that this source completed at the port's last
+       one source with a send to make (its spill register, its two
+       late-close registers, which one decision fills together, or one
+       record), that this source completed at the port's last
        completion and has waited exactly as long as the port's wait
        counters show, that a header not yet passed by a decision came after
        the last completion unless that completion was a decision, that a
@@ -1594,21 +1639,26 @@ each proof of ``make formal`` in its log.
        release ages and generations follow the modelled release line. The
        grant waits come from ``frame_end_spill_wait``, and the refusal
        bounds under them from ``policer_charge_stall`` (task ``stall``) and
-       ``rule_counters_stall``. The pace and order come from the lookup
+       ``rule_counters_stall``. The refusal bounds of the meters and of the
+       filter counters are asserted only in simulation
+       (``ChargeRefusedBound_A`` of ``wg_flow_meter``,
+       ``SduRefusedBound_A``). The pace and order come from the lookup
        path: a key follows its header by ``ParserLat`` (``top_header``), the
        calendar dispatches only the head key of a slot's owner at a slot
        boundary and a head key leaves within a round (``calendar_wait``),
        which with a key queue of two keeps a decision within 186 cycles of
        its header, and the decision is written in ``t0 + LookupLat``
        (``top_epoch``)
-     - smtbmc with yices, k-induction depth 3 (149 s for the file, ``make
-       build/formal/frame_end_spill_free.status``, with other proofs
-       running). Task ``reach`` (abc bmc3, expected to fail) drives a
-       scripted run within the same assumptions in which port 0 moves a
-       charge into its spill register and port 1 then holds a late close.
-       It reaches both at step 194, so the assumptions leave room for both
-       registers. A cover task with yices took three minutes to reach step
-       18, so none is kept
+     - smtbmc with yices, k-induction depth 3 (567 s for the file, ``make
+       build/formal/frame_end_spill_free.status``, the induction 488 s with
+       116 s of processor time). Task ``reach`` (abc bmc3, expected to
+       fail, 565 s with 186 s of processor time) drives a scripted run
+       within the same assumptions in which port 0 moves a charge and a
+       meter charge into its spill register and port 1 then holds a late
+       close and a late meter close. It reaches both at step 194, so the
+       assumptions leave room for every register. A cover task with yices
+       took three minutes to reach step 18 before the meter sends were
+       added, so none is kept
    * - ``frame_end_spill_small`` (``formal/slow``, run by ``make
        formal-slow``)
      - ``wg_frame_end`` at the small build (four 1G ports, ``D`` = 192, a
@@ -1632,20 +1682,62 @@ each proof of ``make formal`` in its log.
        formal build run on the same harness
    * - ``frame_end_spill_wait``
      - ``wg_frame_end``
-     - with the policer refusing a charge for at most ``ChargeStall`` cycles
-       in a row and the rule counters an update for at most
-       ``CountStall``, a port that requests a charge is granted within
-       2 x 13 - 1 cycles and one that requests a count within 2 x 5 - 1,
-       whatever its headers, frame ends, FCS flags and decisions. The
+     - with the policer and the meters refusing a charge for at most
+       ``ChargeStall`` cycles in a row and the rule counters and the filter
+       counters an update for at most ``CountStall``, a port that requests
+       a charge or a meter charge is granted within 2 x 13 - 1 cycles and
+       one that requests a count or an SDU count within 2 x 5 - 1,
+       whatever its headers, frame ends, FCS flags and decisions (with
+       their metered and matched flags). The
        release line is modelled per port, and decisions name a waiting
        entry before its due cycle at any rate. A decision may also name an
        entry that is not waiting, or the previous occupant of an entry,
        and is then late. This is the grant wait ``G`` of the spill-register
        argument in the microarchitecture, which has no ``fv_*`` test of its
        own
-     - abc pdr (34 s with its cover, ``make
-       build/formal/frame_end_spill_wait.status``, with other proofs
-       running). Cover 60 with yices: both waits at their bound
+     - abc pdr (467 s with its cover, ``make
+       build/formal/frame_end_spill_wait.status``, the proof 466 s with
+       125 s of processor time). Cover 60 with yices: the count and SDU
+       waits at their bound (step 13) and the charge and meter charge
+       waits at theirs (step 28)
+   * - ``gate_restart_endless``
+     - ``wg_gate_restart`` at the small build
+     - the restart engine reaches ``RS_WRITE``, where it offers a record
+       fill, only after ``RS_CONFIG_DATA`` has loaded ``endless_q`` since
+       the last reset, so the flag's reset value is never read (the lemma
+       behind mutant M57). Every input is free, and the first cycle is
+       assumed in reset
+     - abc pdr (5 s with its cover, ``make
+       build/formal/gate_restart_endless.status``). Cover 30 with yices: a
+       fill after a load (step 5)
+   * - ``gate_view``
+     - ``wg_stream_gate`` at the formal build (two gates, lists of four
+       entries)
+     - task ``bank``: for one watched configuration word (view and gate)
+       with its copies (``restart_open``, ``closed_on_invalid``,
+       ``clear_at_act``) and one watched list entry (view, gate and entry),
+       each held free, a word of the active bank never changes between two
+       flips after initialization, whatever host writes, fills, repairs,
+       reads, SYNC, scrub, checksum walks, lookups, restarts, timebase
+       jumps, closed-flag sets and flag clears run. Every read of either
+       RAM returns, ``EccLat`` (2) cycles later, the word stored at its
+       address in its read cycle, and after initialization a record whose
+       configuration word or list entries change is touched in the cycle in
+       which the new word is first stored, so it restarts. Task ``touch``:
+       commands touch only records of the shadow view and hold only its
+       restarts, and a command that may write works in the epoch it was
+       taken in. The helper invariants are those of ``filter_view`` for
+       both RAMs, and ``touch`` adds that the harness's record of the
+       command in flight matches the sequencer's. Assumed: every word read
+       decodes without error (no bit flips), and in ``touch`` no write,
+       fill, repair or SYNC is in flight at a flip (``top_cmd_path``). The
+       flip is free in ``bank``, because the sequencer checks the epoch
+       before every write
+     - smtbmc with yices, 4, in two tasks (60 s for the file, ``make
+       build/formal/gate_view.status``, ``bank`` 20 s and ``touch`` 14 s).
+       Cover 40 with yices: a list write after initialization (step 19), a
+       flip into the bank of a watched word with ``restart_open`` set (step
+       20) and a view touch while the sequencer is busy (step 24)
    * - ``hash_view``
      - ``wg_hash_table`` at the parameters of the IPv4 label table of the
        formal build (32-bit key, 8-bit label, four buckets a way)
@@ -1698,11 +1790,17 @@ each proof of ``make formal`` in its log.
      - a command started by ``CMD_GO`` is sent once, to the table that
        ``CMD_TABLE`` names, with the op, target, view, index, count and
        data that the registers held at ``CMD_GO``. A command whose op is
-       not listed for its table, or that changes shadow state while the
-       shadow is locked, reaches no table and ends with SLVERR
-       (``LockedShadowRefused_A``, ``IssueOnlyUnlocked_A``). SYNC is sent
-       once to every table and ends only when every table has answered.
-       While the engine is idle no command is in flight at any table. The
+       not listed for its table (13 tables, the stream tables included), or
+       that changes shadow state while the shadow is locked, reaches no
+       table and ends with SLVERR (``LockedShadowRefused_A``,
+       ``IssueOnlyUnlocked_A``), and during SYNC it is refused at once.
+       Writes of the filter counters (targets 1 and 2) and of the meter
+       state (target 1) are shared by both views and pass the lock. A
+       command that a table answers ends with SLVERR exactly when the
+       status is ``ST_PROTECT``, ``ST_LOCKED`` or ``ST_BAD_VALUE``. SYNC is
+       sent once to every table and ends only when every table has
+       answered. While the engine is idle no command is in flight at any
+       table. The
        harness decodes the fields and the listed ops itself, from the
        specification. Assumed of the register file and the epoch
        controller, and proved of them by ``top_cmd_path``: ``CMD_GO`` is a
@@ -1712,9 +1810,12 @@ each proof of ``make formal`` in its log.
        idle. Assumed of the tables, and proved of them by
        ``top_cmd_tables``: a response comes only for a command taken in an
        earlier cycle and not yet answered
-     - smtbmc with yices, 3 (21 s with its cover,
-       ``make build/formal/host_cmd.status``). Cover 12 with yices: a
-       locked write refused, a policer write taken and the end of a SYNC
+     - smtbmc with yices, 3 (53 s with its cover, the induction 52 s with
+       13 s of processor time, ``make build/formal/host_cmd.status``).
+       Cover 12 with yices: a locked write refused, a gate write answered
+       ``ST_BAD_VALUE`` with SLVERR, the end of a SYNC and a locked command
+       refused during SYNC (step 3), a policer write taken (step 4) and a
+       filter counter write taken under the lock (step 5)
    * - ``log_master_order``
      - ``wg_log_master``
      - every record accepted is numbered. The writes carry the taken
@@ -1743,9 +1844,13 @@ each proof of ``make formal`` in its log.
      - ``wg_log_rec``
      - one watched event of any source made while the log is enabled (a
        decision that must be logged, the overrun or lost header of any
-       port, an uncorrectable word of any table) gives exactly one record
-       with the fields of the specification, a decision's two cycles after
-       it and any other at most 24 cycles (``2 * NumPorts + 16``) after it.
+       port, an uncorrectable word of any of the 13 tables) gives exactly
+       one record with the fields of the specification, a decision's two
+       cycles after it and any other at most 28 cycles
+       (``2 * NumPorts + NumTableIds + 7``) after it. A decision with a
+       filter block, gate close or meter drop whose filter has its log bit
+       set gives a stream record, with the three flags and the filter in
+       its action field.
        If the source was busy, the source's drop bit rises in the next
        cycle and no record comes. Time is assumed to advance by one every
        cycle, decisions to come at least a slot apart and overrun
@@ -1756,11 +1861,32 @@ each proof of ``make formal`` in its log.
        register, and bound the wait of a pending event of that source by
        the arbiter's distance to it and the decision cycles since it was
        loaded (a decision stalls the arbiter for one cycle a slot)
-     - smtbmc with bitwuzla, k-induction at depth 1 (35 s with its cover,
-       ``make build/formal/log_rec_once.status``). Boolector also closes
-       the step (160 s with the cover). Cover 30 with yices: a decision's
-       record, a late lost-header and uncorrectable-word record and a drop
-       at a busy source
+     - smtbmc with bitwuzla, k-induction at depth 1 (116 s with its cover,
+       the induction 115 s with 42 s of processor time, ``make
+       build/formal/log_rec_once.status``). Before the stream records,
+       boolector also closed the step (160 s with the cover). Cover 30 with
+       yices: a decision's record and a stream record (step 3), a drop at a
+       busy source (step 4), a late uncorrectable-word record (step 5) and
+       a late lost-header record (step 7). ``fv_log_rec`` draws the stream
+       outcome of every decision and fails without a stream record (7 and
+       16 with seeds 1 and 2)
+   * - ``meter_view``
+     - ``wg_flow_meter`` at the formal build (four meters)
+     - for one watched configuration word (view and meter), held free, a
+       word of the active bank and its ``clear_at_act`` copy beside the RAM
+       never change between two flips after initialization, whatever host
+       writes, fills, repairs, reads, SYNC, scrub, checksum walks, checks,
+       commits, charges, sweeps and flag clears run. Every configuration
+       read of the pipeline returns, ``EccLat`` (2) cycles later, the word
+       stored at ``{view, meter}`` in its read cycle. The shared meter
+       state is not banked and is not watched. The helper invariants and
+       the assumption are those of ``filter_view``, and the flip is free
+       for the same reason
+     - smtbmc with yices, 4 (41 s with its cover, the induction 21 s,
+       ``make build/formal/meter_view.status``). Cover 30 with yices: a
+       sequencer write after initialization (step 11), a flip into the
+       bank of a watched word with ``clear_at_act`` set (step 12) and a
+       read of a word with ``drop_yellow`` set (step 14)
    * - ``policer_charge_rate`` (``formal/slow``, run by ``make
        formal-slow``)
      - ``wg_policer``
