@@ -4,8 +4,8 @@ Known issues
 Features not built yet
 ----------------------
 
-None are known. The later work named in the requirements (per-stream
-filtering and gating, SOME/IP matching, CAN XL tunnels, flow sampling and
+Per-stream filtering and gating is built. The rest of the later work named
+in the requirements (SOME/IP matching, CAN XL tunnels, flow sampling and
 MACsec-aware classification) is outside this block so far.
 
 Failing tests
@@ -89,6 +89,15 @@ Verification not run yet
        (369 s), and ``hash_view_fdb``, ``hash_view_can``,
        ``hash_view_mac`` and ``hash_view_ipv6`` (908 to 3,395 s beside a CI
        run). Together they need about three processor hours
+   * - refusal bounds of the flow meter and the filter counters
+     - the frame-end spill argument takes the longest grant waits of the
+       meter charges and closes (60 cycles in the large build) and of the
+       SDU counts (50) from the refusal and take-rate bounds of
+       ``wg_flow_meter`` and the SDU refusal bound of the filter counters
+       (``SduRefusedBound_A``). These are assertions that run in every
+       simulation, but no proof checks them on the RTL of those units, as
+       ``policer_charge_stall`` and ``rule_counters_stall`` do for the
+       policer and the rule counters
    * - ``top_smoke`` under Verilator in CI
      - ``make coverage`` runs every unit test and every top-level test of
        both builds under Verilator but ``top_smoke``, which would need a
