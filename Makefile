@@ -342,7 +342,7 @@ formal-bug:
 SOLVER_ENGINE ?= bitwuzla
 SOLVER_MODES ?= prove
 SOLVER_DIR := $(BUILD_DIR)/formal-solvers/$(SOLVER_ENGINE)
-SOLVER_PROOFS ?= acl_view calendar_wait epoch_flip frame_end_spill_free host_cmd \
+SOLVER_PROOFS ?= acl_view calendar_wait epoch_flip filter_view frame_end_spill_free gate_view host_cmd meter_view \
   policer_charge_stall policer_view top_cmd_path top_epoch top_header trie_view
 SOLVER_SLOW_PROOFS ?= frame_end_spill_small policer_charge_rate top_globals
 

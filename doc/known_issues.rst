@@ -140,11 +140,14 @@ Verification not run yet
        only
    * - cover tasks on a second solver
      - yices 2.7.0 returned spurious induction counterexamples on a 64-bit
-       increment of the rule-counter harness, so the fourteen proofs whose
+       increment of the rule-counter harness, so the seventeen proofs whose
        prove task runs on yices were each proved once more with bitwuzla,
        and both solvers agree on all of them (``make formal-solvers`` and
        ``make formal-solvers-slow``, the Second solver table of the
-       verification plan). Their cover tasks ran on bitwuzla only once and
+       verification plan). Eight of them ran again on the current RTL, and
+       the other nine, whose units and harnesses did not change with
+       per-stream filtering and gating, on the RTL of release 1.0. Their
+       cover tasks ran on bitwuzla only once and
        only in part (the three covers of ``trie_view`` did not finish
        writing their traces), and CI keeps yices for every task
    * - the flat synthesized netlist of the formal build

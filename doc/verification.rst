@@ -929,8 +929,12 @@ and ``+stream_image=`` names the table image of the walk tests.
        use, misses, methods none and off, identity entries that lead past
        the build's filters, fixed and wildcard priority specs against every
        PCP, filters whose gate is shut, open or gives an internal priority
-       value, meters of any color, gate and meter indices past the build's
-       counts, and test lookups of stream frames in both views
+       value, meters of any color, test lookups of stream frames in both
+       views, and in the small build gate and meter indices past the
+       build's counts (the large build's index fields hold no such value,
+       so it takes gate 31 and meter 127, which nothing configures). Every
+       identifying port always stores two untagged keys whose filters lead
+       to a shut gate and a red meter
    * - ``top_stream_gate``, ``top_stream_gate_small``
      - large, small
      - gate lists with internal priority values under minimum-size frames
@@ -2053,8 +2057,9 @@ proofs under ``formal/slow``.
        counters. The trie has no cover task, because its initialization
        takes over 256 cycles
    * - ``top_epoch``
-     - ``wg_top`` (calendar, epoch controller, lookup control, resolve and
-       release; every other unit cut)
+     - ``wg_top`` (calendar, epoch controller, lookup control, stream stage,
+       resolve and release; every other unit cut, the stream identity
+       table, filter, gate and meter at their results and sticky flags)
      - the active view changes only into phase 0. A lookup takes the epoch
        register in its boundary cycle, or the test view for a test lookup.
        Label, FDB, CAN route and trie issues and the policer check
@@ -2062,12 +2067,28 @@ proofs under ``formal/slow``.
        start (``t0 + 7``), the context into resolve (``t0 + 44``) and the
        release write or test result (``t0 + 52``) come exactly at theirs,
        and each carries the lookup's tag. The write carries the port and
-       handle of the dispatched key. The overrun descriptor that the
-       release line offers its queues carries the active epoch in every
-       cycle. No assumption but a reset in the first cycle, and resets
-       may come in any cycle
-     - smtbmc with yices, 2 (135 s with its cover). Cover 24 with yices: a
-       flip, and label and FDB lookups in view 1
+       handle of the dispatched key. The stream identity lookup
+       (``t0 + 1``) comes exactly for a lookup whose port has method null
+       or source in the globals of its tag, with the tag and the key of
+       that method. The filter and gate reads (``t0 + 6``, ``t0 + 9``) and
+       the meter check (``t0 + 26``) come only at their offsets with the
+       tag, and the meter commit and gate flag set (``t0 + 35``) and the
+       filter count only for a traffic lookup whose meter check or gate
+       read was presented. The stream outcome comes exactly at
+       ``t0 + 41``, with its filter, internal priority value, gate close,
+       meter colors and meter reservation from that lookup's identity
+       result, gate verdict, meter check and commit, and the release
+       write, test result and decision carry it: its flags in stream bits
+       [75:72] unless the decision is safe, its internal priority value as
+       the queue and its reservation in the decision. The overrun
+       descriptor that the release line offers its queues carries the
+       active epoch in every cycle. No assumption but a reset in the first
+       cycle, and resets may come in any cycle
+     - smtbmc with yices, 2 (671 s with its cover on a machine loaded
+       with other work, 108 s prove and 183 s cover of processor time,
+       ``make build/formal/top_epoch.status``). Cover 30 with yices: a
+       flip, label and FDB lookups in view 1, a stream identity lookup by
+       source MAC in view 1 and a gate read in view 1
    * - ``top_globals`` (``formal/slow``, run by ``make formal-slow``)
      - ``wg_top`` (epoch controller, calendar and host register file;
        every other unit cut)
@@ -2421,13 +2442,13 @@ target writes one line per proof and fails on any of these:
 * a task that ends in a counterexample, an unknown result, an error or a
   time-out, or that did not run
 
-``SOLVER_PROOFS`` holds the eleven proofs of ``make formal``, and
+``SOLVER_PROOFS`` holds the fourteen proofs of ``make formal``, and
 ``make formal-solvers-slow`` runs the three of ``formal/slow`` listed in
 ``SOLVER_SLOW_PROOFS``. ``SOLVER_ENGINE=boolector`` runs boolector instead,
 and ``SOLVER_MODES="prove cover"`` adds the cover tasks that run on yices.
 We chose bitwuzla because it already runs the induction steps of
 ``rule_counters_induct``, ``hash_view``, ``log_master_order`` and
-``log_rec_once`` on the same engine. It decided all eleven proofs of
+``log_rec_once`` on the same engine. It decided all fourteen proofs of
 ``make formal``, so boolector was not needed.
 
 Cover tasks only show that the assumptions leave the covered states
@@ -2440,6 +2461,14 @@ writing the traces. In ``trie_view``, bitwuzla reached ``route`` at step 18
 as yices does, but it was still writing the trace after 20 minutes, so the
 run was stopped and ``refuse_repair`` and ``refuse_write`` were not run
 with bitwuzla. The covers therefore stay out of the default.
+
+The rows of ``epoch_flip``, ``frame_end_spill_free``, ``host_cmd``,
+``top_cmd_path`` and ``top_epoch``, whose harnesses changed with per-stream
+filtering and gating, and of the three view proofs of the stream units
+were run again on the current RTL (``make formal-solvers`` with those eight
+proofs, on a machine loaded with other work). Their yices column gives the
+wall time of the Formal table, with its load. The other rows were taken on
+the RTL of release 1.0 and were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -2458,16 +2487,16 @@ with bitwuzla. The covers therefore stay out of the default.
      - pass, 15 s
    * - ``epoch_flip``
      - ``prove``
-     - pass, under 1 s (3 s with the cover)
+     - pass, 12 s with the cover
      - pass, 1 s
    * - ``frame_end_spill_free``
      - ``prove``
-     - pass, 107 s (153 s with the reach task)
-     - pass, 18 s
+     - pass, 567 s with the reach task
+     - pass, 62 s
    * - ``host_cmd``
      - ``prove``
-     - pass, 16 s (18 s with the cover)
-     - pass, 10 s
+     - pass, 53 s with the cover
+     - pass, 27 s
    * - ``policer_charge_stall``
      - ``stall``, ``stall_small``
      - pass, 5 s and 7 s (217 s with the cover)
@@ -2478,12 +2507,12 @@ with bitwuzla. The covers therefore stay out of the default.
      - pass, 7 s
    * - ``top_cmd_path``
      - ``prove``
-     - pass, 44 s (85 s with the cover)
-     - pass, 32 s
+     - pass, 323 s with the cover
+     - pass, 81 s
    * - ``top_epoch``
      - ``prove``
-     - pass, 41 s (127 s with the cover)
-     - pass, 42 s
+     - pass, 671 s with the cover (108 s prove and 183 s cover of processor time)
+     - pass, 89 s
    * - ``top_header``
      - ``prove``
      - pass, 32 s (69 s with the cover)
@@ -2492,6 +2521,18 @@ with bitwuzla. The covers therefore stay out of the default.
      - ``hold``, ``read``
      - pass, 24 s and 99 s (787 s with the three covers)
      - pass, 19 s and 45 s
+   * - ``filter_view``
+     - ``prove``
+     - pass, 7 s with the cover
+     - pass, 11 s
+   * - ``gate_view``
+     - ``bank``, ``touch``
+     - pass, 60 s with the cover
+     - pass, 40 s and 49 s
+   * - ``meter_view``
+     - ``prove``
+     - pass, 41 s with the cover
+     - pass, 40 s
    * - ``frame_end_spill_small``
      - ``free``
      - pass, 401 s (1,238 s with the abc pdr task ``wait``)
@@ -2512,7 +2553,7 @@ shared with other work, with a load average of 12 to 21 on eight cores. A
 task's time is the sum of the steps in its log (model build, basecase and
 induction), so waits for a job slot are not counted, and the time in
 parentheses is the whole file as make measured it. The two solvers agree on
-all eleven proofs of ``make formal``. Most of the time of the three
+all fourteen proofs of ``make formal``. Most of the time of the three
 ``top_*`` proofs goes into reading ``wg_top``, and their solver steps took
 1 to 3 s with either solver. The three proofs of ``formal/slow`` took their
 yices column from ``make build/formal/<name>.status``, two solver processes
