@@ -68,7 +68,9 @@ The check applies to every job, ``top_formal_hier`` included, and every
 verdict under Results includes it. In release 1.0 it found nothing in any
 of the 22 routed netlists, and took 182 s and 3.5 GB on the flat top. It
 found nothing in the 13 units laid out again on the current tree either
-(2 s to 54 s each), nor in the five stream jobs at 80932f8.
+(2 s to 54 s each), nor in the five stream jobs at 80932f8. On the flat
+top of the current formal build it took 126 s and 4.8 GB and found
+nothing.
 
 The SECDED decoder job has no clock and is laid out inside every RAM wrapper
 that uses it, so it has no layout of its own. The reset synchronizer
@@ -192,8 +194,8 @@ instances. Slacks are in ps, from the extracted final layout. Wall times
 are from floorplan to the final report, on a machine shared with other
 work, so they are longer than those of an idle machine.
 
-Units laid out again
-~~~~~~~~~~~~~~~~~~~~
+Jobs laid out again
+~~~~~~~~~~~~~~~~~~~
 
 Thirteen units changed since release 1.0. Nine changed in their own files
 (the frame end, host registers, resolve unit, lookup controller, log
@@ -205,8 +207,11 @@ jump generation, the release line stores the descriptor with its stream
 flags, and the rule counters take the decision with its stream outcome.
 
 Each was laid out on the current tree with ``make
-build/pnr/<job>/verdict.txt PNR_CORES=2``, two jobs at a time, and every
-one met.
+build/pnr/<job>/verdict.txt PNR_CORES=2``, two jobs at a time, and so was
+the whole top of the formal build (``top_formal``), which now holds the
+stream units at their formal sizes. Every one met. The top synthesizes to
+460,463 cells, where it had 341,949 in release 1.0, and its layout took
+2,266 s on two cores.
 
 .. list-table::
    :header-rows: 1
@@ -224,6 +229,19 @@ one met.
      - DRC
      - routed nets
      - wall (s)
+   * - ``top_formal``
+     - 460,463
+     - 509,749
+     - 17
+     - 77,556
+     - 408.0 x 408.0
+     - +587.9
+     - +11.5
+     - +1199.1
+     - +28.2
+     - 0
+     - all 513,880
+     - 2266
    * - ``wg_eth_parser``
      - 8,959
      - 9,908
@@ -560,19 +578,6 @@ release 1.0.
      - 0
      - all 18,525
      - 229
-   * - ``top_formal``
-     - 341,949
-     - 375,574
-     - 17
-     - 57,706
-     - 353.2 x 353.2
-     - +568.6
-     - +8.6
-     - +1211.4
-     - +25.6
-     - 0
-     - all 377,923
-     - 1091
    * - ``top_formal_hier``
      - 362,875
      - 399,765
@@ -587,13 +592,10 @@ release 1.0.
      - all 401,941
      - 1096
 
-The two tops of the formal build were not laid out again. Their RTL did
-change, because the formal build now holds the stream units, so the
-``top_formal`` and ``top_formal_hier`` rows above are the figures of
-release 1.0 and do not describe the current RTL. Synthesis of the current
-formal build gives 460,463 cells and 17 macros (``make
-build/synth/units/top_formal/summary.tsv``), against 341,949 cells in
-release 1.0.
+The formal-build top with its units kept was not laid out again. Its RTL
+did change, because the formal build now holds the stream units, so the
+``top_formal_hier`` row above is the figure of release 1.0 and does not
+describe the current RTL.
 
 What met and what missed
 ------------------------
@@ -1095,5 +1097,8 @@ IPv6 label table (``wg_hash_table_k128``), the CAN route table
 (``wg_hash_table_k67``) are laid out at their own parameters. The other
 units are laid out at their default parameters, which are those of the
 large build. The routed netlist of the formal-build top is proved in
-neither form (see Equivalence of the formal-build top), and neither top
-of the formal build has been laid out with the stream units.
+neither form (see Equivalence of the formal-build top). The flat layout of
+the current formal build was not checked for equivalence, because the
+same check of the smaller release netlist ran out of 12 GB, and the
+formal-build top with its units kept has not been laid out with the stream
+units.
