@@ -610,10 +610,11 @@ is +335.0 ps in the trie (release 1.0). The release line follows with
 The worst hold slack at BC is +2.0 ps in the policer (release 1.0), on the
 input ``chk_commit_i`` into ``commit_q``. Next come +3.0 ps in the host
 registers, on ``stream_walk_crc_i[68]`` into ``u_walk.walk_crc_q[356]``,
-and +3.8 ps in the calendar, on ``req_i[1688]`` into ``next_q[1688]``.
-These are input bits that go straight into a flop, and they lie below the
-5 ps margin that hold repair aims at, because the extracted wires of the
-final layout differ a little from the estimate that the repair used.
+and +3.8 ps in the calendar, on ``req_i[1688]`` into ``next_q[1688]``,
+all three input bits that go straight into a flop, then +4.6 ps in the
+stream stage (80932f8). These lie below the 5 ps margin that hold repair
+aims at, because the extracted wires of the final layout differ a little
+from the estimate that the repair used.
 
 Growth in layout
 ----------------
