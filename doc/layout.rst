@@ -2,19 +2,13 @@ Layout
 ======
 
 We lay out Wight-ACL on ASAP7 at 400 MHz. The large build synthesizes to
-722,587 cells and 472 fakeram macros with an estimated worst slack of
-+404.9 ps (``make synth`` at commit 80932f8). That is far over the 40,000
-cells up to which a block is laid out whole, so the large build is laid out
-unit by unit, each unit closed on its own against the port budget of the
-top. The logic of ``wg_top`` between the units is laid out with the whole
-top at the formal build's size (4 ports, 8 rules), which is the one size
-laid out whole.
-
-Synthesis sees one of the RTL changes after 80932f8, the host command's
-refusal of a locked command during SYNC at once. The new names of the frame
-end's charge sources and the new assertion of the meter sequencer change
-nothing that it builds. The figure above is therefore that of the large
-build before the one change, which was not synthesized at full size again.
+722,355 cells (178,675 of them registers) and 472 fakeram macros with an
+estimated worst slack of +421.1 ps at 2.5 ns (``make synth`` on the current
+RTL). That is far over the 40,000 cells up to which a block is laid out
+whole, so the large build is laid out unit by unit, each unit closed on its
+own against the port budget of the top. The logic of ``wg_top`` between the
+units is laid out with the whole top at the formal build's size (4 ports,
+8 rules), which is the one size laid out whole.
 
 Flow
 ----
