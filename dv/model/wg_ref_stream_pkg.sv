@@ -249,8 +249,9 @@ package wg_ref_stream_pkg;
     longint meter_checks[int];  // traffic checks of each meter
 
     function new(build_e build_sel);
-      build_cfg_t cfg = build_cfg(build_sel);
+      build_cfg_t cfg;
       super.new(build_sel);
+      cfg = build_cfg(build_sel);
       num_filters = int'(cfg.num_filters);
       num_gates = int'(cfg.num_gates);
       list_len = int'(cfg.gate_list);

@@ -417,12 +417,4 @@
     while (trains_running > 0) @(posedge clk);
   endtask
 
-  // A random mix of one stream's frames, both DEI values
-  function automatic void stream_mix(int stream, int count, ref int list[$]);
-    list.delete();
-    for (int n = 0; n < count; n++) begin
-      list.push_back(stream_frame_of(stream, $urandom_range(1), StreamSizes[$urandom_range(4)]));
-    end
-  endfunction
-
   `include "dv/top/wg_scen_meter_cases.svh"

@@ -442,7 +442,13 @@
       longint stop_at = cycle + 10000 + $urandom_range(20000);
       for (int p = 0; p < 4; p++) begin
         int list[$];
-        stream_mix((p == 2) ? 2 : 1, 24, list);
+
+        // A random mix of the stream's frames, both DEI values. Verilator refuses this loop
+        // as a function of its own, which it keeps out of line.
+        repeat (24) begin
+          list.push_back(stream_frame_of((p == 2) ? 2 : 1, $urandom_range(1),
+                                         StreamSizes[$urandom_range(4)]));
+        end
         fork
           automatic int port = p;
           automatic int chosen[$] = list;

@@ -109,7 +109,12 @@
     longint start;
     frames_named("_v10_", vid10);
     eth_ports = '0;
-    while ($countones(mac_busy) != 0) @(posedge clk);
+    forever begin
+      bit any_busy = 0;
+      foreach (mac_busy[p]) any_busy |= mac_busy[p];
+      if (!any_busy) break;
+      @(posedge clk);
+    end
     start = cycle + 400;
     for (int k = 0; k < NumEth / 2; k++) begin
       longint unsigned edges[$];

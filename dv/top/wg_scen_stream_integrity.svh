@@ -384,7 +384,7 @@
 
   task automatic lock_frames();
     int list[$];
-    stream_mix(1, 6, list);
+    repeat (6) list.push_back(stream_frame_of(1, $urandom_range(1), StreamSizes[$urandom_range(4)]));
     stream_train(0, list, cycle + 8000);
     wait_quiet();
     run_until(cycle + 800);
