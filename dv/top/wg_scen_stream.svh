@@ -527,28 +527,54 @@
     return value;
   endfunction
 
+  // The scoreboard learns of a lookup 40 cycles after its dispatch, five cycles after the
+  // gate flag that the lookup sets. A check waits this long past its last read before it
+  // asks the model, so a flag set up to two cycles after the read is already known.
+  localparam longint FlagSettle = 8;
+
+  task automatic flags_settle(longint accept);
+    while (cycle < accept + FlagSettle) @(posedge clk);
+  endtask
+
   task automatic flags_check(string what);
-    bit [31:0] value;
+    bit [31:0] value[3][$];
+    longint accept[3][$];
+    bit [31:0] word;
     bit [31:0] want;
     bit [31:0] care;
-    longint accept;
+    longint at;
+
+    // Register reads
     for (int k = 0; 32 * k < NumFilters; k++) begin
-      rd(RegFilterBlocked + 16'(4 * k), value, accept);
-      want = flag_word(model.blocked, 32 * k, accept, care);
-      if ((value & care) != (want & care)) begin
-        fail($sformatf("%s: FILTER_BLOCKED[%0d] %h, model %h", what, k, value, want));
+      rd(RegFilterBlocked + 16'(4 * k), word, at);
+      value[0].push_back(word);
+      accept[0].push_back(at);
+    end
+    rd(RegGateClosed, word, at);
+    value[1].push_back(word);
+    accept[1].push_back(at);
+    for (int k = 0; 32 * k < NumMeters; k++) begin
+      rd(RegMeterRed + 16'(4 * k), word, at);
+      value[2].push_back(word);
+      accept[2].push_back(at);
+    end
+    flags_settle(at);
+
+    // Against the model
+    foreach (value[0][k]) begin
+      want = flag_word(model.blocked, 32 * k, accept[0][k], care);
+      if ((value[0][k] & care) != (want & care)) begin
+        fail($sformatf("%s: FILTER_BLOCKED[%0d] %h, model %h", what, k, value[0][k], want));
       end
     end
-    rd(RegGateClosed, value, accept);
-    want = flag_word(model.closed, 0, accept, care);
-    if ((value & care) != (want & care)) begin
-      fail($sformatf("%s: GATE_CLOSED %h, model %h", what, value, want));
+    want = flag_word(model.closed, 0, accept[1][0], care);
+    if ((value[1][0] & care) != (want & care)) begin
+      fail($sformatf("%s: GATE_CLOSED %h, model %h", what, value[1][0], want));
     end
-    for (int k = 0; 32 * k < NumMeters; k++) begin
-      rd(RegMeterRed + 16'(4 * k), value, accept);
-      want = flag_word(model.red, 32 * k, accept, care);
-      if ((value & care) != (want & care)) begin
-        fail($sformatf("%s: METER_RED[%0d] %h, model %h", what, k, value, want));
+    foreach (value[2][k]) begin
+      want = flag_word(model.red, 32 * k, accept[2][k], care);
+      if ((value[2][k] & care) != (want & care)) begin
+        fail($sformatf("%s: METER_RED[%0d] %h, model %h", what, k, value[2][k], want));
       end
     end
   endtask
@@ -558,24 +584,32 @@
 
   task automatic irq_stream_check(string what);
     bit [31:0] value;
+    bit [1:0] resp;
     longint accept;
     bit want = 0;
     bit unsure = 0;
     rd(RegIrqStatus, value, accept);
+    flags_settle(accept);
+
+    // A rise within two cycles of the read or of the last clear may fall on either side
     foreach (model.blocked[i]) begin
       if (model.blocked[i].rise_in(irq_stream_since, accept - 1) >= 0) want = 1;
       if (model.blocked[i].rise_in(accept - 2, accept + 2) >= 0) unsure = 1;
+      if (model.blocked[i].rise_in(irq_stream_since - 2, irq_stream_since + 2) >= 0) unsure = 1;
     end
     foreach (model.closed[i]) begin
       if (model.closed[i].rise_in(irq_stream_since, accept - 1) >= 0) want = 1;
       if (model.closed[i].rise_in(accept - 2, accept + 2) >= 0) unsure = 1;
+      if (model.closed[i].rise_in(irq_stream_since - 2, irq_stream_since + 2) >= 0) unsure = 1;
     end
     if (!unsure && value[StreamIrq] != want) begin
       fail($sformatf("%s: IRQ_STATUS.IRQ_STREAM %0d, expected %0d", what, value[StreamIrq],
                      want));
     end
-    irq_clear(1 << StreamIrq);
-    irq_stream_since = cycle;
+
+    axil_write(RegIrqStatus, 32'(1 << StreamIrq), resp, accept);
+    if (resp != RespOkay) fail($sformatf("IRQ_STATUS write got response %0d", resp));
+    irq_stream_since = accept;
   endtask
 
   // DIRECTED FRAMES
@@ -784,7 +818,8 @@
     p.globals.default_action.permit = 1;
     p.globals.default_action.police = 0;
     program_policy(p, s);
-    for (int i = 1; i < NumRules; i++) begin
+    // Rule 0 is left to the deny below, or made permitting like the rest without it
+    for (int i = (deny_port < 0) ? 0 : 1; i < NumRules; i++) begin
       action_t a = model.view[s].acl_action[i];
       if (model.view[s].acl_valid[i] && (a.police || !a.permit)) begin
         a.police = 0;

@@ -125,21 +125,29 @@
     int a = race_first[k];
     int b = race_second[k];
     int vid_frames[$];
+    Pending first;
     Pending item;
     frames_named((k == 0) ? "_v20_" : "_u", vid_frames);
     while (c - 20 < cycle) c += RacePeriod;
     send_at(a, vid_frames[$urandom_range(vid_frames.size() - 1)], c - 1);
     send_at(b, vid_frames[$urandom_range(vid_frames.size() - 1)], c);
     run_until(c + 1);
+    first = pending_of(a, c - 1);
     item = pending_of(b, c);
-    if (item == null) begin
-      fail($sformatf("race %0d: no header of port %0d in cycle %0d", k, b, c));
+    if (first == null || item == null) begin
+      fail($sformatf("race %0d: no header of port %0d in cycle %0d or of port %0d in cycle %0d",
+                     k, a, c - 1, b, c));
       return;
     end
-    while (item.stream == null) @(posedge clk);
+    while (first.stream == null || item.stream == null) @(posedge clk);
     $display("race %0d: port %0d completed %0d dispatched %0d, port %0d completed %0d dispatched %0d, second closed %0d",
-             k, a, c - 1, pending_of(a, c - 1).dispatch, b, c, item.dispatch,
+             k, a, c - 1, first.dispatch, b, c, item.dispatch,
              item.stream.outcomes[0].desc.stream.gate_closed);
+
+    // The first lookup must be closed by the schedule and set the flag
+    if (!first.stream.ran || !first.stream.outcomes[0].gate_set) begin
+      fail($sformatf("race %0d: port %0d set no gate flag (%s)", k, a, stream_text(first)));
+    end
     if (item.stream.outcomes[0].desc.stream.gate_closed != (k == 0)) begin
       fail($sformatf("race %0d was not set up as planned", k));
     end
