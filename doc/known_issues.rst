@@ -55,7 +55,10 @@ Targets not met
        the same checks, before ``hash_full`` and the ``hit`` cover of
        ``trie_view``, took 1,605 s
    * - the routed netlist of the formal-build top equal to its RTL
-     - not proved in either form after two attempts each. Flat
+     - not proved in either form after two attempts each on the release
+       tree, and not tried on the current layout of ``top_formal``
+       (460,463 cells after synthesis, 509,749 after layout), whose
+       netlist is larger than the one that ran out of memory. Flat
        (``make eq-netlist EQ_UNIT=top_formal_flat EQ_BUDGET=3600
        EQ_RSS_GB=12``, 375,574 cells), the check ended without an answer
        after 3,056 s when its 12 GB budget ran out (6 GB and 722 s the time
@@ -81,14 +84,18 @@ Verification not run yet
    * - item
      - reason
    * - proofs outside CI
-     - ``make formal`` runs 22 proofs in CI, and eight more take longer than
+     - ``make formal`` runs 26 proofs in CI, and ten more take longer than
        a CI run allows, so they run with ``make formal-slow``
        (``make build/formal/<name>.status``, each alone or beside other
-       work): ``top_globals`` (537 s alone), ``policer_charge_rate``
-       (605 s), ``frame_end_spill_small`` (581 s), ``rule_counters_induct``
-       (369 s), and ``hash_view_fdb``, ``hash_view_can``,
-       ``hash_view_mac`` and ``hash_view_ipv6`` (908 to 3,395 s beside a CI
-       run). Together they need about three processor hours
+       work): ``top_globals`` (537 s alone on the RTL of release 1.0, and
+       1,654 s on the current RTL on a loaded machine),
+       ``policer_charge_rate`` (605 s), ``frame_end_spill_small`` (581 s),
+       ``rule_counters_induct`` (369 s), ``hash_view_fdb``,
+       ``hash_view_can``, ``hash_view_mac`` and ``hash_view_ipv6`` (908 to
+       3,395 s beside a CI run), ``stream_id_view`` (2,204 s beside a CI
+       run) and ``gate_pick``, whose task ``pick`` is not decided (see
+       below). Together they need about four processor hours, and
+       ``make formal-slow`` fails until ``pick`` is decided
    * - refusal bounds of the flow meter and the filter counters
      - the frame-end spill argument takes the longest grant waits of the
        meter charges and closes (60 cycles in the large build) and of the
@@ -159,16 +166,29 @@ Verification not run yet
        ``top_formal`` takes is covered only by the routed check of Targets
        not met, which gave no answer
    * - layout of the full-size builds
-     - the large build (520,395 cells) is laid out unit by unit, each unit
+     - the large build (722,355 cells) is laid out unit by unit, each unit
        at its default parameters, which are those of the large build. The
-       hashed table is laid out at two parameter sets, a 128-bit key with
-       an 8-bit result (the IPv6 label table) and a 35-bit key with a 43-bit
-       result and 1,024 buckets (the CAN route table), so the MAC label,
-       IPv4 label and FDB tables are not laid out at their own parameters.
-       The small build is not
-       laid out, and only the formal build's whole top is laid out whole,
-       flat and with its units kept. The logic of ``wg_top`` between the
-       units is therefore routed only at the formal build's size
+       hashed table is laid out at three parameter sets, a 128-bit key with
+       an 8-bit result (the IPv6 label table), a 35-bit key with a 43-bit
+       result and 1,024 buckets (the CAN route table) and a 67-bit key with
+       an 8-bit result (the stream identity table), so the MAC label, IPv4
+       label and FDB tables are not laid out at their own parameters. The
+       small build is not laid out, and only the formal build's whole top
+       is laid out whole. The flat top was laid out again on the current
+       RTL, and the top with its units kept (``top_formal_hier``) only on
+       the RTL of release 1.0, before the stream units. The logic of
+       ``wg_top`` between the units is therefore routed only at the formal
+       build's size
+   * - the gate record's pick against a direct reference
+     - ``gate_pick`` (``formal/slow``) proves its eleven invariant tasks
+       and the divider check, and reaches its covers, but its main task
+       ``pick`` is not decided. Its base case passed, and its last
+       induction step ran 50 minutes without an answer, as did a copy with
+       a simpler reference. Splitting ``pick`` by verdict case, as was done
+       for the invariants, is the next step. Every gate read of the
+       simulations is still compared with the schedule of the
+       specification (``stream_gate``, ``top_stream_gate``,
+       ``fv_gate_pick``)
    * - netlist simulation of the large build and of other top-level tests
      - only ``top_smoke`` and the reset bench ran on a netlist: the small
        build's composed netlist and the formal build's composed, flat,

@@ -345,7 +345,9 @@ Unit tests
        meter state commands that are served, the test lookup image, the
        interrupts and the ECC counters are checked as well
    * - ``fv_calendar``, ``fv_release``, ``fv_epoch_ctrl``, ``fv_acl_scan``,
-       ``fv_log_master``, ``fv_log_rec``, ``fv_rule_counters``
+       ``fv_log_master``, ``fv_log_rec``, ``fv_rule_counters``,
+       ``fv_filter_view``, ``fv_gate_view``, ``fv_meter_view``,
+       ``fv_gate_pick``, ``fv_gate_divider``
      - proof harnesses in ``formal/``
      - random stimulus within each harness's environment, with the
        harness's properties run as concurrent assertions, and a run fails
@@ -1186,6 +1188,37 @@ Targets
        one-frame allowance. It comes from the admission rule, which lets a
        whole frame through on any positive balance. At 1,000 Mb/s the error
        is -36 bytes (-0.03%) with 64-byte frames
+   * - the fixed delays hold and every frame gets a decision with the
+       stream stages under minimum-size frames, gates switching, meters
+       active, scrub, host writes and a switchover in flight
+     - ``top_stream_load`` and ``top_stream_load_small`` with the
+       queue-manager model as above. Every Ethernet frame is in a stream
+       whose gate switches every 1 to 2 us and whose meter is active. Seed
+       1 of the large build decides 17,544 of 17,544 headers, 7,958 of them
+       through the stages and 3,316 at a closed gate
+   * - every frame is judged by its gate's state at its header completion
+       time, to the nanosecond
+     - the stream model judges every gate read from the schedule of the
+       specification at the completion time of the frame's header, and the
+       harness compares every descriptor. ``top_stream_gate`` and
+       ``top_stream_gate_small`` complete frames in the last cycle before
+       and the first cycle at or after every edge of their gates, and
+       ``stream_gate`` compares every record read with the ideal schedule
+       at and near its edges
+   * - each meter bucket admits within 0.1% of rate times time plus burst,
+       or within one maximum frame, over 1 ms, for 1 Mb/s to 1 Gb/s with
+       the increment trimmed by +100 and -100 ppm
+     - ``flow_meter_accuracy_plus`` and ``flow_meter_accuracy_minus``
+       measure both buckets of eight meters at 1, 10, 100 and 1,000 Mb/s
+       with 64-byte and 1,518-byte frames. The largest error is 1,393
+       bytes at 1 Mb/s with 1,518-byte frames (91.8% of the allowance),
+       from the same admission rule as the policers. Through ``wg_top``,
+       ``top_meter_accuracy`` measures 20 buckets a run from 1 Mb/s to
+       1 Gb/s, with errors of -557.5 to +605.8 bytes on seeds 1 and 2
+   * - every end verdict comes exactly ``D`` after its frame end
+     - the queue-manager model expects one pulse ``f + D`` after every
+       paired frame end in every harness test and compares
+       ``end_discard_o`` with the stream model
    * - a charge or close applies less than 256 cycles after the later of
        its frame end and its decision
      - ``top_charge_window`` and ``top_charge_window_large``: every
@@ -1200,7 +1233,7 @@ Coverage
 Verilator. Every Verilator model is built with ``--coverage-line`` and
 ``--coverage-user`` and the bind files of ``dv/cover``, so ``vtest``,
 ``vtest-top`` and ``coverage`` share one model per file list and top
-(``build/vmodel``). Each run of ``COVERAGE_TESTS`` writes its own data
+(``build/vmodel``, or ``vmodel`` under ``BUILD_DIR``). Each run of ``COVERAGE_TESTS`` writes its own data
 file. ``make coverage-report`` then merges the data of
 every run with a census of ``wg_top`` (the small build, every count set to
 zero) using ``verilator_coverage``. The census is the data file of one run
@@ -1243,8 +1276,9 @@ CI.
 Exclusions are listed in ``dv/cover/exclusions.txt`` by file and the text of
 their first and last line, each with a reason. Three kinds are excluded:
 checker logic under ``ifndef SYNTHESIS`` (in ``wg_calendar``,
-``wg_host_read``, ``wg_top``, ``wg_policer``, ``wg_rule_counters`` and
-``wg_rr_arbiter``), constant functions that run only at elaboration for a
+``wg_host_read``, ``wg_top``, ``wg_policer``, ``wg_rule_counters``,
+``wg_rr_arbiter``, ``wg_filter_counters``, ``wg_gate_records`` and
+``wg_flow_meter``), constant functions that run only at elaboration for a
 ``localparam``, which Verilator counts but never executes, and the
 ``default`` of state machines whose ``case`` lists every state of the
 enum. The 21 exclusions remove 167 points, and the coverage report lists
@@ -1704,6 +1738,59 @@ proofs under ``formal/slow``.
        125 s of processor time). Cover 60 with yices: the count and SDU
        waits at their bound (step 13) and the charge and meter charge
        waits at theirs (step 28)
+   * - ``gate_pick`` (``formal/slow``, run by ``make formal-slow``)
+     - ``wg_stream_gate`` at the formal build (two gates, lists of four
+       entries)
+     - for one watched record (view and gate), held free, a lookup read of
+       it gives ``GateLat`` (3) cycles later the verdict that the harness
+       picks from the record with full 64-bit times: the restart state
+       (``restart_open``, no internal priority value, no schedule) while the
+       record restarts, when the request's jump generation is not the
+       record's or when the completion time falls outside the record's
+       three intervals, and otherwise the state and internal priority value
+       of the interval that holds the completion time, with the gate's
+       ``closed_on_invalid`` (task ``pick``). While the record is neither
+       restarting nor touched, every verdict from the schedule equals the
+       schedule of the specification, which the harness computes directly
+       from the base time, the list and the completion time
+       (``initial_open`` before the base time or with length 0, otherwise
+       the entry whose interval holds ``(T - base) mod C``). The internal
+       priority value is compared for open verdicts only, because a closed
+       entry gives none. The helper invariants state that the record holds
+       three intervals of its schedule in a row (``window``, split by a
+       fill, an advance or neither in the cycle before), that the restart
+       engine's captured list, sums, division operands, remainder and edges
+       match the configuration it works on, state by state (``engine``,
+       split by state), that every sequencer stage that holds the record
+       carries its edges and next entry (``stages``), that holds, pending
+       restarts, generations and stage slots are consistent (``records``),
+       and that the host port and boot image keep every word and its copies
+       and touch a record whose words change (``maint``). Each check task
+       asserts one group or one case and assumes all five groups in the
+       cycle before. Assumed: every word read decodes without error (no bit
+       flips), time advances by at most 3 ns a cycle or jumps with the next
+       generation, and a read comes after initialization, names a gate
+       below the build's count and, in the current generation, completed
+       since the last jump and less than 2^32 ns ago. Times and base times
+       stay below 2^63 ns, and the watched schedule is read within two list
+       cycles of its base time. The divider's outputs are cut and replaced
+       by its result for a dividend below twice the divisor, which task
+       ``divider`` checks on ``wg_gate_divider`` (done exactly 65 cycles
+       after its start with the remainder and quotient flag of its
+       operands, bounded at 67 cycles). ``fv_gate_pick`` and
+       ``fv_gate_divider`` run the properties in the simulator, the first
+       without the two-cycle bound for 300,000 cycles a seed, the second
+       for 3,000 divisions a seed with operands of every size
+     - smtbmc with bitwuzla, 4, in 11 check tasks and ``pick``, and BMC of
+       depth 67 for ``divider``. The 11 check tasks, ``divider`` and the
+       cover passed with ``make -j8 build/formal/gate_pick.status`` on a
+       machine loaded with other work (1,019 s of processor time, the last
+       check task after about 2,235 s). Task ``pick`` is not decided: its
+       base case passed, and its last induction step was stopped after 50
+       minutes (Known issues). Cover 70 with yices: a restart verdict of a
+       record that is not restarting (step 22), a closed verdict whose
+       previous interval is the initial state (step 25) and an open verdict
+       in the second list cycle (step 29)
    * - ``gate_restart_endless``
      - ``wg_gate_restart`` at the small build
      - the restart engine reaches ``RS_WRITE``, where it offers a record
@@ -2016,6 +2103,14 @@ proofs under ``formal/slow``.
        ``fv_rule_counters`` checks this bound as well
      - abc pdr (4 s with its cover). Cover 40 with yices: a refusal run of
        exactly 4 cycles
+   * - ``stream_id_view`` (``formal/slow``, run by ``make formal-slow``)
+     - ``wg_hash_table`` at the parameters of the stream identity table of
+       the formal build (67-bit key, 8-bit filter index, four buckets a way)
+     - the tasks of ``hash_view`` on the same harness
+     - as ``hash_view``. Every task passes, and the cover reaches its
+       points at steps 12, 15 and 16, as for ``hash_view``. The file took
+       2,204 s with ``make -j3 build/formal/stream_id_view.status`` beside
+       a CI run, so it runs outside CI
    * - ``top_cmd_path``
      - ``wg_top`` (host register file and epoch controller; every table's
        ready, response and walk outputs, the time, the phase, the walk of
@@ -2413,15 +2508,36 @@ view check per table issue (``MacLabelView_A`` to ``AclView_A``),
 Stream proofs
 ~~~~~~~~~~~~~
 
-.. PLACEHOLDER, to be written from the results of the stream proofs: what
-   each of stream_id_view, filter_view, gate_view, gate_pick and meter_view
-   proves, with its assumptions, engine, depth and run time, the stream parts
-   added to the frame-end spill proofs and to the top-level proofs
-   (top_cmd_path, top_cmd_tables, top_globals), and the simulation runs of
-   their harnesses (fv_filter_view, fv_gate_view, fv_meter_view).
+The stream stages join the invariants through the same split.
 
-The proofs of the stream units are not described here yet, and this plan
-makes no claim about them.
+* ``top_epoch`` covers the stream stage and resolve with the stream
+  identity table, filter, gate and meter cut at their results and sticky
+  flags. It proves that every stream read of a lookup carries the lookup's
+  tag and the key of its tag's method, and that the stream outcome of the
+  decision comes from that lookup's own results (its row in the Formal
+  table).
+* The banked configurations of the stream filters, gates and meters hold
+  between flips, whatever host commands, SYNC, scrub and walks do
+  (``filter_view``, ``gate_view`` and ``meter_view``). ``gate_view`` also
+  shows that a changed
+  word restarts its record and that commands touch only shadow records.
+* The stream identity table is the hashed table at its own parameters,
+  proved by the tasks of ``hash_view`` (``stream_id_view`` in
+  ``formal/slow``).
+* The gate record's verdict against a direct reference of the schedule
+  (``gate_pick`` in ``formal/slow``) proves its invariants and its divider
+  check, but its main task ``pick`` is not decided (Known issues).
+* Host writes to tables 9 to 12 reach only the shadow view or get an error
+  response (``top_cmd_path``, extended to those tables, and ``host_cmd``).
+* The frame-end proofs (``frame_end_spill_wait`` and
+  ``frame_end_spill_free``) count the meter charges and closes and the SDU
+  counts among the sends. They assume the refusal bounds of the flow meter
+  and the filter counters, which are assertions in simulation only (Known
+  issues).
+
+The simulation benches ``fv_filter_view``, ``fv_gate_view``,
+``fv_meter_view``, ``fv_gate_pick`` and ``fv_gate_divider`` run the same
+properties as concurrent assertions in the simulator.
 
 Second solver
 ~~~~~~~~~~~~~
