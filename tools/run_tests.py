@@ -46,6 +46,8 @@ def parse_args():
                         help="Verilator only: a file list added to every build (may be repeated)")
     parser.add_argument("--seed", type=int, action="append",
                         help="run this seed in place of the seeds file (may be repeated)")
+    parser.add_argument("--first-seed", action="append", default=[], metavar="TEST",
+                        help="run only the first seed of this test's seeds file (may be repeated)")
     parser.add_argument("tests", nargs="*", help="run only these tests")
     return parser.parse_args()
 
@@ -408,6 +410,8 @@ def main():
                 print(f"note: {test_dir} has no files.f yet, not a test")
             continue
         seeds, error = read_seeds(test_dir)
+        if name in args.first_seed:
+            seeds = seeds[:1]
         if args.seed:
             seeds = args.seed
         if error and not args.seed:
