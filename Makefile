@@ -212,14 +212,19 @@ COVERAGE_TESTS ?= $(filter-out $(COVERAGE_SKIP),$(notdir $(patsubst %/files.f,%,
 COVERAGE_CENSUS_BUILD ?= BUILD_SMALL
 COVERAGE_CENSUS_BENCH = $(if $(filter BUILD_SMALL,$(COVERAGE_CENSUS_BUILD)),tb_top_small,tb_top_large)
 COVERAGE_FILES := dv/cover/cover.f
-COVERAGE_SCOPE ?= $(words $(COVERAGE_TESTS)) tests of dv/unit, every unit and top-level test of both builds but top_smoke
+# The top-level tests run only their first seed here, because their runs are
+# most of the coverage time and CI must end within two hours. make test runs
+# every seed of them under the simulator.
+COVERAGE_FIRST_SEED ?= $(filter $(TOP_TESTS),$(COVERAGE_TESTS))
+COVERAGE_SCOPE ?= $(words $(COVERAGE_TESTS)) tests of dv/unit, every unit test on all its seeds and every top-level test of both builds but top_smoke on its first seed
 
 coverage:
 	@command -v verilator >/dev/null || { echo "coverage: verilator not found"; exit 1; }
 	@rm -f $(BUILD_DIR)/vcov/*.dat
 	@status=0; start=$$SECONDS; \
 	$(SIM_TEST_RUNNER) --simulator verilator --coverage --add-files $(COVERAGE_FILES) \
-	  --jobs $(COVERAGE_JOBS) --timeout $(TEST_TIMEOUT) $(COVERAGE_TESTS) || status=1; \
+	  --jobs $(COVERAGE_JOBS) --timeout $(TEST_TIMEOUT) $(addprefix --first-seed ,$(COVERAGE_FIRST_SEED)) \
+	  $(COVERAGE_TESTS) || status=1; \
 	echo "coverage: tests $$((SECONDS - start)) s"; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	if [ $$status -ne 0 ]; then echo "coverage: FAILED"; else echo "coverage: passed"; fi; \

@@ -1166,11 +1166,11 @@ Targets
        the increment trimmed by +100 ppm and for 1, 10 and 1,000 Mb/s with
        -100 ppm. The allowance is the largest frame of the traffic (462
        bytes). On seeds 1 to 3 (``make test``) the errors are +48 to +382
-       bytes at 1 Mb/s, +34 to +290 bytes at 10 Mb/s, +17 to +67 bytes
-       (+0.12% to +0.47%) at 100 Mb/s, -172 to +288 bytes at 500 Mb/s and
-       -191 to -99 bytes (-0.15% to -0.08%) at 1,000 Mb/s with +100 ppm,
-       and +40 to +122 bytes at 1 Mb/s, +9 to +99 bytes at 10 Mb/s and
-       -188 to -110 bytes (-0.15% to -0.09%) at 1,000 Mb/s with -100 ppm.
+       bytes at 1 Mb/s, +34 to +226 bytes at 10 Mb/s, -35 to +159 bytes
+       (-0.24% to +1.11%) at 100 Mb/s, -206 to +114 bytes at 500 Mb/s and
+       -93 to +20 bytes (-0.07% to +0.02%) at 1,000 Mb/s with +100 ppm,
+       and 0 to +76 bytes at 1 Mb/s, +9 to +161 bytes at 10 Mb/s and
+       -212 to +113 bytes (-0.16% to +0.09%) at 1,000 Mb/s with -100 ppm.
        At 1 and 10 Mb/s the limit itself is a few frames at most, so only
        the per-decision check of the model is tight there. An error above
        the limit stays below one frame, because a frame is admitted only on
@@ -1234,7 +1234,12 @@ Verilator. Every Verilator model is built with ``--coverage-line`` and
 ``--coverage-user`` and the bind files of ``dv/cover``, so ``vtest``,
 ``vtest-top`` and ``coverage`` share one model per file list and top
 (``build/vmodel``, or ``vmodel`` under ``BUILD_DIR``). Each run of ``COVERAGE_TESTS`` writes its own data
-file. ``make coverage-report`` then merges the data of
+file. Unit tests run on every seed of their seeds file, and top-level
+tests only on their first seed (``COVERAGE_FIRST_SEED``), because their
+runs take most of the time and CI must end within two hours. ``make
+test`` runs every seed of every test under the simulator, and ``make
+vtest-top`` every seed of the top-level tests under Verilator.
+``make coverage-report`` then merges the data of
 every run with a census of ``wg_top`` (the small build, every count set to
 zero) using ``verilator_coverage``. The census is the data file of one run
 of ``tb_top_small``, which holds every point of its ``wg_top``, or, when no
@@ -1717,7 +1722,12 @@ proofs under ``formal/slow``.
        (``free``). The file took 581 s (``free`` 234 s) with ``make
        build/formal/frame_end_spill_small.status`` beside other proofs.
        No cover task, because the cover and the scripted reach of the
-       formal build run on the same harness
+       formal build run on the same harness. These figures are of the RTL
+       of release 1.0. On the current RTL, whose harness also counts the
+       meter and SDU sends, ``free`` passed in 207 s, and ``wait`` was
+       stopped after about 85 minutes without an answer on a machine
+       loaded with a CI run, so the small build's waits are not shown for
+       the new sends
    * - ``frame_end_spill_wait``
      - ``wg_frame_end``
      - with the policer and the meters refusing a charge for at most
