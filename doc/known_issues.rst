@@ -49,11 +49,16 @@ Targets not met
    * - target
      - best figure
    * - ``.ci/run`` within half an hour
-     - 2,827 s (47 minutes) on eight otherwise idle cores in a fresh clone
-       of the release tree, 1,477 s of it in the coverage runs of
-       Verilator, which take about two processor hours. An earlier run of
-       the same checks, before ``hash_full`` and the ``hit`` cover of
-       ``trie_view``, took 1,605 s
+     - about 90 to 100 minutes on eight cores, estimated from one run in a
+       fresh clone of the current tree. That run passed lint, elaboration
+       and the 26 proofs in about 14 minutes with the package install,
+       ``make test`` (275 runs) in 2,010 s and ``make mutants`` (62 rows)
+       in 140 s. Its coverage stage was spoiled by a second coverage run
+       started in the same folder, so ``make coverage`` was run again there
+       alone on the Verilator models already built, with the top-level
+       tests on their first seed, and passed with 999 s of runs. The model
+       builds of a fresh clone take about 12,000 processor seconds more.
+       The release tree took 2,827 s (47 minutes)
    * - the routed netlist of the formal-build top equal to its RTL
      - not proved in either form after two attempts each on the release
        tree, and not tried on the current layout of ``top_formal``
@@ -89,12 +94,15 @@ Verification not run yet
        (``make build/formal/<name>.status``, each alone or beside other
        work): ``top_globals`` (537 s alone on the RTL of release 1.0, and
        1,654 s on the current RTL on a loaded machine),
-       ``policer_charge_rate`` (605 s), ``frame_end_spill_small`` (581 s),
+       ``policer_charge_rate`` (605 s), ``frame_end_spill_small`` (581 s
+       on the RTL of release 1.0; on the current RTL its task ``free``
+       passed in 207 s, and its task ``wait`` was stopped after about 85
+       minutes without an answer on a machine loaded with a CI run),
        ``rule_counters_induct`` (369 s), ``hash_view_fdb``,
        ``hash_view_can``, ``hash_view_mac`` and ``hash_view_ipv6`` (908 to
        3,395 s beside a CI run), ``stream_id_view`` (2,204 s beside a CI
        run) and ``gate_pick``, whose task ``pick`` is not decided (see
-       below). Together they need about four processor hours, and
+       below). Together they need over four processor hours, and
        ``make formal-slow`` fails until ``pick`` is decided
    * - refusal bounds of the flow meter and the filter counters
      - the frame-end spill argument takes the longest grant waits of the
@@ -210,8 +218,9 @@ Weaknesses of the tests
        corner but may be an outlying leaf. In the chip the units' flops
        see a tree of the whole top, so a different skew would move the
        port slacks by the difference. The hold slacks at BC of the policer
-       (+2.0 ps), the calendar (+3.8 ps) and the resolve unit (+3.9 ps)
-       are positive but below the 5 ps repair margin. The top's own ports
+       (+2.0 ps), the host register file (+3.0 ps), the calendar
+       (+3.8 ps) and the stream stage (+4.6 ps) are positive but below the
+       5 ps repair margin. The top's own ports
        use the same rule, although in the chip they face logic outside
        the block
    * - the whole netlists of the small, large and formal builds are proved
@@ -227,10 +236,12 @@ Weaknesses of the tests
        was never shown to fail
    * - some policer checks are accepted either way
      - where a charge less than 256 cycles away or a full bucket leaves an
-       admission open, the model accepts either outcome. This holds for about
-       2% of the checks in ``top_policer_accuracy`` (129 to 174 of about
-       7,500) and 3 to 9% in ``top_frame_end``, ``top_ecc_rmw``,
-       ``top_policer_shared`` and ``top_all_ports``
+       admission open, the model accepts either outcome. This holds for
+       about 2% of the checks in ``top_policer_accuracy`` (118 to 192 of
+       about 7,400 on seeds 1 to 3), 1 to 7% in ``top_frame_end``,
+       ``top_ecc_rmw`` and ``top_policer_shared``, and 2 to 21% in
+       ``top_all_ports`` (120 of 575 on seed 2). The meter model does the
+       same for about 3% of the meter checks in ``top_meter_police``
    * - the charge window is measured but not driven to its worst case
      - ``top_charge_window`` and ``top_charge_window_large`` end every
        Ethernet frame in one cycle under checks, counts and host reads, and
@@ -283,6 +294,13 @@ Weaknesses of the tests
      - the covers of ``acl_lowest`` start from a power-up state of zeros,
        with the host limited to one fill and one flip. A hit tagged with
        the epoch before a flip is covered only in ``fv_acl_scan``
+   * - stream log records through ``wg_top``
+     - no top-level test writes a stream record (``LOG_STREAM``), because
+       the log model of the harness does not know that cause and the
+       stream scenarios leave the log ring off. Stream records are checked
+       in ``log_rec`` and ``fv_log_rec`` only. The cover point
+       ``RecordStream_C`` of ``wg_top_cov`` is kept in the bench but is
+       not in the plan's list, because no run hits it
    * - records of uncorrectable words
      - ``top_log_ue`` checks them by cause, table and time and accepts any
        number of them. Their target and index bytes are checked in
