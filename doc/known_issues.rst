@@ -367,8 +367,8 @@ Verilator
        minutes on one at -O1 and 23 s at -O0. The design's files stay at
        -O1. The rule is set in ``tools/run_tests.py``
    * - coverage needs many cores
-     - coverage takes about two processor hours, so a CI run on two cores
-       would need it moved out of CI. Each run is limited in processor
+     - coverage takes about five processor hours with its model builds,
+       so a CI run on two cores would need it moved out of CI. Each run is limited in processor
        seconds (``TEST_TIMEOUT``) and four times as many seconds of wall
        time, because on a loaded machine a top-level run took 482 s of wall
        time for 141 s of processor time
