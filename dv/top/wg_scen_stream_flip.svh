@@ -71,12 +71,7 @@
     boundary = flip_at[$];
     saved = eth_ports;
     eth_ports = '0;
-    forever begin
-      bit any_busy = 0;
-      foreach (mac_busy[p]) any_busy |= mac_busy[p];
-      if (!any_busy) break;
-      @(posedge clk);
-    end
+    wait_quiet();
     if (cycle > boundary - 1000) begin
       fail("flip too close to straddle");
       eth_ports = saved;

@@ -109,12 +109,7 @@
     longint start;
     frames_named("_v10_", vid10);
     eth_ports = '0;
-    forever begin
-      bit any_busy = 0;
-      foreach (mac_busy[p]) any_busy |= mac_busy[p];
-      if (!any_busy) break;
-      @(posedge clk);
-    end
+    wait_quiet();
     start = cycle + 400;
     for (int k = 0; k < NumEth / 2; k++) begin
       longint unsigned edges[$];
