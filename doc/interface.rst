@@ -79,7 +79,10 @@ Clock and reset
 ---------------
 
 The block has one clock (``clk_i``, 400 MHz) and one active-low
-asynchronous reset (``rst_ni``), synchronized inside for release. After the
+asynchronous reset (``rst_ni``), synchronized inside for release. Counted
+from the cycle ``r`` in which ``rst_ni`` rises, the internal reset is
+released in ``r + 2``, which is slot 0, phase 0 of the calendar, and
+``time`` is 0 in ``r + 6`` and counts ``INCR`` a cycle from there. After the
 internal reset is released, the block initializes its memories (see
 `Reset and initialization`_). While ``rst_ni`` is low and until the
 initialization ends, no port accepts a transfer: every ``ready`` output is
@@ -213,9 +216,9 @@ of the port's class. Decisions of one port leave in header order.
 Every port has a release queue of 4 entries, one per header whose decision
 has not left. A header that completes while 4 entries are taken is lost: it
 gets no descriptor, it is counted in ``LOST[p]`` in its completion cycle
-and it raises ``IRQ_DEC_FAULT``. An entry is freed in the cycle after its descriptor
-leaves. Under the rated traffic (minimum gap on every port) no header is
-lost.
+and it raises ``IRQ_DEC_FAULT``. A lost header makes no lookup request. An
+entry is freed in the cycle after its descriptor leaves. Under the rated
+traffic (minimum gap on every port) no header is lost.
 
 The snoop
 ~~~~~~~~~
@@ -764,7 +767,11 @@ If a result index was remembered, the walk reads that result. A clear
 membership bit is a fault, otherwise the result is a hit. No remembered
 result is a miss. An entry address at or beyond the entry pool ends the
 walk as a fault. Child and result pointers always lie in their pools,
-because a write that holds a pointer beyond its pool is refused.
+because a write that holds a pointer beyond its pool is refused. Every
+pointer field of the image counts, whatever its valid bit: a node's entry
+base, an entry's child and result, and a root's node. A node's
+``base + popcount - 1`` is not checked, because the walk treats an entry
+address at or beyond the pool as a fault.
 
 Resolution
 ~~~~~~~~~~
@@ -865,7 +872,8 @@ value (``TIME``, ``FLIP_TIME``) returns bits [31:0] of the accept cycle and
 latches bits [63:32] of the same cycle. Reading the high word returns that
 latched word. Writing the low word of a 64-bit register holds the value.
 Writing the high word commits both halves in one cycle. A read returns the
-committed value. ``ROUTER_MAC`` and ``LOG_BASE`` follow the same write rule.
+committed value. The held low word resets to the low word's reset value.
+``ROUTER_MAC`` and ``LOG_BASE`` follow the same write rule.
 
 Identification and build
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1244,8 +1252,9 @@ the table's response arrives. ``BUSY`` is set from the accept of that write
 to the response. ``DONE`` is cleared by ``CMD_GO`` and set with the status
 and response data. ``IRQ_CMD_DONE`` is raised when a table's response
 arrives. The ``CMD_GO`` write gets SLVERR when the status is
-``ST_PROTECT`` or ``ST_LOCKED``, and when the table id or op is not listed
-below (the status then reads ``ST_BAD_INDEX`` and nothing changes). A
+``ST_PROTECT`` or ``ST_LOCKED``, and when the table id, or the op for that
+table whatever the target, is not listed below (the status then reads
+``ST_BAD_INDEX`` and nothing changes). A
 command refused at the register file (op or table not listed, or locked)
 reaches no table. It sets ``DONE`` and the status but raises no
 ``IRQ_CMD_DONE``. Every other status is
@@ -1290,8 +1299,10 @@ Host test lookup
      - ``desc_t`` bits [32k+31:32k] (bits above 75 are 0)
 
 ``TEST_GO`` copies the request and view, sets ``BUSY`` and clears ``DONE``.
-The lookup is dispatched at the next boundary of a spare slot and runs the
-whole pipeline in the named view, whatever the epoch register holds. Its
+The lookup is dispatched at the first boundary of a spare slot after the
+cycle in which the ``TEST_GO`` write is performed (accepted, or released
+from its hold), and runs the whole pipeline in the named view, whatever the
+epoch register holds. Its
 ``epoch`` field is that view. It skips the policer check and changes no
 policer, rule counter, stream counter, sticky flag, meter reservation, log
 or traffic counter (``KEYQ_OVF``, ``OVERRUN``,
@@ -1327,9 +1338,11 @@ Interrupts
      - 0
      - [10:0] status and enable
 
-``irq_o[i]`` equals ``IRQ_STATUS[i] & IRQ_ENABLE[i]``. A status bit is set
-in every cycle in which its condition holds. When the condition and a write
-of 1 meet in one cycle, the bit stays set.
+``irq_o[i]`` is registered: it equals ``IRQ_STATUS[i]`` of its cycle and
+``IRQ_ENABLE[i]`` of the cycle before. A status bit is set in every cycle in
+which its condition holds. When the condition and a write of 1 meet in one
+cycle, the bit stays set. A level cause's status bit follows its condition,
+and a write of 1 to it has no effect.
 
 .. list-table::
    :header-rows: 1
@@ -1693,15 +1706,17 @@ Commands
      - 0-12
      - rewrites an uncorrectable word (below)
 
-Every table answers ``TBL_NOP`` with ``ST_OK`` and an op that it does not
-support with ``ST_BAD_INDEX``. The shadow view of a command is the one of
-the cycle in which the table accepts it.
+Every table answers ``TBL_NOP`` with ``ST_OK`` and a target that it does
+not have with ``ST_BAD_INDEX``. A hashed table ignores ``CMD_TARGET``. The
+shadow view of a command is the one of the cycle in which the table accepts
+it.
 
 Status:
 
 * ``ST_BAD_INDEX``: an index, or a fill range, outside the target, a trie
   pointer beyond its pool in the write data, or a label of 0 given to an
-  insert. Nothing changes.
+  insert. Nothing changes. A ``TBL_FILL`` with ``COUNT`` 0 writes nothing,
+  and its status, ``ST_OK`` or ``ST_BAD_INDEX``, is free.
 * ``ST_PROTECT``: the command would change the content of an item in the
   active view, write an active root, or write or fill policer or meter
   state. Only the
@@ -1939,8 +1954,9 @@ The epoch register names the active view. The other view is the shadow.
    new epoch. The flip therefore lands at the first boundary ``b`` with
    ``time(b) >= ACT_TIME``. ``FLIP_TIME`` records ``time(b)``.
 #. DRAIN lasts ``LookupLat + 1`` = 53 cycles (``b`` to ``b + 52``). Then
-   the state returns to IDLE with outcome activated, and ``IRQ_ACTIVATED``
-   is raised. The final old-epoch lookup is dispatched at ``b - 16`` and
+   the state returns to IDLE with outcome activated, and the condition of
+   ``IRQ_ACTIVATED`` holds in ``b + 53``, the first IDLE cycle. The final
+   old-epoch lookup is dispatched at ``b - 16`` and
    makes its last table read before ``b + 36``, so DRAIN must last at least
    ``LookupLat - 16`` = 36 cycles. Until DRAIN ends, the view that the flip
    has just made the shadow still serves lookups.
@@ -1997,7 +2013,8 @@ shadow. A write is never performed in WALK or ARMED, so no insert moves an
 entry while a walk runs or after it has checked the shadow.
 
 Reads, ``TBL_READ``, ``TBL_FIND``, test lookups and rule-counter commands
-are served in every state.
+are served in every state. A ``CMD_GO`` written during SYNC and not refused
+is held until SYNC ends, and the host writes behind it wait.
 
 Checksums
 ---------
@@ -2135,6 +2152,7 @@ A ``TBL_READ`` that meets one answers ``ST_UE`` with the zeroed word and
 ``invalid`` set, and leaves the word that way. The word is reported to the
 log when a command or scrub finds it, not when an update does.
 Host access to a counter and an update of it are serialized in either order.
+The counts wrap modulo 2^64.
 
 Log
 ---
@@ -2658,7 +2676,9 @@ committed tokens ``Tc`` [63:0] and excess tokens ``Te`` [127:64] (signed,
 
 A meter reservation stands when a later stage drops the frame (the
 policer, or a decision that turns safe), and its frame end charges or
-releases it like any other. Each bucket admits within 0.1% of rate times
+releases it like any other. A frame whose decision overruns releases its
+meter reservation at once, as its policer reservation. Each bucket admits
+within 0.1% of rate times
 time plus burst, or within one maximum frame, whichever is larger, for rates
 from 1 Mb/s to 1 Gb/s.
 
@@ -2809,6 +2829,9 @@ Where requests meet
        target from one update state
    * - a meter check and a charge of one meter less than 256 cycles apart
      - applied in either order, as for policers
+   * - a policer or meter state read or repair and a check, charge or
+       close of it less than 256 cycles apart
+     - applied in either order
    * - two lookups that set and read one sticky flag
      - dispatch order: the later dispatch sees the earlier one's set
    * - a flag set and the flip clear of that flag in one cycle
