@@ -188,6 +188,8 @@ module wg_eth_parser_finish
   always_comb begin
     logic [3:0] ihl;
     logic [OffsetW-1:0] ihl_bytes;
+    logic ext1_non_first;
+    logic ext2_non_first;
 
     s2_d = '0;
     s2_d.handle = s1_q.handle;
@@ -212,6 +214,8 @@ module wg_eth_parser_finish
     s2_d.ext2_len = ext_bytes(s2_d.proto1, s1_q.ext2[23:16]);
     s2_d.ext1_frag = {s1_q.ext1[15:3], s1_q.ext1[0]};
     s2_d.ext2_frag = {s1_q.ext2[15:3], s1_q.ext2[0]};
+    ext1_non_first = s1_q.l3[271:264] == NhFragment && s2_d.ext1_frag[13:1] != '0;
+    ext2_non_first = s2_d.proto1 == NhFragment && s2_d.ext2_frag[13:1] != '0;
 
     if (s1_q.is_ipv4) begin
       s2_d.malformed = s1_q.l3[319:316] != 4'd4 || ihl < 4'd5 || s1_q.l3[303:288] < 16'(ihl_bytes);
@@ -232,9 +236,11 @@ module wg_eth_parser_finish
       s2_d.ip_length = s1_q.l3[287:272];
       s2_d.proto0 = s1_q.l3[271:264];
       s2_d.l3_need = OffsetW'(Ipv6Bytes);
+
+      // The walk ends at a non-first fragment header, because what follows it is fragment data.
       s2_d.ext1_present = is_ext(s2_d.proto0);
-      s2_d.ext2_present = s2_d.ext1_present && is_ext(s2_d.proto1);
-      s2_d.ext3_present = s2_d.ext2_present && is_ext(s2_d.proto2);
+      s2_d.ext2_present = s2_d.ext1_present && !ext1_non_first && is_ext(s2_d.proto1);
+      s2_d.ext3_present = s2_d.ext2_present && !ext2_non_first && is_ext(s2_d.proto2);
       if (!s2_d.ext1_present) begin
         s2_d.l4_rel = OffsetW'(Ipv6Bytes);
       end else if (!s2_d.ext2_present) begin
