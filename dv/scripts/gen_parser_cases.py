@@ -123,7 +123,8 @@ def expect(frame):
             cut = True
         elif not f["malformed"]:
             walked = 0
-            while next_header in EXT_CLASSES and walked < 2:
+            fragment_data = False
+            while next_header in EXT_CLASSES and walked < 2 and not fragment_data:
                 ext = EXT_CLASSES[next_header](data[position:position + 2100])
                 length = ext_length(ext)
                 if n < position + length:
@@ -136,10 +137,14 @@ def expect(frame):
                 f["ip_proto"] = next_header
                 position += length
                 walked += 1
-            if not cut:
+
+                # scapy reads what follows a non-first fragment as raw data
+                if isinstance(ext, IPv6ExtHdrFragment):
+                    fragment_data = ext.guess_payload_class(data[position:]) is Raw
+            if not cut and not fragment_data:
                 if next_header in EXT_CLASSES:
                     f["beyond"] = 1
-                elif not f["non_first"]:
+                else:
                     l4 = (position, next_header)
 
     # TCP and UDP
@@ -274,6 +279,20 @@ class Builder:
             return (frame[position + 1] + 2) * 4
         return (frame[position + 1] + 1) * 8
 
+    def fragment(self, following, offset, more=0):
+        return IPv6ExtHdrFragment(nh=following, offset=offset, m=more,
+                                  id=self.rng.randrange(1 << 32))
+
+    def options(self, following, size=0):
+        return IPv6ExtHdrDestOpt(nh=following, options=[PadN(optdata=bytes(4 + 8 * size))])
+
+    def ipv6_chain(self, tags, headers, data):
+        packet = self.l2(tags) / IPv6(src=self.ip6(), dst=self.ip6(), tc=self.rng.randrange(256),
+                                      fl=self.rng.randrange(1 << 20))
+        for header in headers:
+            packet = packet / header
+        return raw(packet / Raw(data))
+
 
 def set_u16(frame, offset, value):
     frame = bytearray(frame)
@@ -402,6 +421,62 @@ def cases(rng):
         if rng.randrange(4) == 0:
             frame = frame[:rng.randint(1, len(frame))]
         out.append((frame, "random"))
+
+    # IPv6 fragment data that reads as further headers
+    def offset():
+        return rng.randrange(1, 8192)
+
+    fake_tcp = raw(b.l4(6))
+    fake_options = bytes([6, 0]) + bytes(6)
+    for tags in tag_sets[:3]:
+        chains = [
+            ([b.fragment(60, 100)], fake_options + b.payload(20, 40), "ipv6 frag1 data ext"),
+            ([b.options(44), b.fragment(44, offset())], bytes(20), "ipv6 frag2 data third"),
+            ([b.options(44, 1), b.fragment(6, offset(), 1)], fake_tcp + b.payload(),
+             "ipv6 frag2 data tcp"),
+            ([b.fragment(6, offset())], fake_tcp + b.payload(), "ipv6 frag1 data tcp"),
+            ([b.fragment(44, offset())], raw(b.fragment(6, 0)) + fake_tcp, "ipv6 frag1 data first"),
+            ([b.options(44), b.fragment(60, offset())], bytes([17, 0]) + bytes(6) + raw(b.l4(17)),
+             "ipv6 frag2 data udp"),
+        ]
+        for headers, data, note in chains:
+            frame = b.ipv6_chain(tags, headers, data)
+            out.append((frame, note))
+
+            # cut in the fragment header and in its data, untagged only
+            if not tags:
+                data_start = len(frame) - len(data)
+                for cut in range(data_start - 8, min(data_start + 28, len(frame))):
+                    out.append((frame[:cut], note + " cut %d" % cut))
+
+    # a 128-byte snoop whose fragment data reads as headers past the window
+    for tags in tag_sets[:2]:
+        frame = b.ipv6_chain(tags, [b.fragment(0, offset())], bytes([6, 20]) + b.payload(200, 200))
+        out.append((frame, "ipv6 frag1 data past window"))
+        frame = b.ipv6_chain(tags, [b.options(44, 1), b.fragment(60, offset())],
+                             bytes([6, 30]) + b.payload(200, 200))
+        out.append((frame, "ipv6 frag2 data past window"))
+        frame = b.ipv6_chain(tags, [b.options(44, 6), b.fragment(43, offset())],
+                             bytes([6, 4]) + b.payload(200, 200))
+        out.append((frame[:128], "ipv6 frag2 data exact 128"))
+
+    # first fragments walk on to their L4 header
+    for tags in tag_sets[:3]:
+        out.append((b.ipv6_chain(tags, [b.fragment(6, 0, 1)], raw(b.l4(6))),
+                    "ipv6 frag1 first tcp"))
+        out.append((b.ipv6_chain(tags, [b.options(44), b.fragment(17, 0, 1)], raw(b.l4(17))),
+                    "ipv6 frag2 first udp"))
+        out.append((b.ipv6_chain(tags, [b.fragment(60, 0, 1), b.options(6)], raw(b.l4(6))),
+                    "ipv6 frag1 first ext tcp"))
+        frame = b.ipv6_chain(tags, [b.options(44), b.fragment(6, 0, 1)], raw(b.l4(6)))
+        out.append((frame[:14 + 4 * len(tags) + 40 + 16 + 12], "ipv6 frag2 first tcp cut"))
+
+    # IPv4 non-first fragments cut inside their data
+    for tags in tag_sets[:2]:
+        frame = b.ipv4(tags, 6, frag=offset())
+        l3_end = 14 + 4 * len(tags) + 20
+        for cut in (l3_end + 4, l3_end + 12, l3_end + 19):
+            out.append((frame[:cut], "ipv4 fragment data cut %d" % cut))
     return out
 
 
