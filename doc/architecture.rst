@@ -331,6 +331,17 @@ The snoop carries the frame from the destination MAC without FCS, cut after
 128 bytes. A snoop shorter than 128 bytes is the whole frame, and the parser
 sets ``length_exact`` with ``length_hint`` = snoop bytes + 4.
 
+While the snoop streams in, the parser keeps its first 62 bytes (two tags and
+the IPv6 fixed header) and captures four more 32-bit words: the start of the
+first and of the second extension header, the L4 ports and the TCP flags.
+The position of each word is computed from the headers captured before it.
+The five stages of ``wg_eth_parser_finish`` then decode the fields. Stage 2
+decides which extension headers are walked, and stage 4 applies the cuts.
+
+A non-first fragment header ends the walk in stage 2. The words captured
+behind it hold fragment data, so they are never used for ``ip_proto``, the
+fragment bits, the L4 fields, ``truncated`` or ``beyond_window``.
+
 ``wg_can_keygen`` (all CAN ports in one unit)
 
 .. list-table::

@@ -374,7 +374,7 @@ Table
      - killed
    * - M07
      - ``wg_eth_parser_finish.sv``
-     - 379
+     - 385
      - data
      - ``walk_ok = 1'b0;``
      - ``walk_ok = 1'b1;``
@@ -382,7 +382,7 @@ Table
      - equivalent
    * - M08
      - ``wg_eth_parser_finish.sv``
-     - 440
+     - 446
      - data
      - ``s4_d.l4_given = walk_ok && !ext1_cut && !ext2_cut && !s3_q.ext3_present &&``
      - ``s4_d.l4_given = walk_ok && ext1_cut && !ext2_cut && !s3_q.ext3_present &&``

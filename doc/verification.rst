@@ -61,10 +61,10 @@ Unit tests
        adjusted time, through a wrap of the generation
    * - ``eth_parser``
      - ``wg_eth_parser``
-     - 1,189 scapy-built frames with scapy's fields (tags, IPv4 options
-       and fragments, IPv6 extension headers, cuts at many lengths, runts,
-       length hint), back to back and with random gaps and junk outside
-       ``tkeep``
+     - 1,422 scapy-built frames with scapy's fields (tags, IPv4 options
+       and fragments, IPv6 extension headers, non-first IPv6 fragments whose
+       data reads as further headers, cuts at many lengths, runts, length
+       hint), back to back and with random gaps and junk outside ``tkeep``
    * - ``eth_parser_hint``
      - ``wg_eth_parser``
      - the length hint for every IP length field around the point where it
