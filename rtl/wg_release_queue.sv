@@ -63,7 +63,10 @@ module wg_release_queue
   logic forward;
 
   assign tail = head_q + count_q[EntryW-1:0];
-  assign alloc_ok_o = (count_q != FullCount);
+
+  // count_q drops at the edge that loads a descriptor, yet the entry is free only from the cycle
+  // after that descriptor. The last place is refused while desc_valid_o is high.
+  assign alloc_ok_o = (count_q != FullCount) && !(desc_valid_o && count_q == FullCount - 1'b1);
   assign alloc_handle_o = {gen_q[tail], tail};
   assign alloc = alloc_i && alloc_ok_o;
 
@@ -141,6 +144,8 @@ module wg_release_queue
   `WG_ASSERT(CountBound_A, count_q <= FullCount)
   `WG_ASSERT(ValidCount_A, $countones(valid_q) == 32'(count_q))
   `WG_ASSERT(AllocWhenFree_A, alloc |-> !valid_q[tail])
+  `WG_ASSERT(TakenBound_A, 32'(count_q) + 32'(desc_valid_o) <= ReleaseDepth)
+  `WG_ASSERT(FreeAfterLeave_A, alloc && desc_valid_o |-> tail != head_q - 1'b1)
   `WG_ASSERT(HeadValid_A, (count_q != '0) == valid_q[head_q])
 
   for (genvar e = 0; e < ReleaseDepth; e++) begin : gen_entry_check
