@@ -125,6 +125,7 @@ module wg_release_fv
   logic result_ok;
   logic safe_ok;
   logic lost_ok;
+  logic reuse_ok;
 
   assign quiet_ok = ticks_q == TimerW'(Delay) || !desc_valid[WatchPort];
   assign once_ok = !due || desc_valid[WatchPort] == allocated_q;
@@ -134,6 +135,9 @@ module wg_release_fv
       (overrun[WatchPort] && desc[WatchPort].reason.safe && desc[WatchPort].epoch == epoch_last_q &&
        desc[WatchPort].permit == globals_last2_q[epoch_last_q].safe_action.permit);
   assign lost_ok = lost[WatchPort] == (open_i && hdr_done_i[WatchPort] && !alloc_ok[WatchPort]);
+  // The watched entry stays taken in its due cycle and is free from the cycle after
+  assign reuse_ok = !(due && allocated_q && alloc &&
+                      alloc_handle[WatchPort][EntryW-1:0] == handle_q[EntryW-1:0]);
 
   // QUEUE STATE
   // The queue of the watched port against the watch, the lemmas that make the proof inductive.
@@ -214,11 +218,13 @@ module wg_release_fv
       assert (result_ok);
       assert (safe_ok);
       assert (lost_ok);
+      assert (reuse_ok);
       assert (queue_ok);
       assert (watch_ok);
       cover (due && allocated_q && written_q);
       cover (due && allocated_q && !written_q);
       cover (due && !allocated_q);
+      cover (due && allocated_q && lost[WatchPort]);
       cover (watching_q && wr_valid_i && 32'(wr_i.port) == WatchPort &&
              wr_i.handle[EntryW-1:0] == handle_q[EntryW-1:0] && wr_i.handle != handle_q);
     end
@@ -267,6 +273,12 @@ module wg_release_fv
   end
   LostP :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lost_ok)
+  else begin
+    fails_q++;
+    $error("%m failed");
+  end
+  ReuseP :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reuse_ok)
   else begin
     fails_q++;
     $error("%m failed");

@@ -104,6 +104,7 @@ module tb_fv_release;
   int unsigned written[NumWatched];
   int unsigned missing[NumWatched];
   int unsigned stale  [NumWatched];
+  int unsigned refused[NumWatched];  // headers lost in the watched entry's due cycle
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -112,11 +113,13 @@ module tb_fv_release;
       stale[0] += 32'(u_eth.watching_q && wr_valid && wr.port == 0 &&
                       wr.handle[EntryW-1:0] == u_eth.handle_q[EntryW-1:0] &&
                       wr.handle != u_eth.handle_q);
+      refused[0] += 32'(u_eth.due && u_eth.allocated_q && u_eth.lost[0]);
       written[1] += 32'(u_can.due && u_can.allocated_q && u_can.written_q);
       missing[1] += 32'(u_can.due && u_can.allocated_q && !u_can.written_q);
       stale[1] += 32'(u_can.watching_q && wr_valid && wr.port == 2 &&
                       wr.handle[EntryW-1:0] == u_can.handle_q[EntryW-1:0] &&
                       wr.handle != u_can.handle_q);
+      refused[1] += 32'(u_can.due && u_can.allocated_q && u_can.lost[2]);
     end
   end
 
@@ -129,14 +132,15 @@ module tb_fv_release;
       written[w] = 0;
       missing[w] = 0;
       stale[w]   = 0;
+      refused[w] = 0;
     end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (Cycles) @(negedge clk);
     for (int w = 0; w < NumWatched; w++) begin
-      $display("watch %0d: %0d written, %0d overrun, %0d stale writes", w, written[w], missing[w],
-               stale[w]);
-      if (written[w] == 0 || missing[w] == 0 || stale[w] == 0) begin
+      $display("watch %0d: %0d written, %0d overrun, %0d stale writes, %0d lost at due", w,
+               written[w], missing[w], stale[w], refused[w]);
+      if (written[w] == 0 || missing[w] == 0 || stale[w] == 0 || refused[w] == 0) begin
         $display("TEST FAILED: watch %0d left a property untriggered", w);
         $finish;
       end

@@ -14,6 +14,8 @@ module release_bench
   localparam int unsigned DescW = $bits(desc_t);
   localparam int unsigned GlobalsW = $bits(globals_t);
   localparam int unsigned HandleCount = 1 << HandleW;
+  localparam int unsigned DirectedPort = 0;
+  localparam longint unsigned DirectedAt = 48;  // first header of the directed case
 
   // DUT
 
@@ -83,6 +85,7 @@ module release_bench
   endclass
 
   Entry entries[NumPorts][$];
+  bit leaving[NumPorts];  // an entry left this cycle and is still taken
   Write pending[$];
   int unsigned allocations[NumPorts];
   int unsigned delay[NumPorts];
@@ -91,6 +94,7 @@ module release_bench
   plan_e wr_plan;
   longint unsigned open_until;
   longint unsigned closed_until;
+  longint unsigned directed_end;
 
   // Tallies
   longint unsigned n_desc;
@@ -101,10 +105,16 @@ module release_bench
   longint unsigned n_late;
   longint unsigned n_stale;
   longint unsigned n_closed;
+  longint unsigned n_lost_at_due;
+  int unsigned n_directed;
 
   function automatic void fail(string reason);
     $display("TEST FAILED: %s build: %s", Build.name(), reason);
     $finish;
+  endfunction
+
+  function automatic int unsigned taken(int unsigned port);
+    return entries[port].size() + int'(leaving[port]);
   endfunction
 
   function automatic desc_t random_desc();
@@ -199,6 +209,48 @@ module release_bench
     pending.push_back(item);
   endfunction
 
+  // DIRECTED CASE
+  // Four headers fill the queue of a 1G port. A fifth in the due cycle of the first is lost,
+  // and a sixth in the cycle after takes the entry the first one left.
+
+  function automatic bit directed_header(longint unsigned cycle);
+    longint unsigned first;
+    first = DirectedAt;
+    return (cycle >= first && cycle < first + ReleaseDepth) || cycle == first + delay[DirectedPort] ||
+        cycle == first + delay[DirectedPort] + 1;
+  endfunction
+
+  function automatic void check_directed(longint unsigned cycle);
+    longint unsigned due;
+    due = DirectedAt + delay[DirectedPort];
+    if (cycle == due) begin
+      if (!hdr_done[DirectedPort] || !open) fail("directed case: no fifth header");
+      if (alloc_ok[DirectedPort] !== 1'b0 || lost[DirectedPort] !== 1'b1) begin
+        fail($sformatf(
+             "cycle %0d port %0d: fifth header in the first one's due cycle, alloc_ok %b lost %b",
+             cycle,
+             DirectedPort,
+             alloc_ok[DirectedPort],
+             lost[DirectedPort]
+             ));
+      end
+      n_directed++;
+    end
+    if (cycle == due + 1) begin
+      if (!hdr_done[DirectedPort] || !open) fail("directed case: no sixth header");
+      if (alloc_ok[DirectedPort] !== 1'b1 || lost[DirectedPort] !== 1'b0) begin
+        fail($sformatf(
+             "cycle %0d port %0d: sixth header in the cycle after due, alloc_ok %b lost %b",
+             cycle,
+             DirectedPort,
+             alloc_ok[DirectedPort],
+             lost[DirectedPort]
+             ));
+      end
+      n_directed++;
+    end
+  endfunction
+
   // STIMULUS
 
   task automatic drive(longint unsigned cycle);
@@ -210,7 +262,7 @@ module release_bench
     end else if (!open && cycle >= closed_until) begin
       open = 1'b1;
       open_until = cycle + 2000 + $urandom % 20000;
-    end else if (open && cycle >= open_until) begin
+    end else if (open && cycle >= open_until && cycle >= directed_end) begin
       open = 1'b0;
       closed_until = cycle + 1 + $urandom % 60;
     end
@@ -218,7 +270,9 @@ module release_bench
     for (int unsigned p = 0; p < NumPorts; p++) begin
       hdr_done[p] = 1'b0;
       if ($urandom % 3000 == 0) dense[p] = !dense[p];
-      if (cycle >= next_header[p]) begin
+      if (p == DirectedPort && cycle < directed_end) begin
+        hdr_done[p] = directed_header(cycle);
+      end else if (cycle >= next_header[p]) begin
         hdr_done[p] = 1'b1;
         if (dense[p]) begin
           next_header[p] = cycle + 1 + $urandom % (delay[p] / 4);
@@ -257,9 +311,11 @@ module release_bench
 
     // Release of every entry due now
     for (int unsigned p = 0; p < NumPorts; p++) begin
+      leaving[p] = 0;
       if (entries[p].size() > 0 && entries[p][0].due == cycle) begin
         entry = entries[p].pop_front();
-        want  = entry.written ? entry.result : safe_decision(epoch_last, globals_last2);
+        leaving[p] = 1;
+        want = entry.written ? entry.result : safe_decision(epoch_last, globals_last2);
         if (desc_valid[p] !== 1'b1)
           fail($sformatf("cycle %0d port %0d: no descriptor at due", cycle, p));
         if (desc[p] !== want) begin
@@ -276,15 +332,15 @@ module release_bench
       end
     end
 
-    // Allocation view
+    check_directed(cycle);
+
+    // Allocation view, with the entry that leaves now still taken
     for (int unsigned p = 0; p < NumPorts; p++) begin
-      if (alloc_ok[p] !== (entries[p].size() < ReleaseDepth)) begin
+      int unsigned held;
+      held = taken(p);
+      if (alloc_ok[p] !== (held < ReleaseDepth)) begin
         fail($sformatf(
-             "cycle %0d port %0d: alloc_ok %b with %0d entries",
-             cycle,
-             p,
-             alloc_ok[p],
-             entries[p].size()
+             "cycle %0d port %0d: alloc_ok %b with %0d entries taken", cycle, p, alloc_ok[p], held
              ));
       end
       if (alloc_ok[p] && alloc_handle[p] !== HandleW'(allocations[p] % HandleCount)) begin
@@ -326,7 +382,7 @@ module release_bench
       want_lost = 0;
       if (hdr_done[p] && !open) n_closed++;
       if (hdr_done[p] && open) begin
-        if (entries[p].size() < ReleaseDepth) begin
+        if (taken(p) < ReleaseDepth) begin
           entry = new();
           entry.handle = allocations[p] % HandleCount;
           entry.allocated = cycle;
@@ -338,6 +394,7 @@ module release_bench
         end else begin
           want_lost = 1;
           n_lost++;
+          if (leaving[p]) n_lost_at_due++;
         end
       end
       if (lost[p] !== want_lost) fail($sformatf("cycle %0d port %0d: lost %b", cycle, p, lost[p]));
@@ -368,13 +425,18 @@ module release_bench
     n_late = 0;
     n_stale = 0;
     n_closed = 0;
+    n_lost_at_due = 0;
+    n_directed = 0;
     for (int unsigned p = 0; p < NumPorts; p++) begin
       delay[p] = port_delay(Build, p);
       allocations[p] = 0;
       dense[p] = ($urandom % 4 == 0);
       next_header[p] = $urandom % 64;
+      leaving[p] = 0;
     end
     check_delays();
+    directed_end = DirectedAt + 2 * delay[DirectedPort] + 2;
+    next_header[DirectedPort] = directed_end;
 
     @(posedge rst_n);
     for (longint unsigned cycle = 0; cycle < Cycles; cycle++) begin
@@ -393,9 +455,12 @@ module release_bench
     if (n_late == 0) fail("no late result discarded");
     if (n_stale == 0) fail("no stale result discarded");
     if (n_closed == 0) fail("no header while closed");
+    if (n_directed != 2) fail("directed case not run");
+    if (n_lost_at_due == 0) fail("no header lost in a due cycle");
     $display(
-        "%s build: %0d descriptors, %0d results taken (%0d just before due), %0d late and %0d stale discarded, %0d overruns, %0d lost, %0d headers while closed",
-        Build.name(), n_desc, n_result, n_forward, n_late, n_stale, n_overrun, n_lost, n_closed);
+        "%s build: %0d descriptors, %0d results taken (%0d just before due), %0d late and %0d stale discarded, %0d overruns, %0d lost (%0d in a due cycle), %0d headers while closed",
+        Build.name(), n_desc, n_result, n_forward, n_late, n_stale, n_overrun, n_lost,
+        n_lost_at_due, n_closed);
     done = 1'b1;
   end
 
