@@ -423,7 +423,7 @@ Release line
      - allocates the tail entry of the port's queue with due = now + D
    * - ``alloc_ok_o[NumPorts]``, ``alloc_handle_o[NumPorts]``
      - out
-     - queue not full, and the tail handle; valid in every cycle. A handle is
+     - an entry is free, and the tail handle; valid in every cycle. A handle is
        the entry index (low ``EntryW`` bits) and the entry's allocation
        count modulo 4, so a late result for an entry that has since been
        reused is recognized and discarded
@@ -448,6 +448,12 @@ Release line
 register in the cycle before due, with the result or, when none was
 written, the overrun descriptor of the epoch of that cycle, which the
 release line keeps registered for both views.
+
+The entry leaves the queue's count when its output register is loaded, but
+it stays taken through its due cycle and is free from the cycle after.
+``alloc_ok_o`` is low while four entries are counted, and also while three
+are and ``desc_valid_o`` is high, because the tail is then the entry whose
+descriptor is leaving.
 
 Tables
 ~~~~~~

@@ -518,7 +518,7 @@ Table
      - killed
    * - M25
      - ``wg_release_queue.sv``
-     - 93
+     - 96
      - data
      - ``fire_at_q[tail] <= cycle_i + FireOffset;``
      - ``fire_at_q[tail] <= cycle_i - FireOffset;``
@@ -526,7 +526,7 @@ Table
      - killed
    * - M26
      - ``wg_release_queue.sv``
-     - 157
+     - 162
      - data
      - ``assign spacing = fire_at_q[younger] - fire_at_q[older];``
      - ``assign spacing = fire_at_q[younger] + fire_at_q[older];``

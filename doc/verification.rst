@@ -157,7 +157,10 @@ Unit tests
      - ``wg_release``
      - exact due cycle, results before and at due, overrun descriptor of
        the due cycle's epoch, stale handles discarded and flagged as not
-       stored, lost headers at a full queue
+       stored, lost headers at a full queue, where an entry counts as taken
+       through its due cycle. A directed case on port 0 fills the queue with
+       four headers, then a fifth in the first one's due cycle must be lost
+       and a sixth in the cycle after must take the freed entry
    * - ``hash_table``
      - ``wg_hash_table``
      - lookups in both views against a view model, the insert cases,
@@ -2051,10 +2054,12 @@ proofs under ``formal/slow``.
        written result, or the overrun descriptor with the safe action and
        the epoch of the cycle before due. A write whose handle names an
        older occupant of the entry is not taken, and ``LOST`` pulses exactly
-       when a header finds the queue full. Writes are assumed to name a port
-       of the build
+       when a header finds the queue full. The watched entry is not taken
+       again in its due cycle. Writes are assumed to name a port of the
+       build
      - smtbmc with bitwuzla, 2 (101 s with its cover). Cover 140 with
-       yices, Ethernet port
+       yices, Ethernet port, including a header lost in the watched
+       entry's due cycle
    * - ``rr_arbiter_bound``
      - ``wg_rr_arbiter``
      - at widths 1, 5 and 11, for any requests and enable, the grant is
