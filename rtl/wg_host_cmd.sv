@@ -59,13 +59,15 @@ module wg_host_cmd
   localparam logic [3:0] TargetFilterCounts = 4'd1;
   localparam logic [3:0] TargetFilterSduCounts = 4'd2;
   localparam logic [3:0] TargetMeterState = 4'd1;
+  localparam int unsigned LabelLsb = 128;  // label in the result of a label table image
 
   typedef enum logic [2:0] {
     CMD_IDLE   = 3'd0,
     CMD_ISSUE  = 3'd1,
     CMD_WAIT   = 3'd2,
     CMD_REFUSE = 3'd3,
-    CMD_SYNC   = 3'd4
+    CMD_SYNC   = 3'd4,
+    CMD_ANSWER = 3'd5
   } cmd_state_e;
 
   cmd_state_e state_q;
@@ -98,6 +100,7 @@ module wg_host_cmd
   logic listed;
   logic shadow;
   logic table_built;
+  logic label_zero;
   logic rsp_hit;
   tbl_rsp_t rsp_sel;
 
@@ -128,6 +131,12 @@ module wg_host_cmd
       endcase
     end
   end
+
+  // An insert of label 0 into a label table is answered here with ST_BAD_INDEX, OKAY and
+  // IRQ_CMD_DONE, as a table answer, so the tables need no check of their own.
+  assign label_zero = op_q == TBL_INSERT &&
+      32'(table_q) inside {TableMacLabel, TableIpv4Label, TableIpv6Label} &&
+      data_q[LabelLsb/32][LabelLsb%32+:LabelW] == '0;
 
   always_comb begin
     rsp_hit = 1'b0;
@@ -161,7 +170,13 @@ module wg_host_cmd
           sync_issue_d = '1;
           sync_wait_d = '0;
         end else if (go_i) begin
-          state_d = (!listed || (shadow && lock_i)) ? CMD_REFUSE : CMD_ISSUE;
+          if (!listed || (shadow && lock_i)) begin
+            state_d = CMD_REFUSE;
+          end else if (label_zero) begin
+            state_d = CMD_ANSWER;
+          end else begin
+            state_d = CMD_ISSUE;
+          end
         end
       end
       CMD_ISSUE: begin
@@ -175,6 +190,7 @@ module wg_host_cmd
         end
       end
       CMD_REFUSE: state_d = CMD_IDLE;
+      CMD_ANSWER: state_d = CMD_IDLE;
       CMD_SYNC: begin
         if (sync_issue_d == '0 && sync_wait_d == '0) begin
           state_d = CMD_IDLE;
@@ -220,6 +236,11 @@ module wg_host_cmd
         done_q <= 1'b1;
         status_q <= rsp_sel.status;
         rsp_data_q <= rsp_sel.data;
+      end
+      if (state_q == CMD_ANSWER) begin
+        done_q <= 1'b1;
+        status_q <= ST_BAD_INDEX;
+        rsp_data_q <= '0;
       end
     end
   end
@@ -273,11 +294,12 @@ module wg_host_cmd
   end
 
   assign go_wait_o = (state_q != CMD_IDLE && !sync_refuse) || sync_start_i || (shadow && hold_i);
-  assign go_done_o = state_q == CMD_REFUSE || sync_refuse_q || (state_q == CMD_WAIT && rsp_hit);
+  assign go_done_o = state_q inside {CMD_REFUSE, CMD_ANSWER} || sync_refuse_q ||
+      (state_q == CMD_WAIT && rsp_hit);
   assign go_error_o = state_q == CMD_REFUSE || sync_refuse_q ||
       rsp_sel.status inside {ST_PROTECT, ST_LOCKED, ST_BAD_VALUE};
-  assign busy_o = state_q inside {CMD_ISSUE, CMD_WAIT};
-  assign done_irq_o = state_q == CMD_WAIT && rsp_hit;
+  assign busy_o = state_q inside {CMD_ISSUE, CMD_WAIT, CMD_ANSWER};
+  assign done_irq_o = (state_q == CMD_WAIT && rsp_hit) || state_q == CMD_ANSWER;
   assign sync_done_o = state_q == CMD_SYNC && state_d == CMD_IDLE;
   // Scrub keeps a table's ready low for a few cycles at a time and never blocks a command, so
   // only a host command in flight holds the arm.
@@ -324,5 +346,6 @@ module wg_host_cmd
   `WG_ASSERT(IssueOnlyUnlocked_A,
              state_q == CMD_IDLE && state_d == CMD_ISSUE |-> listed && !(shadow && lock_i))
   `WG_ASSERT(FieldsHeldInFlight_A, wr_valid_i |-> state_q inside {CMD_IDLE, CMD_SYNC})
+  `WG_ASSERT(LabelZeroNeverIssued_A, state_q == CMD_ISSUE |-> !label_zero)
 
 endmodule
