@@ -28,6 +28,8 @@ module wg_host_cmd_fv
   localparam logic [15:0] AddrCount = 16'h0414;
   localparam logic [15:0] AddrGo = 16'h0418;
   localparam logic [15:0] AddrData = 16'h0440;
+  localparam logic [15:0] AddrStatus = 16'h041C;
+  localparam int unsigned LabelLsb = 128;
 
   // Engine encodings of wg_host_cmd
   localparam logic [2:0] EngIdle = 3'd0;
@@ -35,6 +37,7 @@ module wg_host_cmd_fv
   localparam logic [2:0] EngWait = 3'd2;
   localparam logic [2:0] EngRefuse = 3'd3;
   localparam logic [2:0] EngSync = 3'd4;
+  localparam logic [2:0] EngAnswer = 3'd5;
 
   // DESIGN
 
@@ -45,6 +48,7 @@ module wg_host_cmd_fv
   logic done_irq;
   logic sync_done;
   logic engines_idle;
+  logic [31:0] status_word;
   logic [NumTables-1:0] cmd_valid;
   tbl_cmd_t cmd;
 
@@ -57,8 +61,8 @@ module wg_host_cmd_fv
       .wr_valid_i    (wr_valid_i),
       .wr_addr_i     (wr_addr_i),
       .wr_data_i     (wr_data_i),
-      .rd_addr_i     ('0),
-      .rd_data_o     (),
+      .rd_addr_i     (AddrStatus),
+      .rd_data_o     (status_word),
       .go_i          (go_i),
       .go_wait_o     (go_wait),
       .go_done_o     (go_done),
@@ -136,12 +140,22 @@ module wg_host_cmd_fv
          (32'(table_id) >= TableStreamId && 32'(table_id) <= TableMeter));
   endfunction
 
+  // Label table inserts of label 0, which no table may take
+  function automatic logic label_zero_op(input logic [3:0] table_id, input tbl_op_e op,
+                                         input logic [CmdDataW-1:0] data);
+    label_zero_op = op == TBL_INSERT &&
+        32'(table_id) inside {TableMacLabel, TableIpv4Label, TableIpv6Label} &&
+        data[LabelLsb+:LabelW] == '0;
+  endfunction
+
   // COMMAND HISTORY
 
   logic [NumTables-1:0] take;
   logic [NumTables-1:0] in_flight_q;  // taken and not yet answered
   logic open_q;  // CMD_GO accepted and not yet done
   logic refuse_q;  // that command must reach no table
+  logic bad_label_q;  // that command is a label 0 insert, not refused
+  logic answered_q;  // a label 0 insert ended in the cycle before
   logic taken_q;  // that command was taken by a table
   logic sync_q;  // SYNC started and not yet done
   logic [NumTables-1:0] sync_sent_q;  // tables that took this SYNC
@@ -154,12 +168,15 @@ module wg_host_cmd_fv
       in_flight_q <= '0;
       open_q <= 1'b0;
       refuse_q <= 1'b0;
+      bad_label_q <= 1'b0;
+      answered_q <= 1'b0;
       taken_q <= 1'b0;
       sync_q <= 1'b0;
       sync_sent_q <= '0;
       go_fields_q <= '{op: TBL_NOP, default: '0};
     end else begin
       in_flight_q <= take | (in_flight_q & ~rsp_valid_i);
+      answered_q  <= open_q && bad_label_q && go_done;
       if (go_i) begin
         open_q <= 1'b1;
         refuse_q <= !listed_op(
@@ -167,6 +184,13 @@ module wg_host_cmd_fv
         ) || (shadow_op(
             fields_q.table_id, fields_q.target, fields_q.op
         ) && lock_i);
+        bad_label_q <= listed_op(
+            fields_q.table_id, fields_q.op
+        ) && !(shadow_op(
+            fields_q.table_id, fields_q.target, fields_q.op
+        ) && lock_i) && label_zero_op(
+            fields_q.table_id, fields_q.op, fields_q.data
+        );
         taken_q <= 1'b0;
         go_fields_q <= fields_q;
       end else begin
@@ -202,8 +226,8 @@ module wg_host_cmd_fv
 
   // A started command goes once, to the table it names, with the fields of its CMD_GO
   assign route_ok = sync_q || cmd_valid == '0 ||
-      (open_q && !refuse_q && !taken_q && cmd_valid == NumTables'(1) << go_fields_q.table_id &&
-       cmd == expect_cmd);
+      (open_q && !refuse_q && !bad_label_q && !taken_q &&
+       cmd_valid == NumTables'(1) << go_fields_q.table_id && cmd == expect_cmd);
 
   // A command refused at the engine reaches no table and ends with SLVERR, also during SYNC
   assign refuse_ok = !(open_q && refuse_q) ||
@@ -220,9 +244,18 @@ module wg_host_cmd_fv
   tbl_status_e answer;
 
   assign answer = rsp_i[go_fields_q.table_id].status;
-  assign answer_ok = !(open_q && !refuse_q && go_done) ||
+  assign answer_ok = !(open_q && !refuse_q && !bad_label_q && go_done) ||
       (rsp_valid_i[go_fields_q.table_id] &&
        go_error == (answer inside {ST_PROTECT, ST_LOCKED, ST_BAD_VALUE}));
+
+  // A label 0 insert reaches no table and ends as a table answer would: OKAY, IRQ_CMD_DONE,
+  // then DONE with ST_BAD_INDEX and no response data
+  logic label_ok;
+
+  assign label_ok = (!(open_q && bad_label_q) || cmd_valid == '0) &&
+      (!(open_q && bad_label_q && go_done) || (!go_error && done_irq)) &&
+      (!answered_q || (status_word[6:4] == 3'(ST_BAD_INDEX) && status_word[1] &&
+                       u_dut.rsp_data_q == '0));
 
   // Idle engines leave no command in flight at any table
   assign idle_ok = !engines_idle || (!open_q && !sync_q && in_flight_q == '0);
@@ -241,11 +274,14 @@ module wg_host_cmd_fv
   logic invariant_ok;
 
   assign eng_state = u_dut.state_q;
-  assign invariant_ok = eng_state <= EngSync && sync_q == (eng_state == EngSync) &&
-      open_q == (eng_state inside {EngIssue, EngWait, EngRefuse} || u_dut.sync_refuse_q) &&
+  assign invariant_ok = eng_state <= EngAnswer && sync_q == (eng_state == EngSync) &&
+      open_q == (eng_state inside {EngIssue, EngWait, EngRefuse, EngAnswer} ||
+                 u_dut.sync_refuse_q) &&
       (!u_dut.sync_refuse_q || (refuse_q && eng_state inside {EngIdle, EngSync})) &&
       (eng_state != EngRefuse || refuse_q) &&
-      (!(eng_state inside {EngIssue, EngWait}) || !refuse_q) &&
+      (!(refuse_q && bad_label_q)) &&
+      (eng_state != EngAnswer || (bad_label_q && in_flight_q == '0)) &&
+      (!(eng_state inside {EngIssue, EngWait}) || (!refuse_q && !bad_label_q)) &&
       (eng_state != EngIssue || (!taken_q && in_flight_q == '0)) &&
       (eng_state != EngWait ||
        (taken_q && in_flight_q == NumTables'(1) << go_fields_q.table_id)) &&
@@ -275,6 +311,7 @@ module wg_host_cmd_fv
       assert (sync_ok);
       assert (idle_ok);
       assert (answer_ok);
+      assert (label_ok);
       assert (invariant_ok);
       cover (open_q && refuse_q && go_done && shadow_op(
           go_fields_q.table_id, go_fields_q.target, go_fields_q.op
@@ -286,6 +323,10 @@ module wg_host_cmd_fv
       cover (take[TablePolicer] && cmd.op == TBL_WRITE);
       cover (sync_done);
       cover (open_q && refuse_q && sync_q && go_done && lock_i);
+      cover (answered_q && 32'(go_fields_q.table_id) == TableIpv6Label);
+      cover (open_q && refuse_q && go_done && lock_i && label_zero_op(
+          go_fields_q.table_id, go_fields_q.op, go_fields_q.data
+      ));
     end
   end
 
@@ -318,7 +359,7 @@ module wg_host_cmd_fv
     $error("%m failed");
   end
   IdleP :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_ok && answer_ok)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) idle_ok && answer_ok && label_ok)
   else begin
     fails_q++;
     $error("%m failed");

@@ -40,6 +40,7 @@ module wg_top_cmd_fv
   localparam int unsigned NumShadow = NumFirst + NumStream;
   localparam int unsigned FlipW = $clog2(DrainCycles + 1);
   localparam logic [15:0] AddrGo = 16'h0418;
+  localparam int unsigned LabelLsb = 128;
 
   // Engine and write channel encodings of wg_host_cmd and wg_host_write_channel
   localparam logic [2:0] EngIdle = 3'd0;
@@ -47,6 +48,7 @@ module wg_top_cmd_fv
   localparam logic [2:0] EngWait = 3'd2;
   localparam logic [2:0] EngRefuse = 3'd3;
   localparam logic [2:0] EngSync = 3'd4;
+  localparam logic [2:0] EngAnswer = 3'd5;
   localparam logic [1:0] ChanGo = 2'd2;
 
   // DESIGN
@@ -149,6 +151,7 @@ module wg_top_cmd_fv
   logic [3:0] eng_table;
   logic [3:0] eng_target;
   tbl_op_e eng_op;
+  logic [CmdDataW-1:0] eng_data;
 
   assign go = u_dut.u_host_regs.u_cmd.go_i;
   assign go_wait = u_dut.u_host_regs.u_cmd.go_wait_o;
@@ -162,9 +165,17 @@ module wg_top_cmd_fv
   assign eng_table = u_dut.u_host_regs.u_cmd.table_q;
   assign eng_target = u_dut.u_host_regs.u_cmd.target_q;
   assign eng_op = u_dut.u_host_regs.u_cmd.op_q;
+  assign eng_data = u_dut.u_host_regs.u_cmd.data_q;
 
   function automatic logic writer_op(input tbl_op_e op);
     writer_op = op inside {TBL_WRITE, TBL_FILL, TBL_INSERT, TBL_DELETE, TBL_REPAIR, TBL_SYNC};
+  endfunction
+
+  function automatic logic label_zero_op(input logic [3:0] table_id, input tbl_op_e op,
+                                         input logic [CmdDataW-1:0] data);
+    label_zero_op = op == TBL_INSERT &&
+        32'(table_id) inside {TableMacLabel, TableIpv4Label, TableIpv6Label} &&
+        data[LabelLsb+:LabelW] == '0;
   endfunction
 
   // Shadow state of a table and target: not the rule counters, filter counters or meter state
@@ -241,6 +252,7 @@ module wg_top_cmd_fv
   logic flip;
   logic epoch_ok;
   logic route_ok;
+  logic label_ok;
   logic writer_ok;
   logic flip_ok;
   logic engine_env_ok;
@@ -267,6 +279,14 @@ module wg_top_cmd_fv
                 go_op_q inside {TBL_WRITE, TBL_FILL, TBL_INSERT, TBL_DELETE, TBL_REPAIR});
         end
       end
+    end
+  end
+
+  // No label table is sent an insert of label 0
+  always_comb begin
+    label_ok = 1'b1;
+    for (int t = TableMacLabel; t <= TableIpv6Label; t++) begin
+      label_ok &= !(valid[t] && label_zero_op(4'(t), cmd[t].op, cmd[t].data));
     end
   end
 
@@ -314,8 +334,8 @@ module wg_top_cmd_fv
 
   // A CMD_GO refused during SYNC is answered in the next cycle, with the engine in SYNC or, if
   // SYNC ended meanwhile, in IDLE.
-  assign invariant_ok = eng_state <= EngSync &&
-      open_q == (eng_state inside {EngIssue, EngWait, EngRefuse} ||
+  assign invariant_ok = eng_state <= EngAnswer &&
+      open_q == (eng_state inside {EngIssue, EngWait, EngRefuse, EngAnswer} ||
                  u_dut.u_host_regs.u_cmd.sync_refuse_q) &&
       (!u_dut.u_host_regs.u_cmd.sync_refuse_q || eng_state inside {EngIdle, EngSync}) &&
       open_q == (u_dut.u_host_regs.u_write_channel.wr_state_q == ChanGo) &&
@@ -323,9 +343,9 @@ module wg_top_cmd_fv
                    go_view_q == u_dut.u_host_regs.u_cmd.view_q)) &&
       (eng_state != EngIssue || in_flight_q == '0) &&
       (eng_state != EngWait || in_flight_q == NumTables'(1) << eng_table) &&
-      (!(eng_state inside {EngIdle, EngRefuse}) || in_flight_q == '0) &&
+      (!(eng_state inside {EngIdle, EngRefuse, EngAnswer}) || in_flight_q == '0) &&
       (!(eng_state inside {EngIssue, EngWait}) ||
-       (eng_op != TBL_SYNC &&
+       (eng_op != TBL_SYNC && !label_zero_op(eng_table, eng_op, eng_data) &&
         !(go_lock_q && shadow_target(eng_table, eng_target) && writer_op(eng_op))))
       && (state != EPOCH_SYNC || !open_q || u_dut.u_host_regs.u_cmd.sync_refuse_q) &&
       (eng_state == EngSync || (u_dut.u_host_regs.u_cmd.sync_issue_q == '0 &&
@@ -358,6 +378,7 @@ module wg_top_cmd_fv
       assume (environment_ok);
       assert (epoch_ok);
       assert (route_ok);
+      assert (label_ok);
       assert (writer_ok);
       assert (flip_ok);
       assert (engine_env_ok);

@@ -921,10 +921,16 @@ module tb_host_regs_bench
   task automatic command(int unsigned table_id, tbl_op_e op, int unsigned target,
                          tbl_status_e status, bit [1:0] want_resp, bit reach,
                          tbl_status_e want_status);
-    bit [31:0] data;
-    bit [ 1:0] resp;
     bit [31:0] words[DataWords];
     foreach (words[k]) words[k] = $urandom;
+    command_words(table_id, op, target, words, status, want_resp, reach, want_status);
+  endtask
+
+  task automatic command_words(int unsigned table_id, tbl_op_e op, int unsigned target,
+                               bit [31:0] words[DataWords], tbl_status_e status,
+                               bit [1:0] want_resp, bit reach, tbl_status_e want_status);
+    bit [31:0] data;
+    bit [ 1:0] resp;
     wr(RegCmdTable, table_id);
     wr(RegCmdOp, 32'(op));
     wr(RegCmdTarget, target);
@@ -1025,6 +1031,84 @@ module tb_host_regs_bench
         do @(posedge clk); while (!(awaddr == RegCmdGo && awvalid));
         repeat (40) @(posedge clk);
         if (taken.size() != 0 || bvalid) fail("a gate write ran during DRAIN");
+        hold <= 1'b0;
+      end
+    join
+  endtask
+
+  // LABEL INSERTS
+  // A label table insert whose label ([135:128]) is 0 gets ST_BAD_INDEX with OKAY and
+  // IRQ_CMD_DONE, as a table answer, and reaches no table. Result bits above the label are
+  // ignored, and the insert response carries no data.
+
+  localparam int unsigned LabelLsb = 128;
+  localparam int unsigned IrqCmdDone = 8;
+
+  task automatic label_command(int unsigned table_id, tbl_op_e op, bit [7:0] label, bit above,
+                               tbl_status_e status, bit [1:0] want_resp, bit reach,
+                               tbl_status_e want_status, bit want_irq);
+    bit [DataWords*32-1:0] image;
+    bit [31:0] words[DataWords];
+    bit [31:0] data;
+    for (int k = 0; k < DataWords; k++) image[32*k+:32] = $urandom;
+    if (!above) image[DataWords*32-1:LabelLsb] = '0;
+    image[LabelLsb+:8] = label;
+    foreach (words[k]) words[k] = image[32*k+:32];
+    wr(RegIrqStatus, 32'(1) << IrqCmdDone);
+    command_words(table_id, op, 0, words, status, want_resp, reach, want_status);
+    rd(RegIrqStatus, data);
+    if (data[IrqCmdDone] != want_irq) begin
+      fail($sformatf(
+           "table %0d op %0d label %0d: IRQ_CMD_DONE %0d, expected %0d",
+           table_id,
+           op,
+           label,
+           data[IrqCmdDone],
+           want_irq
+           ));
+    end
+    if (!reach && want_resp == Okay) begin
+      for (int k = 0; k < DataWords; k++) begin
+        expect_reg(RegCmdRsp + 16'(4 * k), 32'h0, $sformatf("CMD_RSP[%0d] of a label 0 insert", k));
+      end
+    end
+  endtask
+
+  task automatic check_label_inserts();
+    bit [7:0] label;
+
+    // Label 0, with and without result bits above the label, then a label that is stored
+    for (int t = TableMacLabel; t <= TableIpv6Label; t++) begin
+      label_command(t, TBL_INSERT, 8'h00, 0, ST_OK, Okay, 0, ST_BAD_INDEX, 1);
+      label_command(t, TBL_INSERT, 8'h00, 1, ST_OK, Okay, 0, ST_BAD_INDEX, 1);
+      label = 8'($urandom_range(255, 1));
+      label_command(t, TBL_INSERT, label, 1, ST_OK, Okay, 1, ST_OK, 1);
+      label_command(t, TBL_INSERT, 8'h01, 0, ST_FULL, Okay, 1, ST_FULL, 1);
+    end
+
+    // A result of 0 is stored by the other hashed tables, and other label table ops pass
+    label_command(TableFdb, TBL_INSERT, 8'h00, 0, ST_OK, Okay, 1, ST_OK, 1);
+    label_command(TableCanRoute, TBL_INSERT, 8'h00, 0, ST_OK, Okay, 1, ST_OK, 1);
+    label_command(TableStreamId, TBL_INSERT, 8'h00, 0, ST_OK, Okay, 1, ST_OK, 1);
+    label_command(TableMacLabel, TBL_DELETE, 8'h00, 0, ST_OK, Okay, 1, ST_OK, 1);
+    label_command(TableIpv4Label, TBL_FIND, 8'h00, 0, ST_NOT_FOUND, Okay, 1, ST_NOT_FOUND, 1);
+
+    // The lock is checked first
+    lock <= 1'b1;
+    @(posedge clk);
+    label_command(TableIpv4Label, TBL_INSERT, 8'h00, 0, ST_OK, Slverr, 0, ST_LOCKED, 0);
+    lock <= 1'b0;
+    @(posedge clk);
+
+    // In DRAIN a label 0 insert waits like any other insert
+    hold <= 1'b1;
+    @(posedge clk);
+    fork
+      label_command(TableIpv6Label, TBL_INSERT, 8'h00, 1, ST_OK, Okay, 0, ST_BAD_INDEX, 1);
+      begin
+        do @(posedge clk); while (!(awaddr == RegCmdGo && awvalid));
+        repeat (40) @(posedge clk);
+        if (bvalid) fail("a label 0 insert was answered during DRAIN");
         hold <= 1'b0;
       end
     join
@@ -1194,6 +1278,7 @@ module tb_host_regs_bench
     check_sync();
     check_walk();
     check_commands();
+    check_label_inserts();
     check_test_lookup();
     check_irq();
     check_ecc_counters();
