@@ -606,7 +606,7 @@ Host port
      - read channel and read multiplexer, tear-free 64-bit reads
    * - ``wg_host_cmd``
      - ``CMD_*`` registers, one table command at a time, the lock check,
-       and the SYNC fan-out to every table
+       the label check of inserts, and the SYNC fan-out to every table
    * - ``wg_host_globals``
      - both banks of ``globals_t``; writes go to the shadow bank, SYNC
        copies the active bank into it
@@ -631,6 +631,15 @@ thus reaches a register file through one compare, which keeps the path from
 ``s_axil_awaddr_i`` into ``TEST_REQ`` and the other register files short.
 The full decode only sets the response, and assertions in
 ``wg_host_write_decode`` compare every enable with it.
+
+The command engine answers an insert of label 0 into a label table (tables
+1-3, result bits [135:128]) itself, so the label tables need no check of
+their own. The check follows the op, table and lock checks and is made in
+the cycle in which the ``CMD_GO`` is performed, after DRAIN for a held
+write. Such a command reaches no table. In the next cycle the engine sets
+``DONE`` with ``ST_BAD_INDEX``, clears the response words, pulses
+``IRQ_CMD_DONE`` and answers the write with OKAY, as a table answer would.
+Every other command keeps its path and timing.
 
 Every interrupt cause has a source of its own, and none is merged with
 another:

@@ -346,7 +346,13 @@ Unit tests
        commands listed and refused for the stream tables, configuration
        commands refused while locked and held in DRAIN beside counter and
        meter state commands that are served, the test lookup image, the
-       interrupts and the ECC counters are checked as well
+       interrupts and the ECC counters are checked as well. An insert of
+       label 0 into each label table, with and without result bits above
+       the label, gets ``ST_BAD_INDEX`` with OKAY, ``IRQ_CMD_DONE`` and zero
+       response words and reaches no table, while a non-zero label, a zero
+       result in tables 4, 5 and 9 and other label table ops with label 0
+       reach their table. Under the lock such an insert gets ``ST_LOCKED``,
+       and in DRAIN it waits like any other insert
    * - ``fv_calendar``, ``fv_release``, ``fv_epoch_ctrl``, ``fv_acl_scan``,
        ``fv_log_master``, ``fv_log_rec``, ``fv_rule_counters``,
        ``fv_filter_view``, ``fv_gate_view``, ``fv_meter_view``,
@@ -1901,7 +1907,11 @@ proofs under ``formal/slow``.
        Writes of the filter counters (targets 1 and 2) and of the meter
        state (target 1) are shared by both views and pass the lock. A
        command that a table answers ends with SLVERR exactly when the
-       status is ``ST_PROTECT``, ``ST_LOCKED`` or ``ST_BAD_VALUE``. SYNC is
+       status is ``ST_PROTECT``, ``ST_LOCKED`` or ``ST_BAD_VALUE``. An
+       insert of label 0 into tables 1-3 that passes those checks reaches
+       no table and ends with OKAY and ``IRQ_CMD_DONE``, after which
+       ``CMD_STATUS`` reads ``DONE`` with ``ST_BAD_INDEX`` and the response
+       words are 0. SYNC is
        sent once to every table and ends only when every table has
        answered. While the engine is idle no command is in flight at any
        table. The
@@ -1918,8 +1928,9 @@ proofs under ``formal/slow``.
        13 s of processor time, ``make build/formal/host_cmd.status``).
        Cover 12 with yices: a locked write refused, a gate write answered
        ``ST_BAD_VALUE`` with SLVERR, the end of a SYNC and a locked command
-       refused during SYNC (step 3), a policer write taken (step 4) and a
-       filter counter write taken under the lock (step 5)
+       refused during SYNC (step 3), a policer write taken and a label 0
+       insert refused under the lock (step 4), and a filter counter write
+       taken under the lock and a label 0 insert answered (step 5)
    * - ``log_master_order``
      - ``wg_log_master``
      - every record accepted is numbered. The writes carry the taken
@@ -2135,7 +2146,8 @@ proofs under ``formal/slow``.
        gets the walk start. Outside SYNC a command reaches only the table
        instance of the id named at its ``CMD_GO``, with that ``CMD_GO``'s op
        and view, and never as a shadow-changing command refused under the
-       lock. SYNC reaches the tables only in the SYNC state. A command that
+       lock. No label table is sent an insert of label 0. SYNC reaches the
+       tables only in the SYNC state. A command that
        may write (write, fill, insert, delete, repair or SYNC) is taken by
        one of the eight tables with two views only in IDLE or HELD, or for
        SYNC in SYNC. At every flip no such command is in flight at any of
