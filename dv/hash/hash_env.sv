@@ -7,6 +7,7 @@ module hash_env #(
     parameter bit             Label     = 1'b1,                 // two lookups a slot instead of one
     parameter bit             KickCases = 1'b0,                 // kick-path cases instead of the table cases
     parameter bit             FullCases = 1'b0,                 // full rated views instead of the other cases
+    parameter int unsigned    RatedSet  = 0,                    // keys of one rated policy, 0 for two a bucket
     parameter int unsigned    RandomOps = 1000,
     parameter bit             DoFill    = 1'b1,
     parameter int unsigned    Rounds    = 6,                    // revisit case repeats

@@ -3,7 +3,7 @@
   // the other view holds another one, as a policy change does. Policies are
   // numbered in the order they are loaded and never share a key.
 
-  localparam int unsigned PolicyEntries = RatedEntries / 2;
+  localparam int unsigned PolicyEntries = (RatedSet != 0) ? RatedSet : RatedEntries / 2;
   localparam int unsigned Policies = 3;
 
   key_t policy_keys[Policies][$];

@@ -652,7 +652,7 @@
     reg_row(16'h0018, AccRo, is_large ? 32'h0100_0800 : 32'h0040_0200, 0, "POOLS");
     reg_row(16'h001C, AccRo, is_large ? 32'h00A0_0140 : 32'h0000_00C0, 0, "DELAY_ETH");
     reg_row(16'h0020, AccRo, is_large ? 32'h0000_1040 : 32'h0000_0440, 0, "DELAY_CAN");
-    reg_row(16'h0028, AccRo, is_large ? 32'h0100_0100 : 32'h0040_0040, 0, "STREAM_SIZE");
+    reg_row(16'h0028, AccRo, is_large ? 32'h0100_0200 : 32'h0040_0080, 0, "STREAM_SIZE");
     reg_row(16'h002C, AccRo, is_large ? 32'h0080_1020 : 32'h0020_1008, 0, "GATE_SIZE");
     reg_row(16'h0040, AccRw, 32'h1, 32'h1, "CTRL");
     reg_row(16'h0044, AccRo, 32'h1, 0, "STATUS");

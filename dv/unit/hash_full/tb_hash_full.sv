@@ -4,7 +4,11 @@ module tb_hash_full;
   import wg_pkg::*;
 
   localparam longint unsigned Watchdog = 1_000_000;
-  localparam int unsigned Tables = 7;
+  localparam int unsigned Tables = 9;
+
+  // Rated entries of the stream identity table, kept apart from its bucket count
+  localparam int unsigned StreamRatedSmall = 256;
+  localparam int unsigned StreamRatedLarge = 1024;
 
   logic clk = 1'b0;
   longint unsigned cycle = 0;
@@ -113,6 +117,36 @@ module tb_hash_full;
   ) u_canrt_large (
       .clk (clk),
       .done(done[6])
+  );
+
+  // STREAM IDENTITY TABLE
+
+  hash_env #(
+      .Build    (BUILD_SMALL),
+      .KeyW     (StreamKeyW),
+      .ResW     (FilterW),
+      .Buckets  (build_cfg(BUILD_SMALL).stream_buckets),
+      .Label    (1'b0),
+      .FullCases(1'b1),
+      .RatedSet (StreamRatedSmall),
+      .Name     ("stream identity, small")
+  ) u_stream (
+      .clk (clk),
+      .done(done[7])
+  );
+
+  hash_env #(
+      .Build    (BUILD_LARGE),
+      .KeyW     (StreamKeyW),
+      .ResW     (FilterW),
+      .Buckets  (build_cfg(BUILD_LARGE).stream_buckets),
+      .Label    (1'b0),
+      .FullCases(1'b1),
+      .RatedSet (StreamRatedLarge),
+      .Name     ("stream identity, large")
+  ) u_stream_large (
+      .clk (clk),
+      .done(done[8])
   );
 
   initial begin
