@@ -38,7 +38,7 @@ SYNTH_PARAMS_wg_hash_table_k128 := KeyW=128 ResW=8
 SYNTH_TOP_wg_hash_table_k35 := wg_hash_table
 SYNTH_PARAMS_wg_hash_table_k35 := KeyW=35 ResW=43 Buckets=1024
 SYNTH_TOP_wg_hash_table_k67 := wg_hash_table
-SYNTH_PARAMS_wg_hash_table_k67 := KeyW=67 ResW=8 Buckets=256
+SYNTH_PARAMS_wg_hash_table_k67 := KeyW=67 ResW=8 Buckets=512
 SYNTH_PARAMS_wg_secded_dec := DataW=273
 SYNTH_SDC_wg_secded_dec := syn/wg_secded_dec.sdc
 
