@@ -174,7 +174,7 @@ Verification not run yet
        ``top_formal`` takes is covered only by the routed check of Targets
        not met, which gave no answer
    * - layout of the full-size builds
-     - the large build (722,355 cells) is laid out unit by unit, each unit
+     - the large build (722,460 cells) is laid out unit by unit, each unit
        at its default parameters, which are those of the large build. The
        hashed table is laid out at three parameter sets, a 128-bit key with
        an 8-bit result (the IPv6 label table), a 35-bit key with a 43-bit

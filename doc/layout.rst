@@ -2,8 +2,8 @@ Layout
 ======
 
 We lay out Wight-ACL on ASAP7 at 400 MHz. The large build synthesizes to
-722,355 cells (178,675 of them registers) and 472 fakeram macros with an
-estimated worst slack of +421.1 ps at 2.5 ns (``make synth`` on the current
+722,460 cells (178,697 of them registers) and 496 fakeram macros with an
+estimated worst slack of +446.9 ps at 2.5 ns (``make synth`` on the current
 RTL). That is far over the 40,000 cells up to which a block is laid out
 whole, so the large build is laid out unit by unit, each unit closed on its
 own against the port budget of the top. The logic of ``wg_top`` between the
@@ -120,8 +120,8 @@ The register that the rule picks has no other role. In the whole top it is
 Stream RAMs
 -----------
 
-The stream units add 45 fakeram macros to the large build, which is the
-step from 427 to 472. The bit counts include the SECDED check bits of each
+The stream units add 69 fakeram macros to the large build, which is the
+step from 427 to 496. The bit counts include the SECDED check bits of each
 word, and the RAM wrapper picks the macro whose tiles take the least placed
 area with their halo. The counts below are those of the RTL at the large
 build's sizes. They match the macro counts of each job's synthesis (``make
@@ -137,9 +137,9 @@ build/synth/units/<job>/summary.tsv``) and the macro names in its netlist.
      - tiles
    * - ``wg_hash_table_k67``
      - stream identity table, 2 ways of 4 entry RAMs
-     - 8 x (256 x 87)
+     - 8 x (512 x 87)
      - ``fakeram7_256x32``
-     - 24
+     - 48
    * - ``wg_stream_filter``
      - filter configuration, two banks
      - 512 x 45
@@ -206,6 +206,10 @@ the whole top of the formal build (``top_formal``), which now holds the
 stream units at their formal sizes. Every one met. The top synthesizes to
 460,463 cells, where it had 341,949 in release 1.0, and its layout took
 2,266 s on two cores.
+
+The host registers have since changed in one constant, the stream identity
+bucket count that ``STREAM_SIZE`` reads, and their job now synthesizes to
+44,143 cells. Their rows are those of the layout before that change.
 
 .. list-table::
    :header-rows: 1
@@ -411,11 +415,15 @@ Stream units
 
 The five stream jobs were laid out at commit 80932f8 with the same
 targets, and every one met with every net routed, no design rule fault and
-a clean netlist check. The only later change to their RTL is an assertion
-of the meter sequencer in the flow meter, which synthesis does not read.
-Synthesis of the current tree gives all five the same cell counts as at
-80932f8, so they were not laid out again. Only the figures below were kept
-from that run, and the macro counts are those of the current synthesis.
+a clean netlist check. Only the figures below were kept from that run.
+
+The only later change to the other four is an assertion of the meter
+sequencer in the flow meter, which synthesis does not read. Synthesis of
+the current tree gives them the same cell counts as at 80932f8, so they
+were not laid out again, and their macro counts are those of the current
+synthesis. The stream identity table has since grown to 512 buckets a way,
+where its job synthesizes to 26,830 cells and 48 macros. It has not been
+laid out at that size, and its row below is that of 256 buckets a way.
 
 .. list-table::
    :header-rows: 1

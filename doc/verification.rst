@@ -188,15 +188,16 @@ Unit tests
      - ``wg_hash_table`` full views
      - three disjoint policies of 2B random keys each (B buckets a way) in
        the five hashed tables of the small build and in the IPv6 label and
-       CAN route tables of the large build. Each policy is inserted into
-       the shadow view under lookups, the second beside the active first
-       and the third after a flip and the deletion of the first. Every
-       insert must answer ``ST_OK``, every key is looked up in both views
-       and must hit with its result exactly in its own policy's view, a
-       read of every slot must match the view model, and the shadow's
-       checksum walk is checked before each flip. At this load no insert
-       went to the stash or searched for a kick path (``make test``, seeds
-       1 to 3)
+       CAN route tables of the large build, and three policies of the
+       specification's rated entry count in the stream identity table of
+       both builds. Each policy is inserted into the shadow view under
+       lookups, the second beside the active first and the third after a
+       flip and the deletion of the first. Every insert must answer
+       ``ST_OK``, every key is looked up in both views and must hit with its
+       result exactly in its own policy's view, a read of every slot must
+       match the view model, and the shadow's checksum walk is checked
+       before each flip. At this load no insert went to the stash or
+       searched for a kick path (``make test``, seeds 1 to 3)
    * - ``acl_scan``, ``acl_scan_large``
      - ``wg_acl_scan``
      - lowest-index match, boot image, uncorrectable rows before, at and
@@ -367,7 +368,10 @@ Unit tests
 ``dv/hash/hash_env.sv``, with one view model, host and lookup drivers and
 checker. Its ``KickCases`` and ``FullCases`` parameters select the
 kick-path cases (``hash_env_kick.svh``), the two disjoint rated policies
-(``hash_env_full.svh``) or the table cases (``hash_env_table.svh``).
+(``hash_env_full.svh``) or the table cases (``hash_env_table.svh``). A
+rated policy holds two keys a bucket unless ``RatedSet`` gives its size,
+as it does for the stream identity table, whose rating is set apart from
+its bucket count.
 
 Every unit bench that sends table commands does so through one driver,
 ``dv/common/wg_tbl_host.sv``, connected to the unit's command port. It
@@ -2900,9 +2904,10 @@ What was run
      - all fourteen proofs passed on bitwuzla as on yices (the Second
        solver table)
    * - ``test`` for ``hash_full`` (seeds 1 to 3)
-     - passed in the simulator (23 to 28 s) and under Verilator with
-       coverage (27 to 33 s); each seed checks every key of three disjoint
-       rated policies in both views of seven tables
+     - passed in the simulator (26 to 30 s) and under Verilator without
+       coverage (38 to 45 s). Each seed checks every key of three disjoint
+       rated policies in both views of nine tables, the stream identity
+       table of both builds among them
    * - ``build/formal/<name>.status`` for ``top_globals``,
        ``frame_end_spill_small`` and ``policer_charge_rate``
      - all three passed, each with its cover or reach task where it has

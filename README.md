@@ -137,7 +137,7 @@ Cycles are of the 400 MHz clock.
 | arm walk under minimum-size frames, scrub and host writes | longest 44,236 cycles (large) and 10,876 cycles (small) over seeds 1 to 3, with the stream tables in the walk; the specified ACT_TIME lead is 250 us and 60 us | none | `make test` (top_all_ports_act, top_all_ports_act_small, top_stream_load, top_stream_load_small) |
 | lint | Verilator `-Wall` and slang clean on every top of both builds, every waiver with its reason | clean | `make lint` |
 | elaboration | no unintended latch, combinational loop, undriven or multiply driven net in either build | none | `make elab` |
-| synthesis, large build, slow corner | 722,355 cells and 472 macros, estimated slack +421.1 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
+| synthesis, large build, slow corner | 722,460 cells and 496 macros, estimated slack +446.9 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
 | synthesis, small build, slow corner | 369,293 cells and 137 macros, estimated slack +501 ps at 2.5 ns (synthesis aimed at 2.05 ns), on the RTL of release 1.0, not run again | none | `make gates-small-flat` (estimate before placement) |
 | layout, unit by unit, WC and BC corners | all 25 clocked units at the large build's parameters routed with every net wired, no design rule fault, no negative slack, and no undriven load, multiple driver or unconnected input pin in the routed netlist (10 to 164,937 cells; worst setup +335.0 ps at WC in the trie, worst hold +2.0 ps at BC in the policer); the five stream units and the thirteen units whose RTL or package types changed laid out on the current RTL, the seven others unchanged since release 1.0; ports timed from the first register of each unit's own tree | every net routed, no router design rule fault, no negative setup or hold slack at 400 MHz at both corners | `make pnr` ([doc/layout.rst](doc/layout.rst)) |
 | layout of the whole top, formal build | flat: 460,463 cells after synthesis and 509,749 after layout, every net routed, no design rule fault, setup +587.9 ps at WC, hold +11.5 ps at BC; with its units kept, only on the RTL of release 1.0 (399,765 cells, setup +438.8 ps, hold +11.2 ps), not laid out again | as above | `make pnr` (top_formal, top_formal_hier) |
