@@ -1257,7 +1257,9 @@ table whatever the target, is not listed below (the status then reads
 ``ST_BAD_INDEX`` and nothing changes). A
 command refused at the register file (op or table not listed, or locked)
 reaches no table. It sets ``DONE`` and the status but raises no
-``IRQ_CMD_DONE``. Every other status is
+``IRQ_CMD_DONE``. An insert of label 0 into a label table reaches no table
+either, and the register file answers it as a table would, with
+``ST_BAD_INDEX``, OKAY and ``IRQ_CMD_DONE``. Every other status is
 answered with OKAY. ``TBL_SYNC`` is issued only by the epoch controller, so
 a host ``TBL_SYNC`` is an op not listed.
 
@@ -2295,8 +2297,8 @@ end verdict, which carries the one check that needs the frame's length.
      - small
      - formal
    * - stream identity entries (rated), buckets per way
-     - 1,024, 256
-     - 256, 64
+     - 1,024, 512
+     - 256, 128
      - 8, 4
    * - stream filters
      - 256
