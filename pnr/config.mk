@@ -11,6 +11,15 @@ export SDC_FILE = $(PNR_ROOT)/syn/wg_top.sdc
 # constraints, in every unit and top alike.
 export WG_PORT_CLOCK = tree
 
+# RESET
+# A unit's rst_ni comes from the reset synchronizer on clk_i and is timed
+# like any other input. A job whose rst_ni is the synchronizer's own input
+# sets WG_RESET_INPUT to async, and a job with no timed reset pin says so
+# with PNR_RESET_CHECKS set to none.
+
+export WG_RESET_INPUT ?= synchronized
+export PNR_RESET_CHECKS ?= timed
+
 # CORNERS
 # Setup is closed at the slow corner and hold at the fast one. The fakeram
 # models have one corner only, so both corners read the same macro files.

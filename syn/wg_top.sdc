@@ -54,10 +54,25 @@ if {$port_reference ne ""} {
 }
 
 # RESET
-# No path from rst_ni is timed. The port is asynchronous, its release is
-# synchronized inside the block, and its net is buffered only at placement.
+# Where rst_ni is the asynchronous input of the reset synchronizer (the whole
+# top and the synchronizer's own job), the layout settings set
+# WG_RESET_INPUT to async and no path from it is timed. In every other unit
+# rst_ni is the synchronizer's output, launched on clk_i, so it keeps the
+# port delays above and its release is timed by the recovery and removal
+# checks of the reset pins.
+# Synthesis leaves WG_RESET_INPUT unset and does not time the reset either,
+# because the reset net is buffered only at placement. Before that only the
+# data pins are timed.
 
 set reset_ports [get_ports -quiet rst_ni]
-if {[llength $reset_ports] > 0} {
+if {[info exists ::env(WG_RESET_INPUT)]} {
+  set reset_input $::env(WG_RESET_INPUT)
+} else {
+  set reset_input async
+}
+if {$reset_input ni {async synchronized}} {
+  error "WG_RESET_INPUT is $reset_input, not async or synchronized"
+}
+if {$reset_input eq "async" && [llength $reset_ports] > 0} {
   set_false_path -from $reset_ports
 }
