@@ -7,6 +7,10 @@ load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
+# Recovery and removal checks are on by default in the timer, and are set
+# here so that the reset figures never rest on that default.
+set ::sta_recovery_removal_checks_enabled 1
+
 set figures [open $::env(PNR_FIGURES) w]
 proc figure {name value} {
   global figures
@@ -78,4 +82,22 @@ foreach {corner side} {WC max BC min} {
   report_checks -path_delay $side -corner $corner -group_path_count 5 -fields {slew cap fanout} \
     > $::env(REPORTS_DIR)/pnr_${side}_${corner}.rpt
 }
+
+# RESET RELEASE
+# Recovery and removal of the asynchronous reset pins, at both corners, from
+# the timer's asynchronous path group. A job with no timed reset pin reads
+# none, which its verdict accepts only where the job's settings declare it.
+
+figure reset_checks $::env(PNR_RESET_CHECKS)
+foreach {corner side name} {WC max recovery_wc BC min removal_bc BC max recovery_bc WC min removal_wc} {
+  set ends [find_timing_paths -path_group asynchronous -path_delay $side -corner $corner -group_path_count 1]
+  if {[llength $ends] == 0} {
+    figure $name none
+  } else {
+    figure $name [format %.1f [expr {[[lindex $ends 0] slack] * 1e12}]]
+  }
+  report_checks -path_group asynchronous -path_delay $side -corner $corner -group_path_count 5 \
+    -fields {slew cap fanout} > $::env(REPORTS_DIR)/pnr_${name}.rpt
+}
+
 close $figures
