@@ -49,7 +49,9 @@ pnr_flow = $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile \
 	PNR_NETLIST=$(abspath $(call pnr_netlist,$1)) $(call pnr_hier_hooks,$1) \
 	-o $(call pnr_results,$1)/1_2_yosys.v -o $(call pnr_results,$1)/1_2_yosys.sdc
 
-PNR_FIGURE_NAMES := cells macros area_um2 die_um nets routed_nets wiring_faults drc setup_wc hold_bc setup_bc hold_wc wall_s
+PNR_FIGURE_NAMES := cells macros area_um2 die_um nets routed_nets wiring_faults drc setup_wc hold_bc setup_bc hold_wc \
+  reset_checks recovery_wc removal_bc recovery_bc removal_wc wall_s
+PNR_RESET_NAMES := recovery_wc removal_bc recovery_bc removal_wc
 
 .PHONY: pnr pnr-units pnr-eq
 
@@ -88,8 +90,10 @@ $(foreach job,$(PNR_HIER_TOPS),$(PNR_DIR)/$(job)/flow.done): $(PNR_DIR)/%/flow.d
 
 # A unit passes when every figure was read, all nets are routed, the router
 # and the wiring check find nothing, no slack is negative at either corner,
-# and the routed netlist has no undriven load, multiple driver or unconnected
-# input pin.
+# and the routed netlist has no undriven load, multiple driver or
+# unconnected input pin. Recovery and removal may read none only in a job
+# whose settings declare no timed reset pin, and such a job must then have
+# none.
 
 $(PNR_DIR)/%/figures.txt: $(PNR_DIR)/%/flow.done pnr/report.tcl
 	@rm -f $@ $(PNR_DIR)/$*/figures.part
@@ -102,15 +106,18 @@ $(PNR_DIR)/%/figures.txt: $(PNR_DIR)/%/flow.done pnr/report.tcl
 	@mv $(PNR_DIR)/$*/figures.part $@
 
 $(PNR_DIR)/%/verdict.txt: $(PNR_DIR)/%/figures.txt $(PNR_DIR)/%/netlist_check.txt
-	@awk -v unit=$* -v names="$(PNR_FIGURE_NAMES) $(PNR_CHECK_NAMES)" ' \
+	@awk -v unit=$* -v names="$(PNR_FIGURE_NAMES) $(PNR_CHECK_NAMES)" -v reset="$(PNR_RESET_NAMES)" ' \
 	  { value[$$1] = $$2 } \
 	  END { \
 	    bad = ""; n = split(names, list, " "); \
+	    split(reset, reset_list, " "); for (i in reset_list) is_reset[reset_list[i]] = 1; \
 	    for (i = 1; i <= n; i++) { \
 	      name = list[i]; \
 	      if (!(name in value)) { bad = bad " " name "-missing"; continue } \
-	      if (name != "die_um" && value[name] !~ /^-?[0-9]+(\.[0-9]+)?$$/) bad = bad " " name "-unread"; \
+	      if (name == "die_um" || name == "reset_checks" || (name in is_reset && value[name] == "none")) continue; \
+	      if (value[name] !~ /^-?[0-9]+(\.[0-9]+)?$$/) bad = bad " " name "-unread"; \
 	    } \
+	    if (bad == "" && value["reset_checks"] != "timed" && value["reset_checks"] != "none") bad = bad " reset_checks-unread"; \
 	    if (bad == "") { \
 	      if (value["routed_nets"] != value["nets"] || value["nets"] == 0) bad = bad " unrouted"; \
 	      if (value["wiring_faults"] != 0) bad = bad " wiring"; \
@@ -119,6 +126,14 @@ $(PNR_DIR)/%/verdict.txt: $(PNR_DIR)/%/figures.txt $(PNR_DIR)/%/netlist_check.tx
 	      if (value["setup_bc"] < 0) bad = bad " setup-BC"; \
 	      if (value["hold_bc"] < 0) bad = bad " hold-BC"; \
 	      if (value["hold_wc"] < 0) bad = bad " hold-WC"; \
+	      untimed = 0; timed = 0; \
+	      for (name in is_reset) { if (value[name] == "none") untimed++; else timed++ } \
+	      if (value["reset_checks"] == "timed" && untimed > 0) bad = bad " reset-untimed"; \
+	      if (value["reset_checks"] == "none" && timed > 0) bad = bad " reset-timed"; \
+	      if (value["recovery_wc"] != "none" && value["recovery_wc"] < 0) bad = bad " recovery-WC"; \
+	      if (value["recovery_bc"] != "none" && value["recovery_bc"] < 0) bad = bad " recovery-BC"; \
+	      if (value["removal_bc"] != "none" && value["removal_bc"] < 0) bad = bad " removal-BC"; \
+	      if (value["removal_wc"] != "none" && value["removal_wc"] < 0) bad = bad " removal-WC"; \
 	      if (value["undriven"] != 0) bad = bad " undriven"; \
 	      if (value["multidriven"] != 0) bad = bad " multidriven"; \
 	      if (value["unconnected"] != 0) bad = bad " unconnected"; \
@@ -152,15 +167,16 @@ $(PNR_DIR)/%/netlist_check.txt: $(PNR_DIR)/%/flow.done pnr/netlist_check.py
 
 # The cells of synthesis are the last row of the job's summary.
 pnr_table = { \
-	printf '%-20s %8s %8s %6s %10s %12s %9s %9s %9s %9s %5s %15s %8s %11s %11s %6s  %s\n' unit synth cells macros area_um2 die_um setup_wc hold_bc setup_bc hold_wc drc routed undriven multidriven unconnected wall_s verdict; \
+	printf '%-20s %8s %8s %6s %10s %12s %9s %9s %9s %9s %11s %10s %11s %10s %5s %15s %8s %11s %11s %6s  %s\n' unit synth cells macros area_um2 die_um \
+	  setup_wc hold_bc setup_bc hold_wc recovery_wc removal_bc recovery_bc removal_wc drc routed undriven multidriven unconnected wall_s verdict; \
 	for unit in $1; do \
 	  figures=$(PNR_DIR)/$$unit/figures.txt; check=$(PNR_DIR)/$$unit/netlist_check.txt; verdict=$(PNR_DIR)/$$unit/verdict.txt; \
 	  synth=$$(tail -n 1 $(SYNTH_DIR)/units/$$unit/summary.tsv 2>/dev/null | cut -f 7 || true); \
 	  if [ -f $$verdict ]; then \
 	    { cat $$figures; cat $$check 2>/dev/null || true; } | awk -v unit=$$unit -v synth="$${synth:--}" -v verdict="$$(cat $$verdict)" '{ v[$$1] = $$2 } END { \
-	      printf "%-20s %8s %8s %6s %10s %12s %9s %9s %9s %9s %5s %15s %8s %11s %11s %6s  %s\n", unit, synth, v["cells"], v["macros"], v["area_um2"], v["die_um"], \
-	        v["setup_wc"], v["hold_bc"], v["setup_bc"], v["hold_wc"], v["drc"], v["routed_nets"] "/" v["nets"], \
-	        v["undriven"], v["multidriven"], v["unconnected"], v["wall_s"], verdict }'; \
+	      printf "%-20s %8s %8s %6s %10s %12s %9s %9s %9s %9s %11s %10s %11s %10s %5s %15s %8s %11s %11s %6s  %s\n", unit, synth, v["cells"], v["macros"], v["area_um2"], v["die_um"], \
+	        v["setup_wc"], v["hold_bc"], v["setup_bc"], v["hold_wc"], v["recovery_wc"], v["removal_bc"], v["recovery_bc"], v["removal_wc"], \
+	        v["drc"], v["routed_nets"] "/" v["nets"], v["undriven"], v["multidriven"], v["unconnected"], v["wall_s"], verdict }'; \
 	  else \
 	    printf '%-20s %s\n' $$unit 'no result (flow or report failed)'; \
 	  fi; \
