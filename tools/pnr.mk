@@ -63,6 +63,7 @@ PNR_RESET_NAMES := recovery_wc removal_bc recovery_bc removal_wc
 # intermediate file once the layout is done.
 .PRECIOUS: $(SYNTH_DIR)/units/%/summary.tsv
 .PRECIOUS: $(PNR_DIR)/%/flow.done $(PNR_DIR)/%/figures.txt $(PNR_DIR)/%/netlist_check.txt $(PNR_DIR)/%/verdict.txt
+.PRECIOUS: $(PNR_DIR)/%/gds.done $(PNR_DIR)/%/gds_check.txt
 
 define pnr_run
 	@command -v laypnr >/dev/null || { echo "pnr: laypnr not found"; exit 1; }
@@ -90,10 +91,10 @@ $(foreach job,$(PNR_HIER_TOPS),$(PNR_DIR)/$(job)/flow.done): $(PNR_DIR)/%/flow.d
 
 # A unit passes when every figure was read, all nets are routed, the router
 # and the wiring check find nothing, no slack is negative at either corner,
-# and the routed netlist has no undriven load, multiple driver or
-# unconnected input pin. Recovery and removal may read none only in a job
-# whose settings declare no timed reset pin, and such a job must then have
-# none.
+# the routed netlist has no undriven load, multiple driver or unconnected
+# input pin, and the merged GDS passes its check. Recovery and removal may
+# read none only in a job whose settings declare no timed reset pin, and
+# such a job must then have none.
 
 $(PNR_DIR)/%/figures.txt: $(PNR_DIR)/%/flow.done pnr/report.tcl
 	@rm -f $@ $(PNR_DIR)/$*/figures.part
@@ -105,8 +106,8 @@ $(PNR_DIR)/%/figures.txt: $(PNR_DIR)/%/flow.done pnr/report.tcl
 	@cat $< >> $(PNR_DIR)/$*/figures.part
 	@mv $(PNR_DIR)/$*/figures.part $@
 
-$(PNR_DIR)/%/verdict.txt: $(PNR_DIR)/%/figures.txt $(PNR_DIR)/%/netlist_check.txt
-	@awk -v unit=$* -v names="$(PNR_FIGURE_NAMES) $(PNR_CHECK_NAMES)" -v reset="$(PNR_RESET_NAMES)" ' \
+$(PNR_DIR)/%/verdict.txt: $(PNR_DIR)/%/figures.txt $(PNR_DIR)/%/netlist_check.txt $(PNR_DIR)/%/gds_check.txt
+	@awk -v unit=$* -v names="$(PNR_FIGURE_NAMES) $(PNR_CHECK_NAMES) $(PNR_GDS_NAMES)" -v reset="$(PNR_RESET_NAMES)" ' \
 	  { value[$$1] = $$2 } \
 	  END { \
 	    bad = ""; n = split(names, list, " "); \
@@ -137,6 +138,10 @@ $(PNR_DIR)/%/verdict.txt: $(PNR_DIR)/%/figures.txt $(PNR_DIR)/%/netlist_check.tx
 	      if (value["undriven"] != 0) bad = bad " undriven"; \
 	      if (value["multidriven"] != 0) bad = bad " multidriven"; \
 	      if (value["unconnected"] != 0) bad = bad " unconnected"; \
+	      if (value["gds_top_faults"] != 0) bad = bad " gds-top"; \
+	      if (value["gds_undefined"] != 0) bad = bad " gds-undefined"; \
+	      if (value["gds_empty"] != 0) bad = bad " gds-empty"; \
+	      if (value["gds_miscounted"] != 0) bad = bad " gds-miscounted"; \
 	    } \
 	    print (bad == "" ? "met" : "missed" bad); \
 	  }' $^ > $@
@@ -163,22 +168,52 @@ $(PNR_DIR)/%/netlist_check.txt: $(PNR_DIR)/%/flow.done pnr/netlist_check.py
 	  tail -n 20 $(PNR_DIR)/$*/netlist_check.log; echo "pnr $*: netlist check FAILED"; exit 1; \
 	fi
 
+# GDS
+# The flow's own merge writes 6_final.gds from the final DEF and the cells'
+# GDS, and fails on an empty cell that the platform's GDS_ALLOW_EMPTY does
+# not allow. The fakeram macros have no GDS and stay empty. The merged file
+# is then read back and checked against the routed netlist.
+
+PNR_GDS_NAMES := gds_top_faults gds_undefined gds_empty gds_miscounted
+
+.NOTINTERMEDIATE: $(PNR_DIR)/%/gds_check.txt
+
+$(PNR_DIR)/%/gds.done: $(PNR_DIR)/%/flow.done
+	@rm -f $@ $(PNR_DIR)/$*/verdict.txt $(call pnr_results,$*)/6_1_merged.gds $(call pnr_results,$*)/6_final.gds
+	@command -v klayout >/dev/null || { echo "pnr $*: klayout not found"; exit 1; }
+	@start=$$(date +%s); \
+	if ! $(call pnr_flow,$*) $(call pnr_results,$*)/6_final.gds > $(PNR_DIR)/$*/gds.log 2>&1; then \
+	  tail -n 40 $(PNR_DIR)/$*/gds.log; echo "pnr $*: GDS merge FAILED"; exit 1; \
+	fi; \
+	echo "merge_s $$(( $$(date +%s) - start ))" > $@
+
+$(PNR_DIR)/%/gds_check.txt: $(PNR_DIR)/%/gds.done pnr/gds_check.py
+	@rm -f $@ $(PNR_DIR)/$*/verdict.txt
+	@allow=$$($(call pnr_flow,$*) print-GDS_ALLOW_EMPTY 2>/dev/null | sed -n 's/^GDS_ALLOW_EMPTY: //p') || allow=; \
+	if ! python3 pnr/gds_check.py --top $(call pnr_top,$*) --gds $(call pnr_results,$*)/6_final.gds \
+	     --netlist $(call pnr_results,$*)/6_final.v --allow-empty "$$allow" --out $@ > $(PNR_DIR)/$*/gds_check.log 2>&1; then \
+	  tail -n 20 $(PNR_DIR)/$*/gds_check.log; echo "pnr $*: GDS check FAILED"; exit 1; \
+	fi
+	@cat $< >> $@
+
 # TABLE
 
-# The cells of synthesis are the last row of the job's summary.
+# The cells of synthesis are the last row of the job's summary. The GDS
+# column sums the four fault counts of the GDS check.
 pnr_table = { \
-	printf '%-20s %8s %8s %6s %10s %12s %9s %9s %9s %9s %11s %10s %11s %10s %5s %15s %8s %11s %11s %6s  %s\n' unit synth cells macros area_um2 die_um \
-	  setup_wc hold_bc setup_bc hold_wc recovery_wc removal_bc recovery_bc removal_wc drc routed undriven multidriven unconnected wall_s verdict; \
+	printf '%-20s %8s %8s %6s %10s %12s %9s %9s %9s %9s %11s %10s %11s %10s %5s %15s %8s %11s %11s %4s %6s %7s  %s\n' unit synth cells macros area_um2 die_um \
+	  setup_wc hold_bc setup_bc hold_wc recovery_wc removal_bc recovery_bc removal_wc drc routed undriven multidriven unconnected gds wall_s merge_s verdict; \
 	for unit in $1; do \
-	  figures=$(PNR_DIR)/$$unit/figures.txt; check=$(PNR_DIR)/$$unit/netlist_check.txt; verdict=$(PNR_DIR)/$$unit/verdict.txt; \
+	  figures=$(PNR_DIR)/$$unit/figures.txt; check=$(PNR_DIR)/$$unit/netlist_check.txt; gds=$(PNR_DIR)/$$unit/gds_check.txt; verdict=$(PNR_DIR)/$$unit/verdict.txt; \
 	  synth=$$(tail -n 1 $(SYNTH_DIR)/units/$$unit/summary.tsv 2>/dev/null | cut -f 7 || true); \
 	  if [ -f $$verdict ]; then \
-	    { cat $$figures; cat $$check 2>/dev/null || true; } | awk -v unit=$$unit -v synth="$${synth:--}" -v verdict="$$(cat $$verdict)" '{ v[$$1] = $$2 } END { \
-	      printf "%-20s %8s %8s %6s %10s %12s %9s %9s %9s %9s %11s %10s %11s %10s %5s %15s %8s %11s %11s %6s  %s\n", unit, synth, v["cells"], v["macros"], v["area_um2"], v["die_um"], \
+	    { cat $$figures; cat $$check $$gds 2>/dev/null || true; } | awk -v unit=$$unit -v synth="$${synth:--}" -v verdict="$$(cat $$verdict)" '{ v[$$1] = $$2 } END { \
+	      gds = v["gds_top_faults"] + v["gds_undefined"] + v["gds_empty"] + v["gds_miscounted"]; \
+	      printf "%-20s %8s %8s %6s %10s %12s %9s %9s %9s %9s %11s %10s %11s %10s %5s %15s %8s %11s %11s %4s %6s %7s  %s\n", unit, synth, v["cells"], v["macros"], v["area_um2"], v["die_um"], \
 	        v["setup_wc"], v["hold_bc"], v["setup_bc"], v["hold_wc"], v["recovery_wc"], v["removal_bc"], v["recovery_bc"], v["removal_wc"], \
-	        v["drc"], v["routed_nets"] "/" v["nets"], v["undriven"], v["multidriven"], v["unconnected"], v["wall_s"], verdict }'; \
+	        v["drc"], v["routed_nets"] "/" v["nets"], v["undriven"], v["multidriven"], v["unconnected"], gds, v["wall_s"], v["merge_s"], verdict }'; \
 	  else \
-	    printf '%-20s %s\n' $$unit 'no result (flow or report failed)'; \
+	    printf '%-20s %s\n' $$unit 'no result (flow, report or GDS merge failed)'; \
 	  fi; \
 	done; } | tee $2
 
