@@ -15,7 +15,7 @@ Flow
 
 ``make pnr`` synthesizes each job and takes its netlist through the stock
 OpenROAD flow scripts from floorplan to the final routed and extracted
-layout. The whole top of the formal build (job ``top_formal``) comes first,
+layout and its merged GDS. The whole top of the formal build (job ``top_formal``) comes first,
 then the 25 units of ``synth-units`` (all but the SECDED decoder). Every job
 uses the same configuration (``pnr/config.mk``) and the same constraints
 (``syn/wg_top.sdc``). A file in ``pnr/units`` sets the core utilization and
@@ -23,10 +23,18 @@ placement density of a job, and for the reset synchronizer its die. One job
 is laid out alone with ``make build/pnr/<job>/verdict.txt``, and its routed
 netlist is proved with ``make pnr-eq PNR_UNITS=<job>``.
 
-- The clock is 2.5 ns. Every input and output port has a maximum delay of
-  30% of the period and a minimum delay of zero, each set on its own line.
-  Paths from ``rst_ni`` are not timed because the reset is synchronized
-  inside the block.
+- The clock is 2.5 ns. Every input and output port, ``rst_ni`` of a unit
+  included, has a maximum delay of 30% of the period and a minimum delay of
+  zero, each set on its own line.
+- In every unit ``rst_ni`` is the output of the reset synchronizer,
+  launched on ``clk_i`` and buffered to every asynchronous reset pin of the
+  unit, so its release is timed by the recovery and removal checks of those
+  pins. Only where ``rst_ni`` is the asynchronous input of the synchronizer
+  is no path from it timed, and those jobs (``top_formal``,
+  ``top_formal_hier`` and ``wg_rst_sync``) set ``WG_RESET_INPUT`` to
+  ``async`` in their own settings. In the two tops the synchronizer's output
+  is then timed like the reset of a unit. Synthesis times no reset, because
+  the reset net is buffered only at placement.
 - Setup and hold are repaired and checked at two corners, WC (SS, 0.63 V,
   100 C) and BC (FF, 0.77 V, 25 C). The fakeram macros have one timing
   model, which is used at both corners.
@@ -38,7 +46,9 @@ netlist is proved with ``make pnr-eq PNR_UNITS=<job>``.
 - The figures are read from the final database with its extracted
   parasitics (``pnr/report.tcl``). A job passes when every signal net with
   two pins or more has wires, the wiring check and the design rule check
-  find nothing, and no setup or hold slack is negative at either corner.
+  find nothing, no setup, hold, recovery or removal slack is negative at
+  either corner, and the routed netlist and the merged GDS pass their
+  checks.
 
 A job must also leave a sound routed netlist, whatever the equivalence check
 says and whether or not it decides. ``6_final.v`` is read back with Yosys and
@@ -89,6 +99,99 @@ netlist of ``wg_rule_counters`` were checked with ``pnr/netlist_check.py``
 alone. With a macro's ``ce_in`` and one of its ``rd_out`` bits left out, it
 found one unconnected pin and one undriven net, and with one ``addr_in``
 bit tied to a constant, one unconnected pin.
+
+Reset release
+~~~~~~~~~~~~~
+
+The timer puts the recovery and removal checks of the asynchronous reset
+pins into a path group of their own, and the report reads the worst slack
+of that group at both corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - check
+     - corner
+   * - ``recovery_wc``
+     - recovery (release before the next edge)
+     - WC
+   * - ``removal_bc``
+     - removal (release after the edge)
+     - BC
+   * - ``recovery_bc``
+     - recovery
+     - BC
+   * - ``removal_wc``
+     - removal
+     - WC
+
+The setup and hold figures include these checks as well, so
+``recovery_wc`` can equal ``setup_wc``. Repair sees them without a step of
+its own. ``wg_irq`` laid out with its reset untimed had no path in the
+group, and with the false path taken off afterwards one flop missed
+removal at WC by 2.9 ps. Laid out with the reset timed, hold repair put two
+delay cells on ``rst_ni`` and removal held with +40.2 ps at WC. The
+reset has the port budget of any input, so its tree counts against
+recovery. In ``wg_release`` (52,025 cells) the tree from ``rst_ni`` to the
+farthest reset pin took 770 ps at WC, and recovery held with +990.2 ps.
+
+A job in which no reset pin is timed reads ``none`` for all four. That is
+so only in ``wg_rst_sync``, whose two flops are cleared by ``rst_ni``
+itself, and its settings declare it with ``PNR_RESET_CHECKS`` set to
+``none``. The verdict misses a job that reads ``none`` without that
+declaration (``reset-untimed``), and a job that declares it and has a timed
+reset pin (``reset-timed``). The worst paths of each figure are kept in
+``pnr_<figure>.rpt`` among the job's reports.
+
+GDS merge
+~~~~~~~~~
+
+After the final report every job runs the flow's own GDS merge, which
+writes ``6_final.gds`` from the final DEF and the GDS of the standard cells.
+The fakeram macros have no GDS, and the platform's ``GDS_ALLOW_EMPTY``
+lets them stay without a layout. The merge fails on any other cell that
+has none, and the job then fails. The merged file is read back with
+KLayout's Python module (``pnr/gds_check.py``), and the verdict misses with
+one of four reasons:
+
+- ``gds-top``, when the file has a top cell other than the job's top, or
+  lacks the job's top.
+- ``gds-undefined``, when a cell is referenced and not defined in the file.
+- ``gds-empty``, when a cell is defined with neither shapes nor instances.
+- ``gds-miscounted``, when a master of the routed netlist, cell or macro, is
+  placed a different number of times under the top. The netlist's modules
+  are expanded first.
+
+Cells that ``GDS_ALLOW_EMPTY`` names are exempt from the second and third
+reasons, because the merge writes a macro without a layout as a reference
+with no definition. Their instances are still counted. Vias, taps, fillers
+and decaps are in the GDS only and are not counted. The counts, with the
+first five names of each kind, the allowed macros and the time of the merge
+(``merge_s``) are kept in ``build/pnr/<job>/gds_check.txt``. A check that
+cannot read the file or the netlist fails the job. On the units of up to
+52,025 cells the merge added 10 to 17 s to a job, of which KLayout took 4
+to 11 s in up to 0.6 GB, and the check took up to 6 s.
+
+No design rule or LVS check runs on the GDS. The design rule check of the
+verdict is the router's, on the routed database.
+
+We made sure that the GDS check can fail. Copies of the merged GDS of
+``wg_irq`` were put in place of its ``6_final.gds`` one at a time and
+checked with ``make build/pnr/wg_irq/verdict.txt``.
+
+- With the definition of ``NAND2x1_ASAP7_75t_R`` taken out, it found one
+  undefined cell.
+- With ``OR4x1_ASAP7_75t_R`` cleared, it found one empty cell.
+- With one instance of ``DFFASRHQNx1_ASAP7_75t_R`` deleted, it found 32
+  where the netlist has 33.
+- With the top renamed, it found a wrong top and every master missing.
+
+In a copy of the GDS of ``wg_rule_counters`` with one of its five
+``fakeram7_256x32`` macros deleted, it found four. Each verdict missed with
+the matching reason, and the unchanged files met. The merge of
+``wg_rule_counters`` with ``GDS_ALLOW_EMPTY`` left empty failed on the
+macro, and so did the job.
 
 Port timing
 -----------
@@ -176,7 +279,9 @@ The stream stage holds no RAM.
 Results
 -------
 
-The figures come from three runs, and each table below names its run. A
+The figures come from three runs, and each table below names its run.
+None of them timed the reset of a unit or merged the GDS, so the tables
+have no recovery, removal or GDS figures. A
 job was laid out again where its RTL changed after release 1.0 in a way
 that synthesis sees, and kept its earlier figures otherwise. Cells after
 synthesis are those of the job's synthesis (``make synth-units``, or the
