@@ -39,6 +39,13 @@ Departures from the specification or the requirements
        bench, so their properties run only in the proofs. Many of the
        rules they prove are also assertions of the RTL units and run in
        every simulation
+   * - a repair can store label 0 in a label table
+     - the register file answers an insert of label 0 into tables 1 to 3
+       with ``ST_BAD_INDEX``, but ``TBL_REPAIR`` writes the slot image it
+       is given, so a repair whose image holds a valid key with label 0
+       stores it, and the entry enters the table's checksum. A lookup of
+       that key gives label 0, as a miss does. The specification names
+       only inserts in its status rule, so the repair is not refused
 
 Targets not met
 ---------------
