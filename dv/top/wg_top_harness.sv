@@ -177,6 +177,8 @@ module wg_top_harness
   Frame frames[$];
   Pending pend[NumPorts][$];
   Pending late_items[$];  // overrun before its stages were judged in t0 + 40
+  longint queued_written[NumPorts][$];  // keys still queued after their descriptor left
+  longint queued_dispatch[NumPorts][$];
   bit traffic_on = 0;
   bit port_open;
   longint open_cycle = -1;
@@ -351,10 +353,20 @@ module wg_top_harness
     end
     for (int p = 0; p < NumPorts; p++) begin
       longint last_dispatch = -1;
+      while (queued_dispatch[p].size() > 0 && queued_dispatch[p][0] < cycle) begin
+        void'(queued_written[p].pop_front());
+        void'(queued_dispatch[p].pop_front());
+      end
+      foreach (queued_dispatch[p][j]) last_dispatch = queued_dispatch[p][j];
       foreach (pend[p][i]) begin
         Pending item = pend[p][i];
         if (item.dispatch < 0 && !item.dropped) begin
           int queued = 0;
+          foreach (queued_written[p][j]) begin
+            if (queued_written[p][j] <= item.written && queued_dispatch[p][j] > item.written) begin
+              queued++;
+            end
+          end
           for (int j = 0; j < i; j++) begin
             if (!pend[p][j].dropped && pend[p][j].written <= item.written &&
                 pend[p][j].dispatch > item.written) begin
@@ -398,6 +410,12 @@ module wg_top_harness
     end
     item  = pend[port].pop_front();
     delay = cycle - item.complete;
+
+    // A late key stays in the key queue until its dispatch, after its overrun has left
+    if (!item.dropped && item.dispatch > cycle) begin
+      queued_written[port].push_back(item.written);
+      queued_dispatch[port].push_back(item.dispatch);
+    end
     if (delay != longint'(port_delay(Build, port))) begin
       fail($sformatf(
            "port %0d: descriptor %0d cycles after completion %0d, expected %0d",
@@ -499,6 +517,10 @@ module wg_top_harness
       pend[p].delete();
     end
     late_items.delete();
+    for (int p = 0; p < NumPorts; p++) begin
+      queued_written[p].delete();
+      queued_dispatch[p].delete();
+    end
     flip_at.delete();
     flip_epoch.delete();
     for (int p = 0; p < NumPorts; p++) begin
