@@ -55,6 +55,11 @@ package wg_tb_pkg;
   localparam int unsigned ScenStreamOversize = 65;
   localparam int unsigned ScenStreamLoad = 66;
 
+  // Release queue, label 0 and stream identity capacity
+  localparam int unsigned ScenReleaseQueue = 80;
+  localparam int unsigned ScenLabelZero = 81;
+  localparam int unsigned ScenStreamCapacity = 82;
+
   // Scenarios of the meter and integrity files, which pick their own by the name
   localparam int unsigned ScenMeter = 70;
   localparam int unsigned ScenStreamIntegrity = 71;
@@ -104,6 +109,9 @@ package wg_tb_pkg;
       "stream_sticky": return ScenStreamSticky;
       "stream_oversize": return ScenStreamOversize;
       "stream_load": return ScenStreamLoad;
+      "release_queue": return ScenReleaseQueue;
+      "label_zero": return ScenLabelZero;
+      "stream_capacity": return ScenStreamCapacity;
       default: begin
         if (name.substr(0, 4) == "meter") return ScenMeter;
         if (name.substr(0, 15) == "stream_integrity") return ScenStreamIntegrity;

@@ -207,6 +207,7 @@ module wg_top_harness
   longint decisions[3];
   longint headers[3];
   longint lost_headers;
+  longint lost_at_leave;  // lost in the cycle in which a descriptor of its port leaves
   longint abandoned;
   longint overruns_expected;
   longint hits;
@@ -319,6 +320,7 @@ module wg_top_harness
     headers[port_class_index(port)]++;
     foreach (pend[port][i]) if (pend[port][i].complete + delay >= cycle) busy++;
     if (busy >= ReleaseDepth) begin
+      foreach (pend[port][i]) if (pend[port][i].complete + delay == cycle) lost_at_leave++;
       lost_headers++;
       lost_expected[port]++;
       log_lost(port);
@@ -602,6 +604,7 @@ module wg_top_harness
     Frame   f;
     eth_fe_valid[port] <= 1'b0;
     eth_tvalid[port]   <= 1'b0;
+    if (runt_start(port, next)) return;
     if (!mac_busy[port] && direct_start(port, next)) begin
     end else if (!mac_busy[port] && burst_left[port] > 0 && next >= burst_at[port] && eth_tready[port]) begin
       mac_start_frame(port, next);
@@ -1998,6 +2001,7 @@ module wg_top_harness
   `include "dv/top/wg_scen_stream_sticky.svh"
   `include "dv/top/wg_scen_stream_oversize.svh"
   `include "dv/top/wg_scen_stream_load.svh"
+  `include "dv/top/wg_scen_limits.svh"
 
   // Meter and integrity scenarios. A file that holds scenarios defines WG_METER_SCENARIOS
   // or WG_STREAM_INTEGRITY_SCENARIOS and its dispatch task, which picks by scenario_name.
@@ -2094,6 +2098,9 @@ module wg_top_harness
       ScenStreamSticky: `WG_SCENARIO(scenario_stream_sticky())
       ScenStreamOversize: `WG_SCENARIO(scenario_stream_oversize())
       ScenStreamLoad: `WG_SCENARIO(scenario_stream_load())
+      ScenReleaseQueue: `WG_SCENARIO(scenario_release_queue())
+      ScenLabelZero: `WG_SCENARIO(scenario_label_zero())
+      ScenStreamCapacity: `WG_SCENARIO(scenario_stream_capacity())
 `ifdef WG_METER_SCENARIOS
       ScenMeter: scenario_meter_dispatch();
 `endif
