@@ -409,7 +409,11 @@ Ethernet MAC models that replay scapy frames at minimum gap, CAN models, a
 host model that runs the real update sequence over AXI4-Lite, and a
 queue-manager model. That model checks the content and cycle of every
 descriptor against the reference model under the epoch active at the
-header's dispatch boundary, and fails on a header without a descriptor. At
+header's dispatch boundary, and fails on a header without a descriptor. It
+holds a release entry through the cycle in which its descriptor leaves, so
+a header that completes in that cycle with the other three entries taken
+is lost. A late key stays in its key queue until its dispatch, also after
+its overrun descriptor has left. At
 the end, most scenarios read ``KEYQ_OVF``, ``OVERRUN`` and ``LOST`` of every
 port and compare them with the counts the harness expects. The memory model
 is an AXI4 slave for the log ring. It takes addresses and data with random
@@ -580,6 +584,30 @@ are refilled first.
      - bursts on one port that overflow its key queue and release queue;
        overrun descriptors with the safe action, dropped keys and lost
        headers all seen and counted
+   * - ``top_release_queue``, ``top_release_queue_large``
+     - small, large
+     - one-beat headers without frame ends
+       (``dv/tests/cases/top_runt_frames.txt``, built with scapy), which
+       can complete in every cycle. On port 0, headers in ``c`` to
+       ``c + 3`` take the four release entries, and a fifth in ``c + D``,
+       the cycle in which the first descriptor leaves, must be lost. It
+       gets no descriptor, ``LOST[0]`` reads it back,
+       ``irq_o[IRQ_DEC_FAULT]`` is low in ``c + D - 1`` and high in
+       ``c + D + 1``, and its lost record is written. Port 1 repeats the
+       case with a late second lookup and a sixth header in ``c + D + 1``,
+       which takes the entry that the first descriptor left. Then each
+       Ethernet port in turn takes 80 headers in bursts of three to six,
+       each burst near the cycle in which the first descriptor of the one
+       before leaves. The test fails if a port never loses a header in such
+       a cycle
+   * - ``top_label_zero``
+     - small
+     - in each view in turn, inserts of label 0 into tables 1 to 3 (absent
+       keys, non-zero result bits above the label, a stored key) must
+       answer ``ST_BAD_INDEX`` with OKAY and change nothing, which finds in
+       the shadow view confirm. A non-zero label under higher result bits
+       is stored without them. The arm then uses the model's checksums and
+       must activate
    * - ``top_host``
      - small
      - 40 host test lookups in both views, then ``ADJUST`` and ``INCR``
@@ -983,6 +1011,13 @@ and ``+stream_image=`` names the table image of the walk tests.
        length lies one byte below, at or above a frame size, with and
        without ``block_oversize``. Some frame ends fail their FCS, some are
        muted and some repeated, so verdicts also follow closes and orphans
+   * - ``top_stream_capacity``, ``top_stream_capacity_small``
+     - large, small
+     - a rated set of random stream identity keys (1,024 in the large build,
+       256 in the small one) is inserted into the shadow and activated, then
+       a second set with no key of the first goes into the new shadow and is
+       activated. Every insert must answer ``ST_OK``, and 48 keys of each
+       set are found in their own view and not in the other
    * - ``top_stream_sticky``, ``top_stream_sticky_small``
      - large, small
      - port 0 meets a gate that closes on an invalid receive, port 1 sends
