@@ -63,6 +63,9 @@
 
   // RELEASE QUEUE
 
+  // Sampled on the falling edge, after the main process has handled the rising one
+  LostAtLeave_C : cover property (@(negedge clk) lost_at_leave_cycle + 1 == cycle);
+
   // Headers in c to c + 3 take all four entries of the port. The one in c + D, the cycle in
   // which the first descriptor leaves, must be lost. With extra set, a header in c + D + 1
   // takes the entry that the first descriptor left. The first key is dispatched lead cycles

@@ -208,6 +208,7 @@ module wg_top_harness
   longint headers[3];
   longint lost_headers;
   longint lost_at_leave;  // lost in the cycle in which a descriptor of its port leaves
+  longint lost_at_leave_cycle = -1;  // the last such cycle
   longint abandoned;
   longint overruns_expected;
   longint hits;
@@ -320,7 +321,12 @@ module wg_top_harness
     headers[port_class_index(port)]++;
     foreach (pend[port][i]) if (pend[port][i].complete + delay >= cycle) busy++;
     if (busy >= ReleaseDepth) begin
-      foreach (pend[port][i]) if (pend[port][i].complete + delay == cycle) lost_at_leave++;
+      foreach (pend[port][i]) begin
+        if (pend[port][i].complete + delay == cycle) begin
+          lost_at_leave++;
+          lost_at_leave_cycle = cycle;
+        end
+      end
       lost_headers++;
       lost_expected[port]++;
       log_lost(port);
