@@ -1445,8 +1445,9 @@ Cover points
 Each item of the plan is one or more cover properties in a bind file of
 ``dv/cover`` (one file per bound module, with the properties on the bound
 module's own signals), a ``WG_COVER`` point of the RTL
-(``wg_log_master``, ``wg_log_rec``) or, for ``FE_FCS``, a property of the
-top-level harness. ``dv/cover/cover_points.txt`` names
+(``wg_log_master``, ``wg_log_rec``) or, for ``FE_FCS`` and for a header
+lost in the cycle in which a descriptor of its port leaves, a property of
+the top-level harness. ``dv/cover/cover_points.txt`` names
 the property of each item, and the report prints each as hit, with its
 count summed over every instance, or missed. Because the census binds every
 file into ``wg_top``, a property named there but absent from the data fails
