@@ -181,7 +181,7 @@ Verification not run yet
        ``top_formal`` takes is covered only by the routed check of Targets
        not met, which gave no answer
    * - layout of the full-size builds
-     - the large build (722,460 cells) is laid out unit by unit, each unit
+     - the large build (722,834 cells) is laid out unit by unit, each unit
        at its default parameters, which are those of the large build. The
        hashed table is laid out at three parameter sets, a 128-bit key with
        an 8-bit result (the IPv6 label table), a 35-bit key with a 43-bit
@@ -238,9 +238,11 @@ Weaknesses of the tests
        pieces. The flat netlists of ``make synth``, ``make
        gates-small-flat`` and ``make gates-formal-flat``, which are
        optimized across unit borders, are not proved, and the composed
-       netlists (413,976, 609,094 and 362,875 cells) have no timing
-       estimate. The check that nothing but ports joins a unit to the top
-       was never shown to fail
+       netlists have no timing estimate. These hold 539,640 cells (small
+       build) and 482,649 cells (formal build) on the current RTL, and
+       609,094 cells (large build) on the RTL of release 1.0. The check
+       that nothing but ports joins a unit to the top was never shown to
+       fail
    * - some policer checks are accepted either way
      - where a charge less than 256 cycles away or a full bucket leaves an
        admission open, the model accepts either outcome. This holds for

@@ -2,8 +2,8 @@ Layout
 ======
 
 We lay out Wight-ACL on ASAP7 at 400 MHz. The large build synthesizes to
-722,460 cells (178,697 of them registers) and 496 fakeram macros with an
-estimated worst slack of +446.9 ps at 2.5 ns (``make synth`` on the current
+722,834 cells (178,698 of them registers) and 496 fakeram macros with an
+estimated worst slack of +462.9 ps at 2.5 ns (``make synth`` on the current
 RTL). That is far over the 40,000 cells up to which a block is laid out
 whole, so the large build is laid out unit by unit, each unit closed on its
 own against the port budget of the top. The logic of ``wg_top`` between the

@@ -2932,6 +2932,14 @@ What was run
    * - ``gates-small-flat`` on the release tree
      - small build, 369,293 cells and 137 macros, estimated slack +501 ps
        at 2.5 ns, in 158 s
+   * - ``synth`` on the current RTL
+     - large build, 722,834 cells (178,698 of them registers) and 496
+       macros, estimated slack +462.9 ps at 2.5 ns with synthesis aimed at
+       2.05 ns (before placement), in 324 s
+   * - ``gates-small-flat`` on the current RTL
+     - small build, 491,789 cells (114,478 of them registers) and 186
+       macros, estimated slack +533.6 ps at 2.5 ns, in 330 s beside the
+       large build's synthesis
    * - ``model`` on the release tree
      - the epoch model (147,776 states, 7 s) and the hash-move model
        (2,821,320 states, 99 s) found no error, and each of the nine
@@ -3005,12 +3013,12 @@ What was run
        A copy of the ``wg_epoch_ctrl`` netlist with one AND gate turned
        into an OR gate was found not equivalent
    * - ``eq-top-small``
-     - all 27 rows proved equal on the RTL of this tree: the 26 unit
-       instances at the small build's parameters, from 5 cells in 4 s
-       (``wg_rst_sync``) to 51,555 cells in 51 s (``wg_calendar``), the
-       longest 177 s (``u_ipv6_label``, 43,734 cells), and the glue in
-       10 s; 1,190 s of proofs in all, on a machine shared with other work.
-       Before, the flat netlist had ended without an answer after 1,800 s
+     - all 27 rows proved equal: the 26 unit instances at the small
+       build's parameters, from 5 cells in 4 s (``wg_rst_sync``) to 51,555
+       cells in 51 s (``wg_calendar``), the longest 177 s
+       (``u_ipv6_label``, 43,734 cells), and the glue in 10 s; 1,190 s of
+       proofs in all, on a machine shared with other work. Before, the flat
+       netlist had ended without an answer after 1,800 s
        with about 11 GB in use. A copy of the glue netlist with the log
        master's enable wired to its ring-clear net was found not
        equivalent in 18 s, and a unit netlist with one input bit fewer than
@@ -3020,13 +3028,13 @@ What was run
        and 32 unit netlists, 606,564 cells with 427 macros (609,094 after
        the failed-FCS close)
    * - ``eq-top-large``
-     - all 33 rows proved equal on the RTL of this tree: the 32 unit
-       instances at the large build's parameters, from 5 cells
-       (``wg_rst_sync``) to 109,164 cells in 74 s (``wg_calendar``), the
-       longest 95 s (``u_ipv6_label``), and the glue in 6 s; 687 s of
-       proofs in all. The four units without parameters were proved once,
-       in the small build's run, and count in both tables. Before, the
-       flat netlist had ended without an answer after 1,800 s
+     - all 33 rows proved equal: the 32 unit instances at the large
+       build's parameters, from 5 cells (``wg_rst_sync``) to 109,164 cells
+       in 74 s (``wg_calendar``), the longest 95 s (``u_ipv6_label``),
+       and the glue in 6 s; 687 s of proofs in all. The four units without
+       parameters were proved once, in the small build's run, and count in
+       both tables. Before, the flat netlist had ended without an answer
+       after 1,800 s
    * - ``eq-top-small`` and ``eq-top-large`` after the failed-FCS close
      - all 27 and all 33 rows proved equal again, 1 to 66 s and 1 to 79 s
        each, the glue included
@@ -3039,23 +3047,23 @@ What was run
        and 24 unit netlists, 362,875 cells with 17 macros. The 24 unit
        syntheses took 1,008 s in all, two at a time
    * - ``eq-top-formal``
-     - all 25 rows proved equal on the current RTL: the 24 unit instances
-       at the formal build's parameters, from 5 cells in 3 s
+     - all 25 rows proved equal on the RTL of release 1.0: the 24 unit
+       instances at the formal build's parameters, from 5 cells in 3 s
        (``wg_rst_sync``) to 57,874 cells in 337 s (``u_ipv6_label``), and
        the glue in 5 s; 1,476 s of proofs in all, one at a time with two
        threads each, on a loaded machine. The seam check was clean. Before,
        the flat netlist had ended without an answer after 1,800 s
    * - ``gate-sim-reset GATE_BUILD=formal``, ``gate-sim-smoke
        GATE_BUILD=formal``
-     - both passed on the composed netlist of the current RTL, the reset
-       bench in 21 s and ``top_smoke`` in 237 s. The ports opened 259
+     - both passed on the composed netlist of the RTL of release 1.0, the
+       reset bench in 21 s and ``top_smoke`` in 237 s. The ports opened 259
        cycles after release, and the controls were known in all 659
        cycles checked. The same two runs on the flat netlist
        (``GATE_NETLIST=build/gates/top_formal_flat/wg_top.v``) passed in
        30 s and 291 s with the same cycle counts
    * - the same two runs on the routed netlist of ``top_formal``
        (``GATE_NETLIST=build/pnr/top_formal/results/asap7/top_formal/base/6_final.v``)
-     - both passed on the current RTL, the reset bench in 54 s and
+     - both passed on the RTL of release 1.0, the reset bench in 54 s and
        ``top_smoke`` in 198 s, with the same cycle counts
    * - ``eq-netlist EQ_UNIT=top_formal_flat`` on the routed netlist of
        ``top_formal`` (``EQ_BUDGET=3600 EQ_RSS_GB=12 EQ_THREADS=1``)
@@ -3084,10 +3092,30 @@ What was run
        10,289 s in all. ``pnr-eq`` proved the routed netlists of all 20
        units equal to their RTL, 6 s to 105 s each. The top is checked by
        the rows above
+   * - ``eq-top-formal`` on the current RTL
+     - all 30 rows proved equal, 1 to 156 s each: the 29 unit instances
+       at the formal build's parameters, from 5 cells (``wg_rst_sync``) to
+       57,874 cells (``u_ipv6_label``, the longest), and the glue (6 cells
+       and 29 boxes) in 4 s; 827 s of proofs in all, one at a time with two
+       threads each, beside a layout run and other work. The seam check
+       was clean. The 29 unit syntheses took 192 s in all, and the
+       composed netlist holds 482,649 cells with 17 macros
+   * - ``gate-sim-smoke`` and ``gate-sim-reset`` with ``GATE_BUILD=formal``
+       on the current RTL
+     - both passed on the composed netlist, ``top_smoke`` in 171 s and the
+       reset bench in 22 s. The ports opened 259 cycles after release, and
+       the controls were known in all 659 cycles checked
+   * - ``gate-sim-smoke`` and ``gate-sim-reset`` with ``GATE_BUILD=small``
+       on the current RTL
+     - both passed on the small build's composed netlist (the glue with 31
+       unit netlists, 539,640 cells with 186 macros), ``top_smoke`` in
+       177 s and the reset bench in 45 s. The ports opened 8,195 cycles
+       after release, and the controls were known in all 8,595 cycles
+       checked
 
-The ``eq-netlist`` row was run on the RTL before the round-robin arbiter
-and the trie package were added. The other netlist rows were run on the
-current RTL.
+The netlist rows that do not name the current RTL were run on the RTL of
+release 1.0 or on a tree before it, the ``eq-netlist`` row before the
+round-robin arbiter and the trie package were added.
 
 Not run: ``vtest-top`` after the arm scenarios moved into the harness (its
 tests but ``top_smoke`` ran in the coverage run above, on the same models),

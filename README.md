@@ -137,14 +137,14 @@ Cycles are of the 400 MHz clock.
 | arm walk under minimum-size frames, scrub and host writes | longest 44,236 cycles (large) and 10,876 cycles (small) over seeds 1 to 3, with the stream tables in the walk; the specified ACT_TIME lead is 250 us and 60 us | none | `make test` (top_all_ports_act, top_all_ports_act_small, top_stream_load, top_stream_load_small) |
 | lint | Verilator `-Wall` and slang clean on every top of both builds, every waiver with its reason | clean | `make lint` |
 | elaboration | no unintended latch, combinational loop, undriven or multiply driven net in either build | none | `make elab` |
-| synthesis, large build, slow corner | 722,460 cells and 496 macros, estimated slack +446.9 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
-| synthesis, small build, slow corner | 369,293 cells and 137 macros, estimated slack +501 ps at 2.5 ns (synthesis aimed at 2.05 ns), on the RTL of release 1.0, not run again | none | `make gates-small-flat` (estimate before placement) |
+| synthesis, large build, slow corner | 722,834 cells and 496 macros, estimated slack +462.9 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
+| synthesis, small build, slow corner | 491,789 cells and 186 macros, estimated slack +533.6 ps at 2.5 ns (synthesis aimed at 2.05 ns) | none | `make gates-small-flat` (estimate before placement) |
 | layout, unit by unit, WC and BC corners | all 25 clocked units at the large build's parameters routed with every net wired, no design rule fault, no negative slack, and no undriven load, multiple driver or unconnected input pin in the routed netlist (10 to 164,937 cells; worst setup +335.0 ps at WC in the trie, worst hold +2.0 ps at BC in the policer); the five stream units and the thirteen units whose RTL or package types changed laid out on the current RTL, the seven others unchanged since release 1.0; ports timed from the first register of each unit's own tree | every net routed, no router design rule fault, no negative setup or hold slack at 400 MHz at both corners | `make pnr` ([doc/layout.rst](doc/layout.rst)) |
 | layout of the whole top, formal build | flat: 460,463 cells after synthesis and 509,749 after layout, every net routed, no design rule fault, setup +587.9 ps at WC, hold +11.5 ps at BC; with its units kept, only on the RTL of release 1.0 (399,765 cells, setup +438.8 ps, hold +11.2 ps), not laid out again | as above | `make pnr` (top_formal, top_formal_hier) |
 | routed netlists equal to their RTL | all 25 routed units proved equal (6 to 1,591 s each); the routed formal-build top is not proved: on the release tree the flat check gave no answer after 3,056 s (12 GB), and with its units kept `u_ipv6_label` gave none twice; the flat check was not run on the current layout (doc/known_issues.rst) | every routed netlist equal to its RTL (not met for the formal-build top) | `make pnr` (pnr-eq), `make eq-netlist EQ_UNIT=top_formal_flat`, `make eq-top-netlist EQ_BUILD=formal` |
-| synthesized netlists equal to their RTL | formal build proved in pieces on the current RTL: every unit instance at `wg_top`'s parameters and the logic between the units (30 proofs, 3 to 286 s each), with the netlist composed of them (482,385 cells); the small and large builds only on the RTL of release 1.0 (27 and 33 proofs) | every netlist equal to its RTL | `make eq-top-formal`, `make eq-top-small`, `make eq-top-large` |
-| netlists run a top-level test | `top_smoke`, which also checks each frame's end verdict, passed on the composed netlists of the formal build (482,385 cells, 485 s) and of the small build (539,233 cells, 663 s) on the current RTL; the flat, routed and hierarchically routed formal netlists passed it only on the RTL of release 1.0 | one top-level test passes | `make gate-sim-smoke` (`GATE_BUILD=formal` or `small`) |
-| netlists leave reset from X | every control output, `end_valid_o` included, known from the first cycle after release through the open cycle and 400 cycles more, on the composed netlists of the formal build (46 s) and of the small build (133 s) on the current RTL; the flat and routed formal netlists only on the RTL of release 1.0 | every control output known | `make gate-sim-reset` |
+| synthesized netlists equal to their RTL | formal build proved in pieces on the current RTL: every unit instance at `wg_top`'s parameters and the logic between the units (30 proofs, 1 to 156 s each), with the netlist composed of them (482,649 cells); the small and large builds only on the RTL of release 1.0 (27 and 33 proofs) | every netlist equal to its RTL | `make eq-top-formal`, `make eq-top-small`, `make eq-top-large` |
+| netlists run a top-level test | `top_smoke`, which also checks each frame's end verdict, passed on the composed netlists of the formal build (482,649 cells, 171 s) and of the small build (539,640 cells, 177 s) on the current RTL; the flat, routed and hierarchically routed formal netlists passed it only on the RTL of release 1.0 | one top-level test passes | `make gate-sim-smoke` (`GATE_BUILD=formal` or `small`) |
+| netlists leave reset from X | every control output, `end_valid_o` included, known from the first cycle after release through the open cycle and 400 cycles more, on the composed netlists of the formal build (22 s) and of the small build (45 s) on the current RTL; the flat and routed formal netlists only on the RTL of release 1.0 | every control output known | `make gate-sim-reset` |
 | protocol models | epoch model 147,776 states and hash-move model 2,821,320 states without error, and each of their nine switched decisions gives a counterexample | every decision of the protocol needed | `make model` |
 | design review | 28 findings, 23 of the plan of release 1.0 and five (Q1 to Q5) of the plan of per-stream filtering and gating, each with its fix and covering test or run | every finding covered | [doc/design_review.rst](doc/design_review.rst) |
 | mutants | 62 rows of deliberate test bugs, 12 of them (M51 to M62) on the lines of the stream units: 56 killed, 4 proved equivalent, 2 waived with their reasons | every row killed, equivalent or waived (at most two) | `make mutants` |
