@@ -56,36 +56,29 @@ Targets not met
    * - target
      - best figure
    * - ``.ci/run`` within half an hour
-     - about 90 to 100 minutes on eight cores, estimated from one run in a
-       fresh clone of the current tree. That run passed lint, elaboration
-       and the 26 proofs in about 14 minutes with the package install,
-       ``make test`` (275 runs) in 2,010 s and ``make mutants`` (62 rows)
-       in 140 s. Its coverage stage was spoiled by a second coverage run
-       started in the same folder, so ``make coverage`` was run again there
-       alone on the Verilator models already built, with the top-level
-       tests on their first seed, and passed with 999 s of runs. The model
-       builds of a fresh clone take about 12,000 processor seconds more.
-       The release tree took 2,827 s (47 minutes)
+     - 2,082 s (35 minutes) on eight cores in one run in a fresh clone of
+       the current tree, on a machine shared with layout and proof runs:
+       lint, elaboration and the 26 proofs, ``make test`` (290 runs) in
+       762 s, ``make mutants`` (62 rows) in 70 s and ``make coverage``
+       (187 runs) in 969 s. The release tree took 2,827 s (47 minutes)
    * - the routed netlist of the formal-build top equal to its RTL
-     - not proved in either form after two attempts each on the release
-       tree, and not tried on the current layout of ``top_formal``
-       (460,463 cells after synthesis, 509,749 after layout), whose
-       netlist is larger than the one that ran out of memory. Flat
-       (``make eq-netlist EQ_UNIT=top_formal_flat EQ_BUDGET=3600
-       EQ_RSS_GB=12``, 375,574 cells), the check ended without an answer
-       after 3,056 s when its 12 GB budget ran out (6 GB and 722 s the time
-       before). With its units kept (``make eq-top-netlist
-       EQ_BUILD=formal``, 399,765 cells), the glue and 23 of the 24 unit
-       modules are proved equal, and ``u_ipv6_label`` (64,162 cells) ended
-       without an answer twice (471 s and 258 s), although the same unit's
-       synthesized netlist is proved in 337 s. The checker does not always
-       decide these tables: in the release run ``u_mac_label`` ended
-       without an answer after 1,194 s, two proofs at a time on a loaded
-       machine, and was proved in 252 s when run again alone, on the same
-       netlist that an earlier run had proved. Every routed unit of the
+     - not proved in either form. On the current layout the flat netlist
+       of ``top_formal`` (512,382 cells) was not tried, because the check
+       of the smaller release netlist ran out of its budget, and ``make
+       eq-top-netlist EQ_BUILD=formal`` refused the netlist of
+       ``top_formal_hier`` before any proof, because its module of
+       ``wg_release`` has one port more than the unit's box (a net that a
+       layout step made a port in spite of the hook that keeps module
+       ports). On the release tree the flat check (``make eq-netlist
+       EQ_UNIT=top_formal_flat EQ_BUDGET=3600 EQ_RSS_GB=12``, 375,574
+       cells) ended without an answer after 3,056 s when its 12 GB budget
+       ran out, and with the units kept the glue and 23 of the 24 unit
+       modules were proved equal, while ``u_ipv6_label`` (64,162 cells)
+       ended without an answer twice. Every routed unit of the
        unit-by-unit layout is proved equal to its RTL (``make pnr-eq``),
-       and both routed tops pass the routed netlist check of ``make pnr``
-       and the two netlist runs of the simulator
+       and both routed tops pass the routed netlist check of ``make pnr``.
+       The routed top with its units kept passed both netlist runs of the
+       simulator on the current layout
 
 Verification not run yet
 ------------------------
@@ -189,9 +182,8 @@ Verification not run yet
        an 8-bit result (the stream identity table), so the MAC label, IPv4
        label and FDB tables are not laid out at their own parameters. The
        small build is not laid out, and only the formal build's whole top
-       is laid out whole. The flat top was laid out again on the current
-       RTL, and the top with its units kept (``top_formal_hier``) only on
-       the RTL of release 1.0, before the stream units. The logic of
+       is laid out whole, flat (``top_formal``) and with its units kept
+       (``top_formal_hier``). The logic of
        ``wg_top`` between the units is therefore routed only at the formal
        build's size
    * - the gate record's pick against a direct reference
@@ -206,8 +198,9 @@ Verification not run yet
        ``fv_gate_pick``)
    * - netlist simulation of the large build and of other top-level tests
      - only ``top_smoke`` and the reset bench ran on a netlist: the small
-       build's composed netlist and the formal build's composed, flat,
-       routed and hierarchically routed netlists. The harness tests reach into the design by
+       build's composed netlist and the formal build's composed and
+       hierarchically routed netlists on the current RTL, and its flat
+       and flat routed netlists only on the RTL of release 1.0. The harness tests reach into the design by
        hierarchical names or were not tried
 
 Weaknesses of the tests
@@ -224,10 +217,10 @@ Weaknesses of the tests
        register of its own tree, by name, which follows the tree at each
        corner but may be an outlying leaf. In the chip the units' flops
        see a tree of the whole top, so a different skew would move the
-       port slacks by the difference. The hold slacks at BC of the policer
-       (+2.0 ps), the host register file (+3.0 ps), the calendar
-       (+3.8 ps) and the stream stage (+4.6 ps) are positive but below the
-       5 ps repair margin. The top's own ports
+       port slacks by the difference. The hold slacks at BC of the stream
+       stage (+4.9 ps) and the calendar (+5.0 ps) and at WC of the CAN
+       route table (+0.9 ps, laid out with a 30 ps margin) are positive
+       but below the margin that repair aimed at. The top's own ports
        use the same rule, although in the chip they face logic outside
        the block
    * - the whole netlists of the small, large and formal builds are proved

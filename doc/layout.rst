@@ -69,12 +69,8 @@ A result that is missing or cannot be read fails the verdict as well. The
 counts, with the first five names of each kind, are kept in
 ``build/pnr/<job>/netlist_check.txt`` and shown in the table of ``make pnr``.
 The check applies to every job, ``top_formal_hier`` included, and every
-verdict under Results includes it. In release 1.0 it found nothing in any
-of the 22 routed netlists, and took 182 s and 3.5 GB on the flat top. It
-found nothing in the 13 units laid out again on the current tree either
-(2 s to 54 s each), nor in the five stream jobs at 80932f8. On the flat
-top of the current formal build it took 126 s and 4.8 GB and found
-nothing.
+verdict under Results includes it. It found nothing in any of the 27
+routed netlists of the current layout.
 
 The SECDED decoder job has no clock and is laid out inside every RAM wrapper
 that uses it, so it has no layout of its own. The reset synchronizer
@@ -133,8 +129,8 @@ group, and with the false path taken off afterwards one flop missed
 removal at WC by 2.9 ps. Laid out with the reset timed, hold repair put two
 delay cells on ``rst_ni`` and removal held with +40.2 ps at WC. The
 reset has the port budget of any input, so its tree counts against
-recovery. In ``wg_release`` (52,025 cells) the tree from ``rst_ni`` to the
-farthest reset pin took 770 ps at WC, and recovery held with +990.2 ps.
+recovery. In ``wg_release`` (52,135 cells) the tree from ``rst_ni`` to the
+farthest reset pin took 890 ps at WC, and recovery held with +876.1 ps.
 
 A job in which no reset pin is timed reads ``none`` for all four. That is
 so only in ``wg_rst_sync``, whose two flops are cleared by ``rst_ni``
@@ -169,9 +165,9 @@ with no definition. Their instances are still counted. Vias, taps, fillers
 and decaps are in the GDS only and are not counted. The counts, with the
 first five names of each kind, the allowed macros and the time of the merge
 (``merge_s``) are kept in ``build/pnr/<job>/gds_check.txt``. A check that
-cannot read the file or the netlist fails the job. On the units of up to
-52,025 cells the merge added 10 to 17 s to a job, of which KLayout took 4
-to 11 s in up to 0.6 GB, and the check took up to 6 s.
+cannot read the file or the netlist fails the job. The merge and its check
+took 4 to 18 s on the units and about 50 s on each form of the top
+(``merge_s`` under Results).
 
 No design rule or LVS check runs on the GDS. The design rule check of the
 verdict is the router's, on the routed database.
@@ -279,42 +275,24 @@ The stream stage holds no RAM.
 Results
 -------
 
-The figures come from three runs, and each table below names its run.
-None of them timed the reset of a unit or merged the GDS, so the tables
-have no recovery, removal or GDS figures. A
-job was laid out again where its RTL changed after release 1.0 in a way
-that synthesis sees, and kept its earlier figures otherwise. Cells after
-synthesis are those of the job's synthesis (``make synth-units``, or the
-job's own ``summary.tsv``), and for ``top_formal_hier`` those of the
-composed netlist of ``make gates-formal``. Cells after layout count every
-placed instance but fillers, taps and endcaps, macros, tie cells, port
-buffers and hold cells included, and the area is that of the same
-instances. Slacks are in ps, from the extracted final layout. Wall times
-are from floorplan to the final report, on a machine shared with other
-work, so they are longer than those of an idle machine.
+Every job was laid out on the current tree in one run, ``make -j3
+pnr-units PNR_CORES=2``, three jobs at a time on eight cores. The CAN route
+table (``wg_hash_table_k35``) missed hold at WC by 3.4 ps in that run and
+was laid out again with its own hold margin (see What met and what missed).
+Cells after synthesis are those of the job's synthesis (``make
+synth-units``, or the job's own ``summary.tsv``), and for
+``top_formal_hier`` those of the composed netlist of ``make gates-formal``.
+Cells after layout count every placed instance but fillers, taps and
+endcaps, macros, tie cells, port buffers and hold cells included, and the
+area is that of the same instances. Slacks are in ps, from the extracted
+final layout. The wall time runs from floorplan to the final report, and
+the merge time is that of the GDS merge and its check. Both were taken on
+a machine shared with other work.
 
-Jobs laid out again
-~~~~~~~~~~~~~~~~~~~
-
-Thirteen units changed since release 1.0. Nine changed in their own files
-(the frame end, host registers, resolve unit, lookup controller, log
-record builder, epoch controller, Ethernet parser, timebase and
-interrupts). The other four read types of the shared package that gained
-stream fields: the calendar and the CAN key builder carry the lookup
-request, which now holds the outer tag's DEI, the completion time and the
-jump generation, the release line stores the descriptor with its stream
-flags, and the rule counters take the decision with its stream outcome.
-
-Each was laid out on the current tree with ``make
-build/pnr/<job>/verdict.txt PNR_CORES=2``, two jobs at a time, and so was
-the whole top of the formal build (``top_formal``), which now holds the
-stream units at their formal sizes. Every one met. The top synthesizes to
-460,463 cells, where it had 341,949 in release 1.0, and its layout took
-2,266 s on two cores.
-
-The host registers have since changed in one constant, the stream identity
-bucket count that ``STREAM_SIZE`` reads, and their job now synthesizes to
-44,143 cells. Their rows are those of the layout before that change.
+Every job routed all its nets, and in each the router's design rule check,
+the wiring check, the routed netlist check and the GDS check found nothing.
+``make pnr-units`` writes the whole table, with these counts as columns,
+to ``build/pnr/summary.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -329,399 +307,471 @@ bucket count that ``STREAM_SIZE`` reads, and their job now synthesizes to
      - hold BC
      - setup BC
      - hold WC
-     - DRC
-     - routed nets
+     - recovery WC
+     - removal BC
+     - recovery BC
+     - removal WC
      - wall (s)
+     - merge (s)
    * - ``top_formal``
-     - 460,463
-     - 509,749
+     - 459,971
+     - 512,382
      - 17
-     - 77,556
-     - 408.0 x 408.0
-     - +587.9
-     - +11.5
-     - +1199.1
-     - +28.2
-     - 0
-     - all 513,880
-     - 2266
+     - 77,455
+     - 407.8 x 407.8
+     - +513.1
+     - +15.9
+     - +1178.4
+     - +27.5
+     - +1133.2
+     - +114.3
+     - +1832.3
+     - +239.4
+     - 653
+     - 48
+   * - ``top_formal_hier``
+     - 482,649
+     - 532,641
+     - 17
+     - 80,061
+     - 414.3 x 414.3
+     - +366.0
+     - +13.4
+     - +1081.6
+     - +32.1
+     - +606.6
+     - +55.9
+     - +1609.5
+     - +136.2
+     - 709
+     - 51
    * - ``wg_eth_parser``
-     - 8,959
-     - 9,908
+     - 8,960
+     - 9,913
      - 0
-     - 1,535
+     - 1,536
      - 60.8 x 60.8
-     - +872.2
-     - +10.6
-     - +937.0
-     - +26.4
-     - 0
-     - all 10,079
-     - 108
+     - +872.0
+     - +8.9
+     - +936.1
+     - +22.8
+     - +1639.7
+     - +20.4
+     - +1697.4
+     - +44.6
+     - 29
+     - 5
    * - ``wg_can_keygen``
      - 21,106
-     - 29,146
+     - 29,432
      - 0
-     - 3,036
+     - 3,072
      - 106.7 x 106.7
-     - +796.4
-     - +5.8
-     - +888.0
-     - +19.8
-     - 0
-     - all 31,741
-     - 162
+     - +791.2
+     - +7.6
+     - +889.6
+     - +21.6
+     - +1554.7
+     - +18.5
+     - +1655.3
+     - +39.2
+     - 44
+     - 6
    * - ``wg_calendar``
      - 115,158
-     - 164,937
+     - 166,236
      - 0
-     - 21,890
+     - 21,932
      - 204.0 x 204.0
-     - +587.2
-     - +3.8
-     - +767.7
-     - +14.1
-     - 0
-     - all 183,031
-     - 1688
-   * - ``wg_release``
-     - 45,837
-     - 52,244
-     - 0
-     - 7,599
-     - 129.1 x 129.1
-     - +437.3
-     - +21.1
-     - +719.5
-     - +52.6
-     - 0
-     - all 52,493
-     - 469
-   * - ``wg_timebase``
-     - 1,338
-     - 1,973
-     - 0
-     - 328.6
-     - 28.7 x 28.7
-     - +518.4
-     - +5.2
-     - +1170.5
+     - +600.6
+     - +5.0
+     - +776.7
+     - +10.9
+     - +1490.3
      - +15.2
+     - +1616.9
+     - +36.0
+     - 228
+     - 18
+   * - ``wg_release``
+     - 45,754
+     - 52,135
      - 0
-     - all 2,313
-     - 111
-   * - ``wg_lookup_ctl``
-     - 8,050
-     - 11,552
-     - 0
-     - 1,671
-     - 59.7 x 59.7
-     - +579.6
-     - +5.1
-     - +787.7
-     - +13.1
-     - 0
-     - all 12,524
-     - 155
-   * - ``wg_resolve``
-     - 1,812
-     - 2,952
-     - 0
-     - 372.1
-     - 29.2 x 29.2
-     - +1143.5
-     - +5.1
-     - +1452.2
-     - +15.6
-     - 0
-     - all 3,639
-     - 120
-   * - ``wg_epoch_ctrl``
-     - 256
-     - 414
-     - 0
-     - 39.6
-     - 11.9 x 11.9
-     - +954.4
-     - +8.1
-     - +1377.0
-     - +18.3
-     - 0
-     - all 556
-     - 112
-   * - ``wg_host_regs``
-     - 44,582
-     - 56,269
-     - 0
-     - 7,715
-     - 126.8 x 126.8
-     - +481.4
-     - +3.0
-     - +749.9
-     - +13.6
-     - 0
-     - all 61,881
-     - 578
-   * - ``wg_irq``
-     - 89
-     - 175
-     - 0
-     - 23.5
-     - 10.1 x 10.1
-     - +1591.0
-     - +5.7
-     - +1677.3
-     - +11.6
-     - 0
-     - all 223
-     - 95
-   * - ``wg_log_rec``
-     - 21,725
-     - 24,613
-     - 0
-     - 3,493
-     - 88.7 x 88.7
-     - +959.5
-     - +7.4
-     - +1420.9
-     - +23.3
-     - 0
-     - all 25,289
-     - 289
-   * - ``wg_frame_end``
-     - 42,711
-     - 48,125
-     - 0
-     - 7,795
-     - 131.7 x 131.7
-     - +469.4
-     - +10.0
-     - +746.2
-     - +18.0
-     - 0
-     - all 48,540
-     - 565
-   * - ``wg_rule_counters``
-     - 4,410
-     - 5,249
-     - 5
-     - 2,499
-     - 77.5 x 77.5
-     - +908.4
-     - +6.0
-     - +1401.1
-     - +19.2
-     - 0
-     - all 5,611
-     - 142
-
-Stream units
-~~~~~~~~~~~~
-
-The five stream jobs were laid out at commit 80932f8 with the same
-targets, and every one met with every net routed, no design rule fault and
-a clean netlist check. Only the figures below were kept from that run.
-
-The only later change to the other four is an assertion of the meter
-sequencer in the flow meter, which synthesis does not read. Synthesis of
-the current tree gives them the same cell counts as at 80932f8, so they
-were not laid out again, and their macro counts are those of the current
-synthesis. The stream identity table has since grown to 512 buckets a way,
-where its job synthesizes to 26,830 cells and 48 macros. It has not been
-laid out at that size, and its row below is that of 256 buckets a way.
-
-.. list-table::
-   :header-rows: 1
-
-   * - job
-     - cells synthesis
-     - cells layout
-     - macros
-     - setup WC
-     - hold BC
-   * - ``wg_stream_stage``
-     - 1,412
-     - 2,096
-     - 0
-     - +703.6
-     - +4.6
-   * - ``wg_hash_table_k67``
-     - 26,590
-     - 29,735
-     - 24
-     - +890.8
-     - +5.9
-   * - ``wg_stream_filter``
-     - 17,588
-     - 19,774
-     - 4
-     - +543.2
-     - +6.0
-   * - ``wg_stream_gate``
-     - 84,537
-     - 98,588
-     - 7
-     - +449.7
-     - +9.5
-   * - ``wg_flow_meter``
-     - 28,295
-     - 31,252
-     - 10
-     - +585.5
-     - +5.2
-
-Figures of release 1.0
-~~~~~~~~~~~~~~~~~~~~~~
-
-Seven units read neither a changed file nor a changed part of the shared
-package, so their layout of the release run (``make -j3 pnr PNR_CORES=2``)
-still stands and they were not laid out again. Their rows are those of
-release 1.0.
-
-.. list-table::
-   :header-rows: 1
-
-   * - job
-     - cells synthesis
-     - cells layout
-     - macros
-     - area (um2)
-     - die (um)
-     - setup WC
-     - hold BC
-     - setup BC
-     - hold WC
-     - DRC
-     - routed nets
-     - wall (s)
+     - 7,589
+     - 129.1 x 129.1
+     - +429.1
+     - +16.6
+     - +713.2
+     - +39.9
+     - +876.1
+     - +33.1
+     - +1322.8
+     - +65.7
+     - 72
+     - 8
    * - ``wg_hash_table_k128``
      - 43,907
-     - 54,091
+     - 54,141
      - 80
-     - 35,682
+     - 35,720
      - 319.5 x 319.5
-     - +662.3
-     - +12.0
-     - +1337.7
-     - +23.5
-     - 0
-     - all 56,719
-     - 1291
+     - +666.7
+     - +15.7
+     - +1312.9
+     - +35.4
+     - +827.4
+     - +27.3
+     - +1312.9
+     - +64.2
+     - 133
+     - 12
    * - ``wg_hash_table_k35``
      - 27,542
-     - 32,721
+     - 32,884
      - 96
-     - 38,296
+     - 38,292
      - 332.6 x 332.6
-     - +797.4
-     - +6.4
-     - +1366.2
-     - +13.9
-     - 0
-     - all 35,675
-     - 786
+     - +785.7
+     - +9.3
+     - +1415.7
+     - +0.9
+     - +1219.1
+     - +32.8
+     - +1483.6
+     - +78.5
+     - 250
+     - 12
    * - ``wg_acl_scan``
      - 58,768
-     - 67,517
+     - 68,020
      - 98
-     - 17,564
+     - 17,597
      - 222.8 x 222.8
-     - +825.1
-     - +7.3
-     - +1268.3
-     - +19.8
-     - 0
-     - all 72,204
-     - 797
+     - +742.2
+     - +6.6
+     - +1198.0
+     - +14.9
+     - +1002.6
+     - +31.7
+     - +1388.8
+     - +76.4
+     - 114
+     - 11
    * - ``wg_trie``
      - 17,331
-     - 23,424
+     - 23,115
      - 56
-     - 171,513
+     - 171,488
      - 657.8 x 657.8
-     - +335.0
-     - +12.4
-     - +1059.7
-     - +23.4
+     - +532.6
+     - +14.7
+     - +1143.2
+     - +25.9
+     - +803.3
+     - +56.8
+     - +1265.8
+     - +107.7
+     - 89
+     - 14
+   * - ``wg_timebase``
+     - 1,338
+     - 1,969
      - 0
-     - all 26,221
-     - 630
+     - 328
+     - 28.7 x 28.7
+     - +518.7
+     - +5.7
+     - +1170.5
+     - +16.0
+     - +1608.8
+     - +32.2
+     - +1685.1
+     - +69.7
+     - 21
+     - 4
+   * - ``wg_lookup_ctl``
+     - 8,050
+     - 11,813
+     - 0
+     - 1,690
+     - 59.7 x 59.7
+     - +565.9
+     - +7.5
+     - +782.0
+     - +24.0
+     - +1403.1
+     - +40.4
+     - +1585.2
+     - +89.4
+     - 28
+     - 4
+   * - ``wg_resolve``
+     - 1,812
+     - 2,942
+     - 0
+     - 374
+     - 29.2 x 29.2
+     - +1114.9
+     - +5.4
+     - +1438.0
+     - +14.2
+     - +1617.7
+     - +31.6
+     - +1687.4
+     - +63.2
+     - 23
+     - 4
+   * - ``wg_epoch_ctrl``
+     - 256
+     - 415
+     - 0
+     - 40
+     - 11.9 x 11.9
+     - +953.0
+     - +8.0
+     - +1376.6
+     - +18.6
+     - +1682.6
+     - +16.0
+     - +1720.6
+     - +31.6
+     - 20
+     - 4
+   * - ``wg_host_regs``
+     - 44,441
+     - 55,969
+     - 0
+     - 7,704
+     - 126.8 x 126.8
+     - +493.1
+     - +5.9
+     - +757.3
+     - +10.7
+     - +961.7
+     - +18.9
+     - +1352.6
+     - +39.9
+     - 73
+     - 8
    * - ``wg_rst_sync``
      - 5
      - 10
      - 0
-     - 1.2
+     - 1
      - 12.0 x 12.0
      - +1624.3
      - +31.2
      - +1693.5
      - +67.4
+     - none
+     - none
+     - none
+     - none
+     - 19
+     - 4
+   * - ``wg_irq``
+     - 89
+     - 177
      - 0
-     - all 12
-     - 117
+     - 24
+     - 10.1 x 10.1
+     - +1583.2
+     - +5.6
+     - +1674.6
+     - +11.6
+     - +1583.2
+     - +21.4
+     - +1674.6
+     - +40.2
+     - 19
+     - 4
+   * - ``wg_log_rec``
+     - 21,725
+     - 24,591
+     - 0
+     - 3,496
+     - 88.7 x 88.7
+     - +972.6
+     - +7.0
+     - +1423.1
+     - +25.5
+     - +1495.1
+     - +17.3
+     - +1623.0
+     - +38.3
+     - 45
+     - 6
    * - ``wg_log_master``
      - 19,600
-     - 21,223
+     - 21,313
      - 0
-     - 3,049
+     - 3,052
      - 84.1 x 84.1
-     - +475.9
-     - +9.3
-     - +883.2
-     - +21.9
+     - +481.0
+     - +10.6
+     - +884.4
+     - +24.8
+     - +1555.9
+     - +18.6
+     - +1654.8
+     - +43.9
+     - 40
+     - 5
+   * - ``wg_frame_end``
+     - 42,711
+     - 48,376
      - 0
-     - all 21,599
-     - 190
+     - 7,848
+     - 131.7 x 131.7
+     - +476.3
+     - +16.9
+     - +746.9
+     - +32.9
+     - +1036.4
+     - +30.3
+     - +1393.8
+     - +61.7
+     - 77
+     - 8
    * - ``wg_policer``
      - 15,982
-     - 17,425
+     - 17,535
      - 12
-     - 6,316
+     - 6,323
      - 121.2 x 121.2
-     - +685.9
-     - +2.0
-     - +1253.5
-     - +7.2
+     - +670.6
+     - +5.1
+     - +1293.5
+     - +11.8
+     - +1306.2
+     - +38.5
+     - +1538.1
+     - +73.3
+     - 40
+     - 5
+   * - ``wg_rule_counters``
+     - 4,410
+     - 5,166
+     - 5
+     - 2,493
+     - 77.5 x 77.5
+     - +749.1
+     - +5.3
+     - +1371.2
+     - +12.8
+     - +1506.4
+     - +14.1
+     - +1630.8
+     - +26.1
+     - 28
+     - 5
+   * - ``wg_stream_stage``
+     - 1,412
+     - 2,081
      - 0
-     - all 18,525
-     - 229
-   * - ``top_formal_hier``
-     - 362,875
-     - 399,765
-     - 17
-     - 60,453
-     - 360.5 x 360.5
-     - +438.8
+     - 295
+     - 27.1 x 27.1
+     - +709.6
+     - +4.9
+     - +858.2
+     - +14.9
+     - +1617.4
+     - +26.9
+     - +1687.4
+     - +54.9
+     - 23
+     - 4
+   * - ``wg_hash_table_k67``
+     - 26,830
+     - 30,749
+     - 48
+     - 21,195
+     - 248.0 x 248.0
+     - +758.4
      - +11.2
-     - +1107.1
-     - +21.6
-     - 0
-     - all 401,941
-     - 1096
+     - +1412.4
+     - +21.0
+     - +1325.6
+     - +20.1
+     - +1539.5
+     - +38.0
+     - 76
+     - 7
+   * - ``wg_stream_filter``
+     - 17,588
+     - 19,750
+     - 4
+     - 9,768
+     - 149.9 x 149.9
+     - +510.8
+     - +6.9
+     - +755.1
+     - +18.3
+     - +1274.4
+     - +42.7
+     - +1520.5
+     - +83.4
+     - 43
+     - 6
+   * - ``wg_stream_gate``
+     - 84,537
+     - 98,885
+     - 7
+     - 19,197
+     - 204.4 x 204.4
+     - +371.1
+     - +10.6
+     - +820.2
+     - +30.3
+     - +625.2
+     - +49.8
+     - +1206.4
+     - +93.8
+     - 176
+     - 15
+   * - ``wg_flow_meter``
+     - 28,295
+     - 30,948
+     - 10
+     - 8,265
+     - 137.3 x 137.3
+     - +599.4
+     - +7.5
+     - +1224.0
+     - +16.1
+     - +1295.2
+     - +25.7
+     - +1531.2
+     - +45.7
+     - 48
+     - 6
 
-The formal-build top with its units kept was not laid out again. Its RTL
-did change, because the formal build now holds the stream units, so the
-``top_formal_hier`` row above is the figure of release 1.0 and does not
-describe the current RTL.
 
 What met and what missed
 ------------------------
 
-Every job in the tables met. Each has every net routed, no design rule
-fault and no negative slack at either corner. The worst setup slack at WC
-is +335.0 ps in the trie (release 1.0). The release line follows with
-+437.3 ps, from ``wr_i[77]`` to the output ``wr_taken_o``, then
-``top_formal_hier`` with +438.8 ps (release 1.0) and the stream gate with
-+449.7 ps. Every other job keeps at least +469 ps.
+Every job met. The worst setup slack at WC is +366.0 ps in
+``top_formal_hier``, from the second flop of the reset synchronizer to the
+read register of the stream filter's counter RAM. The stream gate follows
+with +371.1 ps and the release line with +429.1 ps, both on the recovery of
+a reset pin, since the reset tree of a unit counts against the port budget
+of ``rst_ni``. Every other job keeps at least +476 ps.
 
-The worst hold slack at BC is +2.0 ps in the policer (release 1.0), on the
-input ``chk_commit_i`` into ``commit_q``. Next come +3.0 ps in the host
-registers, on ``stream_walk_crc_i[68]`` into ``u_walk.walk_crc_q[356]``,
-and +3.8 ps in the calendar, on ``req_i[1688]`` into ``next_q[1688]``,
-all three input bits that go straight into a flop, then +4.6 ps in the
-stream stage (80932f8). These lie below the 5 ps margin that hold repair
-aims at, because the extracted wires of the final layout differ a little
-from the estimate that the repair used.
+The worst hold slack at BC is +4.9 ps in the stream stage, then +5.0 ps in
+the calendar and +5.1 ps in the policer, all three on paths from
+``rst_ni``. The worst hold slack at WC is +0.9 ps in the CAN route table,
+on the input ``lkp_key_i[7]`` into ``u_lookup.key1_q[7]``. These lie below
+the margin that hold repair aims at, because the extracted wires of the
+final layout differ from the global route's estimate that the repair used.
+In the CAN route table the key flops take their inputs straight from the
+ports, and with the common 5 ps margin their hold slack at WC fell from
++15.6 ps after repair to -3.4 ps in the extracted layout. A margin of
+15 ps gave -3.8 ps, and the job's settings now set 30 ps, which met.
+
+The worst removal slack is +14.1 ps at BC in the rule counters, and the
+worst recovery slack +606.6 ps at WC in ``top_formal_hier``. In
+``wg_release`` (52,135 cells) the tree from ``rst_ni`` to the farthest
+reset pin takes 890 ps at WC, and recovery holds with +876.1 ps.
 
 Growth in layout
 ----------------
@@ -733,9 +783,7 @@ unit with many port bits or constant bits for its size grows most. The
 counts below are from the logs of each job's layout (``RSZ-0027`` and
 ``RSZ-0028`` for port buffers, ``RSZ-0042`` for tie cells, ``CTS-0018``,
 ``RSZ-0032`` for hold cells, ``RSZ-0038`` and ``RSZ-0040`` for the buffers
-of repair, ``RSZ-0026`` for buffers removed at floorplan). The stream stage
-(1,412 to 2,096 cells) is the eleventh, and the logs of its run at 80932f8
-were not kept.
+of repair, ``RSZ-0026`` for buffers removed at floorplan).
 
 .. list-table::
    :header-rows: 1
@@ -749,87 +797,78 @@ were not kept.
      - hold cells
      - repair buffers
      - buffers removed
-     - layout
    * - ``wg_can_keygen``
      - 21,106
-     - 29,146
+     - 29,432
      - 5,234
      - 8,144
-     - 159
-     - 2,471
-     - 16
+     - 126
+     - 2,800
+     - 11
      - 8,144
-     - current tree
    * - ``wg_calendar``
      - 115,158
-     - 164,937
+     - 166,236
      - 18,800
      - 90
-     - 876
-     - 22,105
-     - 1,236
+     - 1,285
+     - 22,965
+     - 1,122
      - 574
-     - current tree
-   * - ``wg_host_regs``
-     - 44,582
-     - 56,269
-     - 7,528
-     - 8,346
-     - 214
-     - 934
-     - 145
-     - 120
-     - current tree
    * - ``wg_trie``
      - 17,331
-     - 23,424
+     - 23,115
      - 799
      - 1,967
-     - 281
-     - 126
-     - 1,362
+     - 274
+     - 107
+     - 1,540
      - 57
-     - release 1.0
    * - ``wg_timebase``
      - 1,338
-     - 1,973
+     - 1,969
      - 365
      - 534
      - 17
      - 162
      - 0
      - 0
-     - current tree
    * - ``wg_lookup_ctl``
      - 8,050
-     - 11,552
+     - 11,813
      - 2,507
      - 2,425
-     - 85
-     - 523
-     - 7
+     - 84
+     - 769
+     - 4
      - 177
-     - current tree
    * - ``wg_resolve``
      - 1,812
-     - 2,952
+     - 2,942
      - 1,192
      - 436
-     - 15
+     - 12
+     - 1
      - 0
-     - 7
      - 180
-     - current tree
    * - ``wg_epoch_ctrl``
      - 256
-     - 414
+     - 415
      - 158
      - 20
      - 1
-     - 0
+     - 1
      - 0
      - 1
-     - current tree
+   * - ``wg_host_regs``
+     - 44,441
+     - 55,969
+     - 7,528
+     - 8,346
+     - 213
+     - 651
+     - 243
+     - 77
    * - ``wg_rst_sync``
      - 5
      - 10
@@ -839,46 +878,52 @@ were not kept.
      - 0
      - 0
      - 0
-     - release 1.0
    * - ``wg_irq``
      - 89
-     - 175
+     - 177
      - 69
      - 33
      - 1
-     - 11
+     - 13
      - 0
      - 0
-     - current tree
+   * - ``wg_stream_stage``
+     - 1,412
+     - 2,081
+     - 557
+     - 426
+     - 15
+     - 24
+     - 0
+     - 16
 
-- The reset synchronizer, interrupts, epoch control, timebase and resolve
-  unit have many port bits for their logic, so their port buffers alone
-  add a quarter or more.
+- The reset synchronizer, interrupts, epoch control, timebase, resolve unit
+  and stream stage have many port bits for their logic, so their port
+  buffers alone add a quarter or more.
 - The CAN key builder, the lookup controller, the host registers and the
-  calendar have over 2,000 port bits each. The host registers also take
-  8,346 tie cells.
-- The calendar keeps 22,105 hold cells, where it had 9,790 in release 1.0,
-  because its inputs go straight into 34,788 queue flops (``head_q`` and
-  ``next_q``), about 2,100 more than before with the wider lookup request.
-  At BC the reference leaf is reached after 184.4 ps and the queue flops of
-  the worst paths after about 202 ps, so each input bit needs the flop's
-  hold time (13.7 ps) and that skew as padding. The calendar grew from
-  145,395 cells in release 1.0 to 164,937.
+  calendar have over 2,000 port bits each. The CAN key builder and the host
+  registers also take over 8,000 tie cells each.
+- The calendar keeps 22,965 hold cells, because its inputs go straight into
+  its queue flops (``head_q`` and ``next_q``), and each input bit needs the
+  flop's hold time and the skew between the reference leaf and that flop as
+  padding.
 - The trie spreads its 56 macros over a 658 um die, so repair buffers its
   long wires, and 1,967 constant loads get tie cells.
+
 
 Formal-build top with its units kept
 ------------------------------------
 
-The findings of this section and of Equivalence of the formal-build top are
-those of release 1.0, on the formal build before it held the stream units.
-None of them was repeated on the current tree.
+The job was laid out on the current RTL with every other job, and its
+figures are in the ``top_formal_hier`` row under Results. The study of the
+cut nets below was made on the layout of release 1.0, before the formal
+build held the stream units, and was not repeated.
 
 The flat layout of ``top_formal`` gives a netlist of 375,574 cells that has
 to be proved in one job, and that job has not given an answer (see Not
 run). We therefore lay out the formal build a second time with its
 hierarchy kept (job ``top_formal_hier``, ``make
-build/pnr/top_formal_hier/verdict.txt``, not part of ``make pnr``). It takes
+build/pnr/top_formal_hier/verdict.txt``, also run by ``make pnr``). It takes
 the composed netlist of ``make gates-formal`` (the glue and 24 unit
 netlists, 362,875 cells), and ``pnr/units/top_formal_hier.mk`` sets
 ``SYNTH_HIERARCHICAL`` and ``OPENROAD_HIERARCHICAL``, so the flow links it
@@ -967,30 +1012,32 @@ nothing, and turning off timing-driven placement would change the whole
 layout. The glue proof leaves these input bits out instead (see Equivalence
 of the formal-build top).
 
-The job met with every net routed, no design rule fault and no negative
-slack (the ``top_formal_hier`` row above). Its three last layouts, the
+In release 1.0 the job met with every net routed, no design rule fault and
+no negative slack. Its three last layouts then, the
 one of the release run among them, gave the same figures to the last digit
 (1,936 s, 2,005 s and 1,096 s on three cores). The routed netlist check (see
 Flow) found no undriven load, no net with two drivers and no unconnected
 pin, in 217 s and 3.8 GB.
-The job ends with 24,191 cells more than the flat layout, 362,875 after
-synthesis against 341,949 for the flat netlist, because nothing is
-optimized across the unit borders, and its worst setup slack at WC is
-+438.8 ps against +568.6 ps.
+On the current layout the job ends with 20,259 cells more than the flat
+layout (482,649 after synthesis against 459,971 for the flat netlist),
+because nothing is optimized across the unit borders, and its worst setup
+slack at WC is +366.0 ps against +513.1 ps.
 
-The routed netlist also passes both netlist runs of the simulator, with
-``GATE_BUILD=formal`` and ``GATE_NETLIST`` set to its ``6_final.v``.
-``make gate-sim-smoke`` passed in 93 s and ``make gate-sim-reset`` in 14 s.
+The routed netlist of the current layout passes both netlist runs of the
+simulator, with ``GATE_BUILD=formal`` and ``GATE_NETLIST`` set to its
+``6_final.v``. ``make gate-sim-smoke`` passed in 41 s and ``make
+gate-sim-reset`` in 4 s.
 
 Equivalence
 -----------
 
 ``make pnr-eq`` proves each routed unit netlist equal to its RTL, and
 ``make pnr-eq PNR_UNITS=<job>`` proves one. Every one of the 25 routed unit
-netlists is proved equivalent. The 13 units laid out again were proved on
-the current tree in 6 s to 155 s each, two jobs at a time. The stream jobs
-were proved at 80932f8, the stream gate in 1,591 s, and the other rows are
-those of release 1.0.
+netlists of the current layout is proved equivalent. The proofs ran three
+at a time with the command that ``pnr-eq`` runs for each unit (``make
+eq-netlist EQ_UNIT=<job> EQ_NETLIST=<its 6_final.v> EQ_NAME=<job>_routed``),
+and ``make pnr-eq`` then took their rows, which are newer than the layouts,
+and passed.
 
 .. list-table::
    :header-rows: 1
@@ -999,132 +1046,106 @@ those of release 1.0.
      - cells
      - result
      - time (s)
-     - run
    * - ``wg_eth_parser``
-     - 9,908
+     - 9,913
      - equivalent
-     - 11
-     - current tree
+     - 13
    * - ``wg_can_keygen``
-     - 29,146
+     - 29,432
      - equivalent
      - 16
-     - current tree
    * - ``wg_calendar``
-     - 164,937
+     - 166,236
      - equivalent
-     - 127
-     - current tree
+     - 153
    * - ``wg_release``
-     - 52,244
+     - 52,135
      - equivalent
-     - 75
-     - current tree
-   * - ``wg_timebase``
-     - 1,973
-     - equivalent
-     - 8
-     - current tree
-   * - ``wg_lookup_ctl``
-     - 11,552
-     - equivalent
-     - 14
-     - current tree
-   * - ``wg_resolve``
-     - 2,952
-     - equivalent
-     - 8
-     - current tree
-   * - ``wg_epoch_ctrl``
-     - 414
-     - equivalent
-     - 6
-     - current tree
-   * - ``wg_host_regs``
-     - 56,269
-     - equivalent
-     - 101
-     - current tree
-   * - ``wg_irq``
-     - 175
-     - equivalent
-     - 6
-     - current tree
-   * - ``wg_log_rec``
-     - 24,613
-     - equivalent
-     - 42
-     - current tree
-   * - ``wg_frame_end``
-     - 48,125
-     - equivalent
-     - 155
-     - current tree
-   * - ``wg_rule_counters``
-     - 5,249
-     - equivalent
-     - 14
-     - current tree
-   * - ``wg_stream_stage``
-     - 2,096
-     - equivalent
-     - 9
-     - 80932f8
-   * - ``wg_hash_table_k67``
-     - 29,735
-     - equivalent
-     - 141
-     - 80932f8
-   * - ``wg_stream_filter``
-     - 19,774
-     - equivalent
-     - 44
-     - 80932f8
-   * - ``wg_stream_gate``
-     - 98,588
-     - equivalent
-     - 1,591
-     - 80932f8
-   * - ``wg_flow_meter``
-     - 31,252
-     - equivalent
-     - 176
-     - 80932f8
+     - 70
    * - ``wg_hash_table_k128``
-     - 54,091
+     - 54,141
      - equivalent
-     - 80
-     - release 1.0
+     - 234
    * - ``wg_hash_table_k35``
-     - 32,721
-     - equivalent
-     - 48
-     - release 1.0
-   * - ``wg_acl_scan``
-     - 67,517
-     - equivalent
-     - 43
-     - release 1.0
-   * - ``wg_trie``
-     - 23,424
+     - 32,884
      - equivalent
      - 25
-     - release 1.0
+   * - ``wg_acl_scan``
+     - 68,020
+     - equivalent
+     - 136
+   * - ``wg_trie``
+     - 23,115
+     - equivalent
+     - 86
+   * - ``wg_timebase``
+     - 1,969
+     - equivalent
+     - 4
+   * - ``wg_lookup_ctl``
+     - 11,813
+     - equivalent
+     - 12
+   * - ``wg_resolve``
+     - 2,942
+     - equivalent
+     - 6
+   * - ``wg_epoch_ctrl``
+     - 415
+     - equivalent
+     - 3
+   * - ``wg_host_regs``
+     - 55,969
+     - equivalent
+     - 118
    * - ``wg_rst_sync``
      - 10
      - equivalent
-     - 2
-     - release 1.0
+     - 3
+   * - ``wg_irq``
+     - 177
+     - equivalent
+     - 3
+   * - ``wg_log_rec``
+     - 24,591
+     - equivalent
+     - 38
    * - ``wg_log_master``
-     - 21,223
+     - 21,313
      - equivalent
-     - 19
-     - release 1.0
+     - 22
+   * - ``wg_frame_end``
+     - 48,376
+     - equivalent
+     - 145
    * - ``wg_policer``
-     - 17,425
+     - 17,535
      - equivalent
-     - 27
-     - release 1.0
+     - 56
+   * - ``wg_rule_counters``
+     - 5,166
+     - equivalent
+     - 14
+   * - ``wg_stream_stage``
+     - 2,081
+     - equivalent
+     - 6
+   * - ``wg_hash_table_k67``
+     - 30,749
+     - equivalent
+     - 42
+   * - ``wg_stream_filter``
+     - 19,750
+     - equivalent
+     - 20
+   * - ``wg_stream_gate``
+     - 98,885
+     - equivalent
+     - 129
+   * - ``wg_flow_meter``
+     - 30,948
+     - equivalent
+     - 41
 
 Equivalence of the formal-build top
 -----------------------------------
@@ -1138,7 +1159,12 @@ before it, on the first layout, had run out of 6 GB after 722 s.
 
 The routed netlist of ``top_formal_hier`` is checked with ``make
 eq-top-netlist EQ_BUILD=formal EQ_NETLIST=<6_final.v> EQ_JOBS=2
-EQ_THREADS=1``. It keeps the 24 unit modules with the ports of their boxes.
+EQ_THREADS=1``. On the current layout the target refused the netlist in
+40 s, before any proof, because the routed module of ``wg_release`` has a
+port that the unit's box lacks (``net78804``), so no unit and no glue of it
+is proved. The runs below are those of release 1.0.
+
+The netlist keeps the unit modules with the ports of their boxes.
 Unit output bits that the top module leaves open are left off both sides of
 their unit's proof. A unit input bit whose net has no driver in the top
 module, and which no statement of the unit's module names, is tied low at
@@ -1146,7 +1172,7 @@ the box on both sides of the glue proof. The chain still holds, because
 the routed unit reads nothing at that pin and its own proof holds for every
 value there.
 
-The last run, on the netlist of the last layout, left ``u_ipv6_label`` out
+The last run of release 1.0 left ``u_ipv6_label`` out
 (``EQ_SKIP=u_ipv6_label``) and took 601 s. The 108 input bits of the table
 in Formal-build top with its units kept were tied. 23 of the 24 units were
 proved equal to their RTL, 2 s to 294 s each, and the glue (3,373 cells) in
@@ -1185,7 +1211,8 @@ cell of ``u_frame_end`` moved onto ``dec_i[206]``, that bit was kept in the
 glue proof and ``eq-top-netlist`` named the cell.
 
 The routed netlist of ``top_formal_hier`` is therefore still not proved
-equal to its RTL, because ``u_ipv6_label`` has no answer. The glue and the
+equal to its RTL. In release 1.0 ``u_ipv6_label`` had no answer, and the
+current netlist is refused for the added port. The glue and the
 other 23 units are proved.
 
 In the release run the same target ran on the routed netlist of the
@@ -1207,6 +1234,5 @@ units are laid out at their default parameters, which are those of the
 large build. The routed netlist of the formal-build top is proved in
 neither form (see Equivalence of the formal-build top). The flat layout of
 the current formal build was not checked for equivalence, because the
-same check of the smaller release netlist ran out of 12 GB, and the
-formal-build top with its units kept has not been laid out with the stream
-units.
+same check of the smaller release netlist ran out of 12 GB. No design rule
+or LVS check runs on the merged GDS.

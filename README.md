@@ -139,16 +139,16 @@ Cycles are of the 400 MHz clock.
 | elaboration | no unintended latch, combinational loop, undriven or multiply driven net in either build | none | `make elab` |
 | synthesis, large build, slow corner | 722,834 cells and 496 macros, estimated slack +462.9 ps at 2.5 ns (synthesis aimed at 2.05 ns) | 400 MHz | `make synth` (estimate before placement) |
 | synthesis, small build, slow corner | 491,789 cells and 186 macros, estimated slack +533.6 ps at 2.5 ns (synthesis aimed at 2.05 ns) | none | `make gates-small-flat` (estimate before placement) |
-| layout, unit by unit, WC and BC corners | all 25 clocked units at the large build's parameters routed with every net wired, no design rule fault, no negative slack, and no undriven load, multiple driver or unconnected input pin in the routed netlist (10 to 164,937 cells; worst setup +335.0 ps at WC in the trie, worst hold +2.0 ps at BC in the policer); the five stream units and the thirteen units whose RTL or package types changed laid out on the current RTL, the seven others unchanged since release 1.0; ports timed from the first register of each unit's own tree | every net routed, no router design rule fault, no negative setup or hold slack at 400 MHz at both corners | `make pnr` ([doc/layout.rst](doc/layout.rst)) |
-| layout of the whole top, formal build | flat: 460,463 cells after synthesis and 509,749 after layout, every net routed, no design rule fault, setup +587.9 ps at WC, hold +11.5 ps at BC; with its units kept, only on the RTL of release 1.0 (399,765 cells, setup +438.8 ps, hold +11.2 ps), not laid out again | as above | `make pnr` (top_formal, top_formal_hier) |
-| routed netlists equal to their RTL | all 25 routed units proved equal (6 to 1,591 s each); the routed formal-build top is not proved: on the release tree the flat check gave no answer after 3,056 s (12 GB), and with its units kept `u_ipv6_label` gave none twice; the flat check was not run on the current layout (doc/known_issues.rst) | every routed netlist equal to its RTL (not met for the formal-build top) | `make pnr` (pnr-eq), `make eq-netlist EQ_UNIT=top_formal_flat`, `make eq-top-netlist EQ_BUILD=formal` |
+| layout, unit by unit, WC and BC corners | all 25 clocked units at the large build's parameters laid out on the current RTL, routed with every net wired, no design rule fault, no negative setup, hold, recovery or removal slack, no undriven load, multiple driver or unconnected input pin in the routed netlist, and a merged GDS that passes its check (10 to 166,236 cells; worst setup +371.1 ps at WC in the stream gate, worst hold +4.9 ps at BC in the stream stage and +0.9 ps at WC in the CAN route table, worst removal +14.1 ps at BC); ports and the synchronized reset timed from the first register of each unit's own tree | every net routed, no router design rule fault, no negative setup or hold slack at 400 MHz at both corners | `make pnr` ([doc/layout.rst](doc/layout.rst)) |
+| layout of the whole top, formal build | flat: 459,971 cells after synthesis and 512,382 after layout, setup +513.1 ps at WC, hold +15.9 ps at BC; with its units kept: 482,649 and 532,641 cells, setup +366.0 ps, hold +13.4 ps; both on the current RTL with every net wired, no design rule fault and a merged GDS that passes its check | as above | `make pnr` (top_formal, top_formal_hier) |
+| routed netlists equal to their RTL | all 25 routed units of the current layout proved equal (3 to 234 s each); the routed formal-build top is not proved: the check with its units kept refuses the current netlist for a port added to the module of `wg_release`, the flat check was not run on the current layout, and on the release tree the flat check gave no answer after 3,056 s (12 GB) and `u_ipv6_label` none twice (doc/known_issues.rst) | every routed netlist equal to its RTL (not met for the formal-build top) | `make pnr` (pnr-eq), `make eq-netlist EQ_UNIT=top_formal_flat`, `make eq-top-netlist EQ_BUILD=formal` |
 | synthesized netlists equal to their RTL | formal build proved in pieces on the current RTL: every unit instance at `wg_top`'s parameters and the logic between the units (30 proofs, 1 to 156 s each), with the netlist composed of them (482,649 cells); the small and large builds only on the RTL of release 1.0 (27 and 33 proofs) | every netlist equal to its RTL | `make eq-top-formal`, `make eq-top-small`, `make eq-top-large` |
-| netlists run a top-level test | `top_smoke`, which also checks each frame's end verdict, passed on the composed netlists of the formal build (482,649 cells, 171 s) and of the small build (539,640 cells, 177 s) on the current RTL; the flat, routed and hierarchically routed formal netlists passed it only on the RTL of release 1.0 | one top-level test passes | `make gate-sim-smoke` (`GATE_BUILD=formal` or `small`) |
-| netlists leave reset from X | every control output, `end_valid_o` included, known from the first cycle after release through the open cycle and 400 cycles more, on the composed netlists of the formal build (22 s) and of the small build (45 s) on the current RTL; the flat and routed formal netlists only on the RTL of release 1.0 | every control output known | `make gate-sim-reset` |
+| netlists run a top-level test | `top_smoke`, which also checks each frame's end verdict, passed on the composed netlists of the formal build (482,649 cells, 171 s) and of the small build (539,640 cells, 177 s) and on the hierarchically routed formal netlist (41 s) on the current RTL; the flat and flat routed formal netlists passed it only on the RTL of release 1.0 | one top-level test passes | `make gate-sim-smoke` (`GATE_BUILD=formal` or `small`) |
+| netlists leave reset from X | every control output, `end_valid_o` included, known from the first cycle after release through the open cycle and 400 cycles more, on the composed netlists of the formal build (22 s) and of the small build (45 s) and on the hierarchically routed formal netlist (4 s) on the current RTL; the flat and flat routed formal netlists only on the RTL of release 1.0 | every control output known | `make gate-sim-reset` |
 | protocol models | epoch model 147,776 states and hash-move model 2,821,320 states without error, and each of their nine switched decisions gives a counterexample | every decision of the protocol needed | `make model` |
 | design review | 28 findings, 23 of the plan of release 1.0 and five (Q1 to Q5) of the plan of per-stream filtering and gating, each with its fix and covering test or run | every finding covered | [doc/design_review.rst](doc/design_review.rst) |
 | mutants | 62 rows of deliberate test bugs, 12 of them (M51 to M62) on the lines of the stream units: 56 killed, 4 proved equivalent, 2 waived with their reasons | every row killed, equivalent or waived (at most two) | `make mutants` |
-| line and branch coverage of `rtl/*.sv` | lines 99.1% (3,258 of 3,288) and branches 98.8% (3,752 of 3,796) over 182 Verilator runs, every unit test on all its seeds and every top-level test of both builds but `top_smoke` on its first seed, 205 points excluded with their reasons; 178 of 178 cover points of the plan hit (the stream record through `wg_top` is not in the plan, see doc/known_issues.rst) | 90% of lines and of branches, every cover point of the plan | `make coverage` |
+| line and branch coverage of `rtl/*.sv` | lines 99.1% (3,269 of 3,299) and branches 98.8% (3,754 of 3,798) over 187 Verilator runs, every unit test on all its seeds and every top-level test of both builds but `top_smoke` on its first seed, 205 points excluded with their reasons; 179 of 179 cover points of the plan hit (the stream record through `wg_top` is not in the plan, see doc/known_issues.rst) | 90% of lines and of branches, every cover point of the plan | `make coverage` |
 
 The large build is laid out unit by unit, because it is over ten times the
 40,000 cells up to which a block is laid out whole, and only the formal
@@ -172,12 +172,9 @@ per file list, so each build has one top-level model. Coverage runs the
 top-level tests on their first seed only, and takes about five processor
 hours with its model builds, so it fits a CI run on eight cores and not on
 two. In a fresh clone of the current tree, `.ci/run` passed lint,
-elaboration, 26 proofs, 275 test runs (2,010 s) and 62 mutant rows (140 s).
-Its coverage stage was spoiled by a second coverage run started in the
-same folder, and `make coverage` passed when run again alone on the models
-already built (999 s of runs). The whole run is estimated at 90 to 100
-minutes on eight cores, over the half hour that CI aims at
-(doc/known_issues.rst).
+elaboration, 26 proofs, 290 test runs (762 s), 62 mutant rows (70 s) and
+coverage (187 runs, 969 s) in 2,082 s on eight cores, over the half hour
+that CI aims at (doc/known_issues.rst).
 
 These run outside CI: `make model` runs the two protocol models,
 `make formal-slow` the proofs that take longer than a CI run allows (it
@@ -188,8 +185,12 @@ run on yices once more with bitwuzla, `make formal-bug` the hashed-table
 proof on a copy of the RTL with a deliberate move bug, `make synth`
 synthesizes the large build, `make pnr` lays out and routes every unit and
 the formal build's top (flat and with its units kept), checks every routed
-netlist for undriven and multiply driven nets, and proves the routed units
-equal to their RTL ([doc/layout.rst](doc/layout.rst)), and
+netlist for undriven and multiply driven nets, merges each job's GDS with
+KLayout and checks the merged file (one top cell named after the job, every
+referenced cell defined, no empty cell but the fakeram macros, and every
+cell and macro of the routed netlist placed as often as the netlist has
+it; no design rule or LVS check runs on the GDS), and proves the routed
+units equal to their RTL ([doc/layout.rst](doc/layout.rst)), and
 `make eq-top-small`, `make eq-top-large` and `make eq-top-formal` prove the
 whole netlists in pieces.
 
