@@ -1597,18 +1597,39 @@ bench. The times in the table were taken on a machine shared with other
 work, and ``make ci`` gives the time of each proof of ``make formal`` in
 its log.
 
+The rows of ``host_cmd``, ``release_once``, ``top_cmd_path``,
+``top_epoch``, ``top_header`` and ``top_globals`` give the times of a run
+on the current RTL, after the IPv6 extension walk's end at a non-first
+fragment, the command engine's answer to a label 0 insert, the release
+entry's hold through its descriptor's cycle and the larger stream identity
+table of the small and large builds. These are the proofs whose files read
+``wg_eth_parser_finish.sv``, ``wg_host_cmd.sv``, ``wg_release_queue.sv``,
+``wg_top.sv`` or a harness that changed with them. The other proofs read
+none of these, and ``wg_pkg.sv`` only for constants that did not change:
+the bucket counts of the stream identity table changed only in the small
+and large builds, and ``stream_id_view`` takes that of the formal build
+(four buckets a way), so they were not run again. Each proof was started on
+its own with ``make build/formal/<name>.status`` at nice 10, in a separate
+build folder, ``top_globals`` beside the other five one after another, and
+SymbiYosys ran the tasks of each file side by side. The load average was
+about 1 on eight cores before the run, and the processor time is given
+beside the longer ones. Every proof of the run passed, each with its cover
+task.
+
 The rows of the stream units, and those of ``epoch_flip``,
-``frame_end_spill_free``, ``frame_end_spill_wait``, ``host_cmd`` and
-``log_rec_once``, whose harnesses changed with them, give the times of one
-sweep over the proofs of ``make formal`` after per-stream filtering and
-gating was added. Each proof was started on its own with ``make
-build/formal/<name>.status``, in a separate build folder and two at a time.
-The load average was between 25 and 75 on eight cores during the sweep,
-so a wall time there is two to four times the processor time, which is
-given beside the longer ones. Every proof of the sweep passed. The four
-proofs on ``wg_top`` in ``formal`` (``top_epoch``, ``top_header``,
-``top_cmd_path`` and ``top_cmd_tables``) were not part of it, nor were the
-proofs under ``formal/slow``.
+``frame_end_spill_free``, ``frame_end_spill_wait`` and ``log_rec_once``,
+whose harnesses changed with them, give the times of one sweep over the
+proofs of ``make formal`` after per-stream filtering and gating was added,
+on the RTL before the changes above, and were not run again (their files
+read none of the changed files but ``wg_pkg.sv``). Each proof was
+started on its own with ``make build/formal/<name>.status``, in a separate
+build folder and two at a time. The load average was between 25 and 75 on
+eight cores during the sweep, so a wall time there is two to four times the
+processor time, which is given beside the longer ones. Every proof of the
+sweep passed. The proofs on ``wg_top`` were not part of it, nor were the
+proofs under ``formal/slow``; ``top_cmd_tables`` and the proofs under
+``formal/slow`` other than ``top_globals`` keep the figures of the earlier
+runs their rows name.
 
 .. list-table::
    :header-rows: 1
@@ -1964,8 +1985,8 @@ proofs under ``formal/slow``.
        idle. Assumed of the tables, and proved of them by
        ``top_cmd_tables``: a response comes only for a command taken in an
        earlier cycle and not yet answered
-     - smtbmc with yices, 3 (53 s with its cover, the induction 52 s with
-       13 s of processor time, ``make build/formal/host_cmd.status``).
+     - smtbmc with yices, 3 (8 s with its cover, the induction 7 s with
+       7 s of processor time, ``make build/formal/host_cmd.status``).
        Cover 12 with yices: a locked write refused, a gate write answered
        ``ST_BAD_VALUE`` with SLVERR, the end of a SYNC and a locked command
        refused during SYNC (step 3), a policer write taken and a label 0
@@ -2108,9 +2129,11 @@ proofs under ``formal/slow``.
        when a header finds the queue full. The watched entry is not taken
        again in its due cycle. Writes are assumed to name a port of the
        build
-     - smtbmc with bitwuzla, 2 (101 s with its cover). Cover 140 with
-       yices, Ethernet port, including a header lost in the watched
-       entry's due cycle
+     - smtbmc with bitwuzla, 2 (55 s with its cover, ``make
+       build/formal/release_once.status``; the four port tasks 10 to 32 s
+       and the cover 54 s, side by side). Cover 140 with yices, Ethernet
+       port, including a header lost in the watched entry's due cycle,
+       every point reached by step 129
    * - ``rr_arbiter_bound``
      - ``wg_rr_arbiter``
      - at widths 1, 5 and 11, for any requests and enable, the grant is
@@ -2200,10 +2223,10 @@ proofs under ``formal/slow``.
        taken in an earlier cycle and not yet answered, and a walk that has
        ended stays ended until the next walk start. Resets may come in any
        cycle
-     - smtbmc with yices, 3 (59 s with its cover,
+     - smtbmc with yices, 3 (48 s with its cover, the prove task 47 s,
        ``make build/formal/top_cmd_path.status``). Cover 30 with yices: a
-       no-op in flight at the ACL at a flip (step 9), an FDB insert and a
-       trie SYNC taken
+       no-op in flight at the ACL at a flip (step 9), an FDB insert (step
+       8) and a trie SYNC taken (step 5)
    * - ``top_cmd_tables``
      - ``wg_acl_scan``, ``wg_hash_table`` at the parameters of each of the
        five hashed tables, ``wg_trie``, ``wg_policer`` and
@@ -2246,8 +2269,8 @@ proofs under ``formal/slow``.
        descriptor that the release line offers its queues carries the
        active epoch in every cycle. No assumption but a reset in the first
        cycle, and resets may come in any cycle
-     - smtbmc with yices, 2 (671 s with its cover on a machine loaded
-       with other work, 108 s prove and 183 s cover of processor time,
+     - smtbmc with yices, 2 (105 s with its cover, the prove task 52 s and
+       the cover 104 s side by side, 56 s and 111 s of processor time,
        ``make build/formal/top_epoch.status``). Cover 30 with yices: a
        flip, label and FDB lookups in view 1, a stream identity lookup by
        source MAC in view 1 and a gate read in view 1
@@ -2260,8 +2283,10 @@ proofs under ``formal/slow``.
        kind, arm, disarm and sync commands and walk results are free. No
        assumption but a reset in the first cycle, and resets may come in
        any cycle
-     - smtbmc with yices, 2 (537 s with its cover, so it is kept out of
-       CI). Cover 12 with yices: a write to the shadow view. A cover of a
+     - smtbmc with yices, 2 (269 s with its cover, the prove task 232 s
+       and the cover 268 s side by side, 311 s and 362 s of processor time,
+       ``make build/formal/top_globals.status``; it is kept out of CI).
+       Cover 12 with yices: a write to the shadow view (step 4). A cover of a
        flip with the host port's commands as wired needs about 20 steps and
        was stopped at step 7 after two minutes, so it has no task and the
        flip is covered only by ``top_epoch``, where the commands are free
@@ -2275,7 +2300,8 @@ proofs under ``formal/slow``.
        a lost header. Each key is either queued or dropped as a key-queue
        overflow. No assumption but a reset in the first cycle, and resets
        may come in any cycle
-     - smtbmc with yices, 8 (61 s with its cover). Cover 20 with yices: a
+     - smtbmc with yices, 8 (44 s with its cover, the prove task 42 s,
+       ``make build/formal/top_header.status``). Cover 20 with yices: a
        lost header beside an entry, and overflows of an Ethernet and a CAN
        key queue
    * - ``trie_view``
@@ -2645,13 +2671,25 @@ as yices does, but it was still writing the trace after 20 minutes, so the
 run was stopped and ``refuse_repair`` and ``refuse_write`` were not run
 with bitwuzla. The covers therefore stay out of the default.
 
-The rows of ``epoch_flip``, ``frame_end_spill_free``, ``host_cmd``,
-``top_cmd_path`` and ``top_epoch``, whose harnesses changed with per-stream
-filtering and gating, and of the three view proofs of the stream units
-were run again on the current RTL (``make formal-solvers`` with those eight
-proofs, on a machine loaded with other work). Their yices column gives the
-wall time of the Formal table, with its load. The other rows were taken on
-the RTL of release 1.0 and were not run again.
+The rows of ``host_cmd``, ``top_cmd_path``, ``top_epoch``, ``top_header``
+and ``top_globals``, the proofs with a yices prove task among those run
+again in the Formal table, were run on the current RTL: ``make
+formal-solvers SOLVER_PROOFS="host_cmd top_cmd_path top_epoch top_header"``
+and then ``make formal-solvers-slow SOLVER_SLOW_PROOFS=top_globals``, one
+proof at a time at nice 10 on an otherwise idle machine. Their yices column
+gives the task times of the Formal table's run (each task's elapsed time in
+its log, the tasks of a file side by side), with the whole file as make
+measured it in parentheses, and their bitwuzla column the task time that
+``make formal-solvers`` reports. Most of the time of the ``top_*`` prove
+tasks went into reading ``wg_top``, and their solver steps took 1 to 2 s
+with either solver. The rows of ``epoch_flip``, ``frame_end_spill_free``
+and the three view proofs of the stream units were run after per-stream
+filtering and gating was added (``make formal-solvers`` with eight proofs,
+on a machine loaded with other work), on the RTL before the changes named
+in the Formal section, and were not run again (their files read none of the
+changed files but ``wg_pkg.sv``). Their yices column gives the wall time of
+the Formal table, with its load. The other rows were taken on the RTL of
+release 1.0 and were not run again.
 
 .. list-table::
    :header-rows: 1
@@ -2678,8 +2716,8 @@ the RTL of release 1.0 and were not run again.
      - pass, 62 s
    * - ``host_cmd``
      - ``prove``
-     - pass, 53 s with the cover
-     - pass, 27 s
+     - pass, 7 s (8 s with the cover)
+     - pass, 3 s
    * - ``policer_charge_stall``
      - ``stall``, ``stall_small``
      - pass, 5 s and 7 s (217 s with the cover)
@@ -2690,16 +2728,16 @@ the RTL of release 1.0 and were not run again.
      - pass, 7 s
    * - ``top_cmd_path``
      - ``prove``
-     - pass, 323 s with the cover
-     - pass, 81 s
+     - pass, 47 s (48 s with the cover)
+     - pass, 20 s
    * - ``top_epoch``
      - ``prove``
-     - pass, 671 s with the cover (108 s prove and 183 s cover of processor time)
-     - pass, 89 s
+     - pass, 52 s (105 s with the cover)
+     - pass, 27 s
    * - ``top_header``
      - ``prove``
-     - pass, 32 s (69 s with the cover)
-     - pass, 30 s
+     - pass, 42 s (44 s with the cover)
+     - pass, 19 s
    * - ``trie_view``
      - ``hold``, ``read``
      - pass, 24 s and 99 s (787 s with the three covers)
@@ -2726,23 +2764,22 @@ the RTL of release 1.0 and were not run again.
      - pass, 128 s
    * - ``top_globals``
      - ``prove``
-     - pass, 467 s (523 s with the cover)
-     - pass, 266 s
+     - pass, 232 s (269 s with the cover)
+     - pass, 157 s
 
-The yices column comes from ``make build/formal/<name>.status`` and the
-bitwuzla column from ``make formal-solvers``, both on the same tree. Each
-ran with one solver process at a time (``make -j1`` at nice 5) on a machine
-shared with other work, with a load average of 12 to 21 on eight cores. A
-task's time is the sum of the steps in its log (model build, basecase and
-induction), so waits for a job slot are not counted, and the time in
-parentheses is the whole file as make measured it. The two solvers agree on
-all fourteen proofs of ``make formal``. Most of the time of the three
-``top_*`` proofs goes into reading ``wg_top``, and their solver steps took
-1 to 3 s with either solver. The three proofs of ``formal/slow`` took their
+For the rows taken on the RTL of release 1.0, the yices column comes from
+``make build/formal/<name>.status`` and the bitwuzla column from ``make
+formal-solvers``, both on the same tree. Each ran with one solver process
+at a time (``make -j1`` at nice 5) on a machine shared with other work,
+with a load average of 12 to 21 on eight cores. A task's time is the sum of
+the steps in its log (model build, basecase and induction), so waits for a
+job slot are not counted, and the time in parentheses is the whole file as
+make measured it. The two solvers agree on all fourteen proofs of ``make
+formal``. The proofs of ``formal/slow`` but ``top_globals`` took their
 yices column from ``make build/formal/<name>.status``, two solver processes
-at a time beside hand-run copies on bitwuzla, and their bitwuzla column from
-``make formal-solvers-slow``, one proof at a time, at a load average of
-about 14. The two solvers agree on all fourteen proofs.
+at a time beside hand-run copies on bitwuzla, and their bitwuzla column
+from ``make formal-solvers-slow``, one proof at a time, at a load average
+of about 14. The two solvers agree on all fourteen proofs.
 
 Where both solvers prove a file, its proof in ``make formal`` keeps yices.
 A proof on which they disagree, one proving and the other finding a
@@ -2947,6 +2984,17 @@ What was run
    * - ``formal-solvers`` and ``formal-solvers-slow``
      - all fourteen proofs passed on bitwuzla as on yices (the Second
        solver table)
+   * - ``build/formal/<name>.status`` for ``host_cmd``, ``release_once``,
+       ``top_cmd_path``, ``top_epoch``, ``top_header`` and ``top_globals``
+       on the current RTL, then ``formal-solvers`` with
+       ``SOLVER_PROOFS="host_cmd top_cmd_path top_epoch top_header"`` and
+       ``formal-solvers-slow`` with ``SOLVER_SLOW_PROOFS=top_globals``
+     - all six passed, each with its cover task: ``host_cmd`` in 8 s,
+       ``release_once`` in 55 s, ``top_cmd_path`` in 48 s, ``top_epoch`` in
+       105 s, ``top_header`` in 44 s and ``top_globals`` in 269 s, two
+       proofs at a time at nice 10 on an otherwise idle machine. The five
+       prove tasks passed on bitwuzla as on yices, 3 s to 157 s each (the
+       Formal and Second solver tables)
    * - ``test`` for ``hash_full`` (seeds 1 to 3)
      - passed in the simulator (26 to 30 s) and under Verilator without
        coverage (38 to 45 s). Each seed checks every key of three disjoint
@@ -3121,6 +3169,7 @@ Not run: ``vtest-top`` after the arm scenarios moved into the harness (its
 tests but ``top_smoke`` ran in the coverage run above, on the same models),
 and ``formal-slow`` as one target. Its eight proofs were run one at a time
 as ``make build/formal/<name>.status``, the three with a yices prove task
-again on the release tree (Second solver). The equivalence of the formal
-build's routed top was run in both forms above and did not close.
+again on the release tree (Second solver), and ``top_globals`` once more on
+the current RTL. The equivalence of the formal build's routed top was run
+in both forms above and did not close.
 
