@@ -93,7 +93,8 @@ Verification not run yet
        a CI run allows, so they run with ``make formal-slow``
        (``make build/formal/<name>.status``, each alone or beside other
        work): ``top_globals`` (537 s alone on the RTL of release 1.0, and
-       1,654 s on the current RTL on a loaded machine),
+       269 s on the current RTL beside one other proof on an otherwise
+       idle machine),
        ``policer_charge_rate`` (605 s), ``frame_end_spill_small`` (581 s
        on the RTL of release 1.0; on the current RTL its task ``free``
        passed in 207 s, and its task ``wait`` was stopped after about 85
