@@ -1599,10 +1599,7 @@ its log.
 
 The rows of ``host_cmd``, ``release_once``, ``top_cmd_path``,
 ``top_epoch``, ``top_header`` and ``top_globals`` give the times of a run
-on the current RTL, after the IPv6 extension walk's end at a non-first
-fragment, the command engine's answer to a label 0 insert, the release
-entry's hold through its descriptor's cycle and the larger stream identity
-table of the small and large builds. These are the proofs whose files read
+on the current RTL. These are the proofs whose files read
 ``wg_eth_parser_finish.sv``, ``wg_host_cmd.sv``, ``wg_release_queue.sv``,
 ``wg_top.sv`` or a harness that changed with them. The other proofs read
 none of these, and ``wg_pkg.sv`` only for constants that did not change:
