@@ -57,7 +57,7 @@ Targets not met
      - best figure
    * - ``.ci/run`` within half an hour
      - 2,082 s (35 minutes) on eight cores in one run in a fresh clone of
-       the current tree, on a machine shared with layout and proof runs:
+       the current tree, on a machine shared with layout and equivalence runs:
        lint, elaboration and the 26 proofs, ``make test`` (290 runs) in
        762 s, ``make mutants`` (62 rows) in 70 s and ``make coverage``
        (187 runs) in 969 s. The release tree took 2,827 s (47 minutes)
@@ -219,9 +219,9 @@ Weaknesses of the tests
        corner but may be an outlying leaf. In the chip the units' flops
        see a tree of the whole top, so a different skew would move the
        port slacks by the difference. The hold slacks at BC of the stream
-       stage (+4.9 ps) and the calendar (+5.0 ps) and at WC of the CAN
-       route table (+0.9 ps, laid out with a 30 ps margin) are positive
-       but below the margin that repair aimed at. The top's own ports
+       stage (+4.9 ps, 5 ps margin) and at WC of the CAN route table
+       (+0.9 ps, 30 ps margin) are positive but below the margin that
+       repair aimed at. The top's own ports
        use the same rule, although in the chip they face logic outside
        the block
    * - the whole netlists of the small, large and formal builds are proved

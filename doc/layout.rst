@@ -751,17 +751,19 @@ What met and what missed
 ------------------------
 
 Every job met. The worst setup slack at WC is +366.0 ps in
-``top_formal_hier``, from the second flop of the reset synchronizer to the
-read register of the stream filter's counter RAM. The stream gate follows
-with +371.1 ps and the release line with +429.1 ps, both on the recovery of
-a reset pin, since the reset tree of a unit counts against the port budget
-of ``rst_ni``. Every other job keeps at least +476 ps.
+``top_formal_hier``, from the input ``eth_tvalid_i[1]`` to
+``u_host_regs/u_counters.fcs_count_q[29]``. The stream gate follows with
++371.1 ps, from the input ``time_i[7]`` to ``u_lookup.s1_back_q[31]``, and
+the release line with +429.1 ps, from the input ``wr_i[76]`` to the output
+``wr_taken_o``. Every other job keeps at least +476 ps.
 
-The worst hold slack at BC is +4.9 ps in the stream stage, then +5.0 ps in
-the calendar and +5.1 ps in the policer, all three on paths from
-``rst_ni``. The worst hold slack at WC is +0.9 ps in the CAN route table,
-on the input ``lkp_key_i[7]`` into ``u_lookup.key1_q[7]``. These lie below
-the margin that hold repair aims at, because the extracted wires of the
+The worst hold slack at BC is +4.9 ps in the stream stage, on the input
+``fcfg_i[4]`` into ``ctx_q[35]``, then +5.0 ps in the calendar, on
+``req_i[5779]`` into ``next_q[5779]``, and +5.1 ps in the policer, on
+``cmd_i[63]`` into ``u_maint.cmd_q[63]``, all three input bits that go
+straight into a flop. The worst hold slack at WC is +0.9 ps in the CAN
+route table, on the input ``lkp_key_i[7]`` into ``u_lookup.key1_q[7]``.
+The first and the last lie below the margin that hold repair aims at, because the extracted wires of the
 final layout differ from the global route's estimate that the repair used.
 In the CAN route table the key flops take their inputs straight from the
 ports, and with the common 5 ps margin their hold slack at WC fell from
@@ -769,9 +771,7 @@ ports, and with the common 5 ps margin their hold slack at WC fell from
 15 ps gave -3.8 ps, and the job's settings now set 30 ps, which met.
 
 The worst removal slack is +14.1 ps at BC in the rule counters, and the
-worst recovery slack +606.6 ps at WC in ``top_formal_hier``. In
-``wg_release`` (52,135 cells) the tree from ``rst_ni`` to the farthest
-reset pin takes 890 ps at WC, and recovery holds with +876.1 ps.
+worst recovery slack +606.6 ps at WC in ``top_formal_hier``.
 
 Growth in layout
 ----------------
@@ -909,7 +909,6 @@ of repair, ``RSZ-0026`` for buffers removed at floorplan).
   padding.
 - The trie spreads its 56 macros over a 658 um die, so repair buffers its
   long wires, and 1,967 constant loads get tie cells.
-
 
 Formal-build top with its units kept
 ------------------------------------

@@ -1617,7 +1617,7 @@ The rows of the stream units, and those of ``epoch_flip``,
 ``frame_end_spill_free``, ``frame_end_spill_wait`` and ``log_rec_once``,
 whose harnesses changed with them, give the times of one sweep over the
 proofs of ``make formal`` after per-stream filtering and gating was added,
-on the RTL before the changes above, and were not run again (their files
+on earlier versions of those files, and were not run again (their files
 read none of the changed files but ``wg_pkg.sv``). Each proof was
 started on its own with ``make build/formal/<name>.status``, in a separate
 build folder and two at a time. The load average was between 25 and 75 on
@@ -2682,7 +2682,7 @@ tasks went into reading ``wg_top``, and their solver steps took 1 to 2 s
 with either solver. The rows of ``epoch_flip``, ``frame_end_spill_free``
 and the three view proofs of the stream units were run after per-stream
 filtering and gating was added (``make formal-solvers`` with eight proofs,
-on a machine loaded with other work), on the RTL before the changes named
+on a machine loaded with other work), on earlier versions of the files named
 in the Formal section, and were not run again (their files read none of the
 changed files but ``wg_pkg.sv``). Their yices column gives the wall time of
 the Formal table, with its load. The other rows were taken on the RTL of
