@@ -1121,7 +1121,9 @@ so a write reaches the count five cycles after it is accepted. A step and an
 adjust committed in the same cycle cannot occur, because one AXI write is
 accepted at a time.
 
-``IRQ_TIMER`` is raised in every cycle in which ``time >= TIMER_CMP``.
+``IRQ_TIMER`` is raised in every cycle ``c`` in which
+``time(c) >= TIMER_CMP`` of cycle ``c - 1``, so a ``TIMER_CMP`` write reaches
+the compare one cycle after it reads back.
 
 Per-epoch globals
 ~~~~~~~~~~~~~~~~~
@@ -1381,7 +1383,7 @@ and a write of 1 to it has no effect.
      - a table answered a command, or SYNC or a test lookup completed
    * - 9
      - ``IRQ_TIMER``
-     - ``time >= TIMER_CMP`` (level)
+     - ``time >= TIMER_CMP`` (level, see `Timebase`_)
    * - 10
      - ``IRQ_STREAM``
      - a stream filter or gate became blocked (see `Sticky flags`_)
