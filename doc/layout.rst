@@ -763,8 +763,9 @@ The worst hold slack at BC is +4.9 ps in the stream stage, on the input
 ``cmd_i[63]`` into ``u_maint.cmd_q[63]``, all three input bits that go
 straight into a flop. The worst hold slack at WC is +0.9 ps in the CAN
 route table, on the input ``lkp_key_i[7]`` into ``u_lookup.key1_q[7]``.
-The first and the last lie below the margin that hold repair aims at, because the extracted wires of the
-final layout differ from the global route's estimate that the repair used.
+The stream stage and the CAN route table lie below the margin that hold
+repair aims at, because the extracted wires of the final layout differ from
+the global route's estimate that the repair used.
 In the CAN route table the key flops take their inputs straight from the
 ports, and with the common 5 ps margin their hold slack at WC fell from
 +15.6 ps after repair to -3.4 ps in the extracted layout. A margin of
